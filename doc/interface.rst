@@ -1,0 +1,499 @@
+Rabat-TDC interface specification
+==================================
+
+Rabat-TDC is the digital core of a 128-channel TDC. It takes edge snapshots from one
+tap-latch macro per channel, turns them into hits with 50 ps bins and time-over-threshold,
+keeps them in eight level-1 rings of 2,048 hits, and for every trigger sends the hits that
+fall into the trigger's window as one event on a 64-bit AXI4-Stream. Control and status are
+on an APB4 slave. This document gives everything that can be seen at the ports and
+registers. You can write a reference model and tests from it alone.
+
+The channels come in eight groups of sixteen. Channel ``c`` is slice ``c mod 16`` of group
+``c / 16``.
+
+Clocks and time
+---------------
+
+============== ============= ========== ==================================================
+Clock          Frequency     Period     Logic
+============== ============= ========== ==================================================
+``clk_fast_i`` 622.08 MHz    1.6075 ns  capture, fine decode, coarse counter
+``clk_core_i`` 311.04 MHz    3.2150 ns  everything else, APB4 and AXI4-Stream included
+============== ============= ========== ==================================================
+
+Both clocks come from one PLL and are edge-aligned, with ``clk_core_i`` at half the fast
+rate. Every rising edge of ``clk_core_i`` is also a rising edge of ``clk_fast_i``.
+
+One tick is one fast period. One bin is 1/32 tick (50.2 ps). Fine time is given in 1/16 bin,
+so one tick is 512 fine units. Latency, window, dead time and orphan timeout are programmed
+in ticks, the glitch width in bins.
+
+The coarse count ``C`` is a 16-bit tick counter that advances by one every fast cycle and
+rolls over every 65,536 ticks (105.4 µs). It restarts at zero after a fast-domain reset and is
+never reset by begin-of-spill. During each fast period ``coarse_tag_o`` shows ``C[3:0]`` of
+that period. A testbench can therefore rebuild ``C`` (up to a constant multiple of 16, which
+no output depends on) by following ``coarse_tag_o``. All time comparisons are modulo 2^16:
+time ``a`` is before time ``b`` when ``(b - a) mod 2^16`` lies in 1 to 32,767.
+
+The trigger time of a timing message is the ``C`` of the fast period that begins at the
+``clk_core_i`` edge at which ``timing_valid_i`` is sampled high. Spill time is a 32-bit tick
+count that is zero at the trigger time of a begin-of-spill message and then advances with
+``C``. A message sampled ``n`` core cycles after a begin-of-spill message therefore has spill
+time ``2n``.
+
+Ports
+-----
+
+====================== ========= ====== ===================================================
+Port                   Width     Domain Meaning
+====================== ========= ====== ===================================================
+``clk_fast_i``         1                fast clock
+``rst_fast_ni``        1         fast   asynchronous reset of the fast domain, active low
+``clk_core_i``         1                core clock
+``rst_core_ni``        1         core   asynchronous reset of the core domain, active low
+``tap_valid_i``        128       fast   one snapshot from a channel's macro
+``tap_snapshot_i``     128 x 32  fast   thermometer taps, tap 0 earliest in the period
+``tap_cycle_i``        128 x 4   fast   ``C[3:0]`` of the capture period
+``coarse_tag_o``       4         fast   ``C[3:0]`` of the current period, to the macros
+``timing_valid_i``     1         core   one timing message
+``timing_msg_i``       64        core   the message
+``busy_o``             1         core   throttle to the trigger system
+``m_axis_tdata_o``     64        core   event data
+``m_axis_tvalid_o``    1         core   AXI4-Stream valid
+``m_axis_tready_i``    1         core   AXI4-Stream ready
+``m_axis_tlast_o``     1         core   last word of an event
+``psel_i``             1         core   APB4 select
+``penable_i``          1         core   APB4 enable
+``pwrite_i``           1         core   APB4 write
+``paddr_i``            12        core   APB4 byte address
+``pwdata_i``           32        core   APB4 write data
+``pstrb_i``            4         core   APB4 write strobes
+``pprot_i``            3         core   APB4 protection, ignored
+``prdata_o``           32        core   APB4 read data
+``pready_o``           1         core   APB4 ready
+``pslverr_o``          1         core   APB4 error
+``irq_o``              1         core   level interrupt from masked sticky status
+====================== ========= ====== ===================================================
+
+The packed arrays are indexed by channel: ``tap_snapshot_i[c]`` is channel ``c``'s snapshot,
+and bit ``i`` of it is tap ``i``.
+
+Tap-latch macro protocol
+------------------------
+
+Each channel's macro samples its discriminator input at 32 taps spread over every fast
+period, tap 0 earliest. For every fast period in which its input changed, the macro raises
+``tap_valid_i`` for exactly one fast cycle, one to eight fast cycles after that period, with
+the 32 taps of that period and ``tap_cycle_i`` equal to the ``coarse_tag_o`` value shown
+during that period. The delay can differ from snapshot to snapshot, but snapshots of one
+channel arrive in period order. A snapshot can contain bubbles, isolated taps that disagree
+with their neighbours, and can contain two transitions when a pulse or a gap is shorter than
+one period.
+
+Capture rebuilds the full ``C`` of the capture period from ``tap_cycle_i``. The position of
+a transition is in bins, 0 to 31, and the raw edge time is ``C * 32 + position`` bins.
+
+Each channel keeps a tracked level ``L``, zero after a fast-domain reset. A snapshot is
+decoded as follows.
+
+1. The end level ``E`` is the majority of taps 29, 30 and 31.
+2. If ``E`` differs from ``L``, the snapshot holds one edge. Its position is the number of
+   taps, among all 32, that equal ``L``. The edge is rising when ``E`` is 1, falling when
+   ``E`` is 0. ``L`` becomes ``E``.
+3. If ``E`` equals ``L``, let ``first`` be the lowest ``i`` in 0 to 30 for which taps ``i``
+   and ``i + 1`` both differ from ``L``, and ``last`` the highest ``j`` in 1 to 31 for which
+   taps ``j - 1`` and ``j`` both differ from ``L``. If such a pair exists, the snapshot holds
+   two edges: the first at position ``first``, leading away from ``L`` (rising when ``L`` is
+   0), and the second at position ``last + 1``, leading back to ``L``. ``L`` is unchanged.
+   If no such pair exists, the snapshot holds only bubbles and yields no edge.
+
+The first edge of a channel after a fast-domain reset is therefore always rising. Snapshots
+of a disabled channel update ``L`` and yield no edge.
+
+Pulses, glitch filter and dead time
+-----------------------------------
+
+A pulse is a rising edge and the channel's next falling edge. The filters act on whole
+pulses, in this order.
+
+* Enable is taken at the rising edge. A pulse that starts while the channel is disabled
+  (``enable`` 0 or mode ``OFF``) is dropped whole and not counted. The falling edge of an
+  accepted pulse is always delivered.
+* Glitch filter. With a glitch width ``G`` of 1 to 64 bins, a pulse whose width (falling
+  time minus rising time, in bins) is less than ``G`` is dropped whole and counted as a
+  glitch. ``G`` = 0 turns the filter off.
+* Dead time. Let ``t_a`` be the coarse stamp of the rising edge of the channel's last
+  accepted pulse. A pulse whose rising edge has coarse stamp ``t`` with
+  ``(t - t_a) mod 2^16`` less than the dead time (2 to 63 ticks) is dropped whole and counted
+  as a dead-time drop, and ``t_a`` is kept. Otherwise the pulse is accepted and ``t_a``
+  becomes ``t``. The first pulse after a fast-domain reset is accepted.
+
+Edge modes and hits
+-------------------
+
+Every channel has an edge mode. The sort key of a hit is the raw time ``{C, position}`` of
+its key edge.
+
+=========== ============================================================================
+Mode        Hits
+=========== ============================================================================
+LEADING     every accepted rising edge gives a hit of kind LEADING, keyed on that edge,
+            ToT 0. Falling edges are ignored.
+TRAILING    every accepted falling edge gives a hit of kind TRAILING, keyed on that edge,
+            ToT 0. Rising edges are ignored.
+PAIRED      a rising edge at coarse ``t_l`` waits for the channel's next falling edge at
+            ``t_t``. If ``(t_t - t_l) mod 2^16`` is at most the orphan timeout, one hit of
+            kind PAIRED, keyed on the rising edge, with ToT. Otherwise the rising edge leaves
+            as a hit of kind ORPHAN with ToT 0, and that falling edge is dropped and
+            counted as an unpaired trailing edge.
+OFF         no hits.
+=========== ============================================================================
+
+The orphan timeout is 1 to 1,023 ticks. Fine time without calibration is
+``position * 16 + 8``. ToT is ``(t_t * 512 + fine_t) - (t_l * 512 + fine_l)`` in fine units.
+Calibration is not built yet, so every fine value follows the uncalibrated rule.
+
+Timing messages
+---------------
+
+A message is one 64-bit word on ``timing_msg_i``, taken when ``timing_valid_i`` is high at a
+core edge. Messages can come on consecutive core cycles.
+
+=========== ======= ==================================================================
+Bits        Field   Meaning
+=========== ======= ==================================================================
+63:61       kind    one-hot: bit 61 trigger, bit 62 begin-of-spill, bit 63 end-of-spill
+60:56       type    event type
+55:32       number  event number
+31:16       spill   spill number
+15:0        ref     reference tick: low 16 bits of the count of 38.88 MHz reference
+                    periods since begin-of-spill when the message was sent
+=========== ======= ==================================================================
+
+A kind that is not exactly one bit is malformed. It is counted (``MALFORMED``), sets the
+sticky bit ``malformed`` and is otherwise ignored, the resync check included.
+
+Begin-of-spill opens a spill, sets spill time to zero, copies the shadow configuration to
+the active one, and restarts the event-number check. End-of-spill closes the spill. A
+begin-of-spill while a spill is open starts a new spill. Spill state affects configuration
+apply (see Registers) and nothing else: triggers outside a spill are handled as usual.
+
+Event-number check. The first trigger after a core reset or a begin-of-spill sets the
+expected number to its own number plus one. Every later trigger is compared with the
+expected number. A difference sets the ``number_jump`` flag on that event, counts
+(``NUMBER_JUMPS``) and sets the sticky bit. The expected number then becomes that trigger's
+number plus one, modulo 2^24.
+
+Resync check. Once a begin-of-spill has been received since the last reset of either
+domain, every well-formed message, the begin-of-spill itself included, is checked:
+``ref`` must equal ``(spill_time[19:4] - RESYNC_OFFSET) mod 2^16``, with ``spill_time`` the
+message's spill time (zero for a begin-of-spill). A failure counts (``RESYNC_ERRORS``) and
+sets the sticky bit. Every trigger that arrives after a failing message carries the
+``resync_error`` flag, until a message passes the check; the failing trigger itself is not
+flagged.
+
+Triggered operation
+-------------------
+
+A trigger at trigger time ``T`` opens the window ``[T - latency, T - latency + window)`` in
+coarse ticks, modulo 2^16, with the latency and window of the active configuration when the
+trigger is taken. A hit belongs to the window when ``(C_key - start) mod 2^16 < window``,
+where ``C_key`` is the coarse stamp of its key edge. Windows can overlap, and a hit in
+several windows appears in each of those events.
+
+Events leave in trigger order. An event holds the hits of its window from groups 0 to 7 in
+group order, within a group in increasing key order, and hits with equal keys in increasing
+channel order. The per-event hit limit (``HIT_LIMIT``, 0 to 2,047) keeps the first hits in
+that order and discards the rest; the event is then flagged ``truncated``.
+
+The window closes at the later of the trigger's arrival and the moment ``C`` passes the
+window end. The first word of the event leaves within 1 µs of the window closing at the
+rated load (2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency), unless the
+serializer holds ``m_axis_tready_i`` low.
+
+Lost triggers. The trigger FIFO holds 32 requests. A trigger that finds it full is not
+dropped: it becomes part of a lost run, and every trigger of a lost run leaves as an event
+with the ``lost`` flag and no hits, in its place in trigger order, with its own number. A
+run records the first event number, a count, the spill number and the event type. A
+trigger joins the newest open run when its number is the next one and its spill number and
+type match, and when the run has not closed; otherwise a new run opens. A run closes at a
+begin-of-spill, at a number jump, and as soon as the FIFO has room for the run's entry with
+no earlier run waiting. Later triggers then enter the FIFO behind it as usual. Closed runs
+wait in a queue of four and enter the FIFO in order. If that queue is full when a new run
+must open, the trigger is dropped: it is counted (``DROPPED_EVENTS``), sets the sticky bit
+``event_dropped``, and produces no event. This is the only way an event can go missing.
+Lost events carry spill time 0 and window length 0.
+
+Expiry. A request whose window start has fallen more than 24,576 ticks (39.5 µs) behind
+``C`` before its hits are read is expired: it leaves with the ``expired`` flag and with no
+hits, or with the hits read before it expired. This happens only while the output stalls
+or the FIFO is backed up, and it keeps every later event correct however long the stall
+lasts.
+
+Output format
+-------------
+
+Every event is a sequence of 64-bit words: two header words, the hit words, and a trailer.
+Bits 63:60 of every word hold a tag.
+
+Header word 0 (tag ``0xA``):
+
+======= ============ ===========================================================
+Bits    Field        Meaning
+======= ============ ===========================================================
+63:60   tag          ``0xA``
+59      frame        0 for a triggered event
+58:54   type         event type of the trigger
+53:30   number       event number of the trigger
+29:14   spill        spill number of the trigger message
+13:11   reserved     0
+10:0    window       window length in ticks in force for this event (0 if lost)
+======= ============ ===========================================================
+
+Header word 1 (tag ``0xB``):
+
+======= ============ ===========================================================
+Bits    Field        Meaning
+======= ============ ===========================================================
+63:60   tag          ``0xB``
+59:52   flags        request flags, below
+51:32   reserved     0
+31:0    spill time   spill time of the trigger, in ticks (0 if lost)
+======= ============ ===========================================================
+
+Request flags (header word 1, bits 59:52, bit 0 at 52): 0 ``lost``, 1 ``number_jump``,
+2 ``time_invalid``, 3 ``resync_error``, 4 ``no_spill`` (no begin-of-spill since the core
+reset), 5 ``short_frame`` (streaming, not built, 0), 6 and 7 reserved (0).
+
+Hit word (tag ``0x0``):
+
+======= ============ ===========================================================
+Bits    Field        Meaning
+======= ============ ===========================================================
+63:60   tag          ``0x0``
+59:53   channel      channel number, 0 to 127
+52:51   kind         0 LEADING, 1 TRAILING, 2 PAIRED, 3 ORPHAN
+50:39   reserved     0
+38:28   time ticks   ``(C_key - window start) mod 2^16``, 0 to window - 1
+27:19   time fine    fine time of the key edge, 1/16 bin
+18:0    ToT          time-over-threshold in 1/16 bin (PAIRED only, else 0)
+======= ============ ===========================================================
+
+Bits 38:19 together are the hit time relative to the window start in fine units.
+
+Trailer (tag ``0xE``):
+
+======= ============ ===========================================================
+Bits    Field        Meaning
+======= ============ ===========================================================
+63:60   tag          ``0xE``
+59:48   word count   words of the event, both headers and the trailer included
+47:40   loss mask    bit ``g``: a hit of group ``g`` near the window was lost
+39:32   flags        data flags, below
+31:0    CRC          CRC-32 of the event
+======= ============ ===========================================================
+
+Data flags (trailer bits 39:32, bit 0 at 32): 0 ``truncated``, 1 ``incomplete``,
+2 ``expired``, 3 ``ecc_error``, 4 ``status_mismatch``, 5 ``fragment_error``, 6 and 7
+reserved (0).
+
+The CRC is the IEEE CRC-32 (polynomial 0x04C11DB7, reflected input and output, initial value
+0xFFFFFFFF, final XOR 0xFFFFFFFF, the same as zlib's ``crc32``) over every word of the
+event in order, header word 0 first, with the trailer's CRC field taken as zero. Each word
+enters as eight bytes, least significant byte first.
+
+Loss mask. The level-1 buffer marks losses per bucket of 64 ticks, bucket ``b`` holding the
+key times ``64b`` to ``64b + 63``. A hit is lost when its channel's queue is full in the
+group derandomizer or when the ring is full. Bit ``g`` of the loss mask is set when a hit of
+group ``g`` was lost in any bucket that the window touches. The hits of a group whose loss
+bit is clear are complete.
+
+Data flags in detail:
+
+* ``truncated``: the window held more hits than the hit limit.
+* ``incomplete``: the window started behind the oldest time still held in some group's
+  ring (after a latency increase, or after a fast-domain reset). Hits may be missing; every
+  hit present is correct.
+* ``expired``: see Expiry above. Hits may be missing; every hit present is correct.
+* ``ecc_error``: a hit of the window was dropped because its ring entry had a double-bit
+  error.
+* ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
+  engines and the event builder disagreed (an upset or an uncorrectable error). Hits of the
+  affected group may be missing from this event; other events are unaffected.
+
+AXI4-Stream
+-----------
+
+``m_axis_tvalid_o`` and ``m_axis_tdata_o`` are held until ``m_axis_tready_i`` is high.
+``m_axis_tlast_o`` is high on the trailer of each event. The sink can hold ready low for
+any time. While it does, the readout FIFO (256 words), the matching engines' fragment
+FIFOs and the trigger FIFO fill, ``busy_o`` rises, further triggers become lost runs, and
+requests expire, each flagged. No data is corrupted by a stall.
+
+``busy_o`` is asserted when the trigger FIFO's fill, any fragment FIFO's fill or the readout
+FIFO's fill rises above its high threshold, and released when every fill is at or below its
+low threshold (registers ``BUSY_TRIGGER``, ``BUSY_FRAGMENT``, ``BUSY_READOUT``).
+
+Registers
+---------
+
+APB4, 32-bit data, byte addresses, every register 32 bits wide and word aligned. Transfers
+complete with ``pready_o`` high in the access phase (no wait states). ``pprot_i`` is ignored.
+A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, and the checks
+below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an unmapped
+address, on a write to a read-only register, on a write of a value outside the range given
+below, and on a ``CTRL.APPLY`` while a spill is open. Reserved bits read as 0 and ignore
+writes.
+
+Configuration has a shadow copy, which software writes, and an active copy, which the
+units use. The shadow is copied to the active copy at every begin-of-spill, or at once by
+``CTRL.APPLY`` while no spill is open. A trigger carries the window and hit limit in force
+when it is taken, so events pending at a begin-of-spill finish unchanged. The active copy
+of each configuration register reads at its address plus 0x100.
+
+=========== ================== ====== ============== ==========================================
+Address     Name               Access Reset          Fields
+=========== ================== ====== ============== ==========================================
+0x000       ID                 RO     0x52544443     identifier
+0x004       VERSION            RO     0x00010000     version
+0x008       CTRL               W1     0              0 APPLY, 1 CLEAR_COUNTERS; reads 0
+0x00C       STATUS             RO     see below      0 spill_open, 1 time_valid, 2 busy,
+                                                     3 shadow_pending, 4 irq
+0x010       STICKY             W1C    0              sticky error bits, below
+0x014       IRQ_MASK           RW     0              one enable per sticky bit
+0x018       RATE_GATE          RW     311,040        rate gate in core cycles (1 ms), >= 1
+0x020       LATENCY            RW     7,963          13:0 latency in ticks, 16 to 15,926
+0x024       WINDOW             RW     62             10:0 window in ticks, 1 to 1,991
+0x028       HIT_LIMIT          RW     2,047          10:0 hits per event, 0 to 2,047
+0x02C       ORPHAN_TIMEOUT     RW     249            9:0 ticks, 1 to 1,023
+0x030       RESYNC_OFFSET      RW     0              15:0 reference ticks
+0x034       BUSY_TRIGGER       RW     24 / 8         25:16 high, 9:0 low; low <= high <= 32
+0x038       BUSY_FRAGMENT      RW     48 / 16        25:16 high, 9:0 low; low <= high <= 64
+0x03C       BUSY_READOUT       RW     192 / 64       25:16 high, 9:0 low; low <= high <= 256
+0x120-0x13C ACTIVE copies      RO                    active values of 0x020 to 0x03C
+0x200+4n    counter n          RO     0              32-bit, saturating, below
+0x400+4c    CHAN_CFG[c]        RW     0x00000014     0 enable, 2:1 mode, 8:3 dead time,
+                                                     15:9 glitch width
+0x500+4c    CHAN_CFG active    RO                    active value of CHAN_CFG[c]
+0x600+4c    CHAN_HITS[c]       RO     0              hits of channel c in the last full gate
+0x800+4c    CHAN_LOSSES[c]     RO     0              hits of channel c lost, saturating
+=========== ================== ====== ============== ==========================================
+
+``CHAN_CFG`` fields: ``enable`` (reset 0); ``mode`` 0 LEADING, 1 TRAILING, 2 PAIRED (reset),
+3 OFF; ``dead time`` 2 to 63 ticks (reset 2); ``glitch width`` 0 to 64 bins (reset 0).
+``shadow_pending`` is set by any write of shadow configuration and cleared when the shadow is
+copied to the active set. ``time_valid`` is low after a fast-domain reset until the next
+begin-of-spill.
+
+Counters (index ``n``; counters are cleared by ``CTRL.CLEAR_COUNTERS``):
+
+=== ===================== ====================================================================
+n   Name                  Counts
+=== ===================== ====================================================================
+0   TRIGGERS              well-formed trigger messages
+1   MALFORMED             messages with a malformed kind
+2   NUMBER_JUMPS          triggers flagged ``number_jump``
+3   RESYNC_ERRORS         messages that failed the resync check
+4   LOST_TRIGGERS         triggers that became part of a lost run
+5   DROPPED_EVENTS        triggers dropped because the run queue was full
+6   EXPIRED               requests that expired
+7   GLITCHES              pulses dropped by the glitch filter
+8   DEAD_TIME_DROPS       pulses dropped by dead time
+9   UNPAIRED_TRAILING     falling edges dropped in paired mode
+10  ORPHANS               orphan hits
+11  QUEUE_LOSSES          hits lost at a full derandomizer queue
+12  RING_LOSSES           hits lost at a full ring
+13  ECC_CORRECTED         single-bit errors corrected in any RAM
+14  ECC_UNCORRECTABLE     double-bit errors detected in any RAM
+15  TMR_DISAGREE          cycles in which any triplicated register disagreed
+16  EVENTS                events completed by the event builder
+17  TRUNCATED             events flagged ``truncated``
+18  STATUS_ERRORS         events flagged ``status_mismatch`` or ``fragment_error``
+=== ===================== ====================================================================
+
+Sticky bits (``STICKY`` and ``IRQ_MASK``): 0 ``malformed``, 1 ``number_jump``,
+2 ``resync_error``, 3 ``trigger_lost``, 4 ``event_dropped``, 5 ``hit_lost``,
+6 ``ecc_corrected``, 7 ``ecc_uncorrectable``, 8 ``tmr_disagree``, 9 ``expired``,
+10 ``truncated``, 11 ``time_invalid``, 12 ``status_error``. Each is set by the event that
+increments the counter of the same name (``hit_lost`` by queue and ring losses,
+``time_invalid`` by a fast-domain reset). ``irq_o`` is high while any sticky bit is set whose
+mask bit is set.
+
+Per-channel monitors. ``CHAN_HITS[c]`` holds the number of hits of channel ``c`` that entered
+the level-1 buffer stage during the last complete gate of ``RATE_GATE`` core cycles.
+``CHAN_LOSSES[c]`` counts the channel's hits lost at a full queue or a full ring.
+
+Requests that meet
+------------------
+
+* A sticky bit set by hardware in the cycle in which software clears it stays set.
+* A counter increment in the cycle of ``CLEAR_COUNTERS`` is lost; the counter reads 0.
+* A shadow write in the same cycle as a begin-of-spill copy takes effect at the next copy;
+  the copy uses the shadow value before the write.
+* A trigger and a begin-of-spill never meet, because a message has one kind. A trigger on
+  the core cycle right after a begin-of-spill uses the new active configuration.
+* A trigger that arrives in the cycle in which a FIFO entry is freed may enter or become
+  lost; either way it leaves as an event with its own number, flagged if lost. The order is
+  free.
+* Hits on several channels with the same key leave in channel order.
+* A ring write and a matching read in the same cycle: the write goes first and the read
+  waits one cycle. Two matching engines never share a ring.
+
+Errors
+------
+
+============================== =============================== ================ ==============
+Case                           Event flag                      Counter          Sticky bit
+============================== =============================== ================ ==============
+malformed message kind         none                            MALFORMED        malformed
+event-number jump              ``number_jump``                 NUMBER_JUMPS     number_jump
+resync check failed            ``resync_error`` on later       RESYNC_ERRORS    resync_error
+trigger FIFO full              ``lost``                        LOST_TRIGGERS    trigger_lost
+run queue full                 event missing                   DROPPED_EVENTS   event_dropped
+glitch                         none                            GLITCHES         none
+dead time                      none                            DEAD_TIME_DROPS  none
+unpaired trailing edge         none                            UNPAIRED_TRAILING none
+orphan                         hit kind ORPHAN                 ORPHANS          none
+derandomizer queue full        loss mask bit                   QUEUE_LOSSES     hit_lost
+ring full                      loss mask bit                   RING_LOSSES      hit_lost
+single-bit RAM error           none (corrected)                ECC_CORRECTED    ecc_corrected
+double-bit ring error          ``ecc_error``                   ECC_UNCORRECTABLE ecc_uncorrectable
+double-bit readout FIFO error  none (word sent as read)        ECC_UNCORRECTABLE ecc_uncorrectable
+triplicated register upset     none (corrected)                TMR_DISAGREE     tmr_disagree
+request expired                ``expired``                     EXPIRED          expired
+hit limit reached              ``truncated``                   TRUNCATED        truncated
+window behind freed point      ``incomplete``                  none             none
+internal bookkeeping error     ``status_mismatch`` /           STATUS_ERRORS    status_error
+                               ``fragment_error``
+fast-domain reset              ``time_invalid`` until BOS      none             time_invalid
+============================== =============================== ================ ==============
+
+Resets
+------
+
+Each domain has its own asynchronous active-low reset. Assertion reaches the logic within
+a few cycles of its own clock, after the other domain has stopped taking signals from it,
+and release is synchronous. Both clocks must run during a reset. No port accepts a transfer
+while the logic behind it is in reset: ``pready_o`` and ``m_axis_tvalid_o`` are low during a
+core reset, ``timing_valid_i`` is ignored during a core reset, and ``tap_valid_i`` is ignored
+during a fast reset.
+
+Core-domain reset alone. Configuration returns to its reset values, and every queue and ring
+is emptied: pending requests, hits and events are dropped, and an event in progress on
+AXI4-Stream is cut off without ``tlast``. A sink must discard a partial event when the next
+word is header word 0. Capture keeps decoding, so tracked levels stay correct, but it
+delivers nothing until the reset ends. The first APB access and the first timing message
+after the reset ends are taken normally.
+
+Fast-domain reset alone. The coarse counter and the tracked levels restart at zero, and
+``coarse_tag_o`` shows 0 during the reset. The core marks time as invalid and sets the
+sticky bit ``time_invalid``. The rings are emptied. Events whose requests were already taken
+finish, flagged ``incomplete`` where hits may be missing. Every trigger taken while time is
+invalid leaves as an event with the ``time_invalid`` flag and no hits. Time becomes valid at
+the next begin-of-spill.
+
+Not built
+---------
+
+Calibration, the streaming framer, and the ``short_frame`` and ``frame`` fields that belong to
+it are not built yet. All fine times follow the uncalibrated rule.
