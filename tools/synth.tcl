@@ -1,0 +1,43 @@
+# Synthesize a build on the ASAP7 slow corner and report the worst slack per clock
+#
+# usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR
+
+lassign $argv top filelist sdc out
+file mkdir $out
+
+# Read the slow-corner standard cells, then the RAM macros
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach group {AO INVBUF OA SIMPLE} {
+  read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
+}
+read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+foreach macro [glob -nocomplain $lib_dir/fakeram*.lib] {
+  read_liberty $macro
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Keep register polarity so the netlist compares with the RTL
+set_design_rules -same_polarity
+
+# Read the design and its constraints
+set sources {}
+set list_file [open $filelist]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line] || [string match "+*" $line]} {
+    continue
+  }
+  lappend sources [file join [file dirname $filelist] $line]
+}
+close $list_file
+read_rtl -top $top -include [file dirname $filelist] {*}$sources
+link_design $top
+read_sdc $sdc
+
+set_thread_count 8
+synthesize
+write_netlist $out/$top.v
+report_design_area
+report_worst_slack -max
+report_worst_slack -min
+report_checks -group_path_count 3 -format end

@@ -1,0 +1,10 @@
+# Commands of the simulator, synthesis and equivalence tools
+#
+# Poppy simulates, gatesyn elaborates and synthesizes. See tools/README.rst.
+
+SIM_TEST := tools/run-test.sh
+
+# Elaboration check of the shipped build; macro models are trusted black boxes
+ELAB = tools/elab.sh $(TOP) $(FILELIST) $(BUILD_DIR)/elab
+
+SYNTH = tools/synth.sh $(TOP) $(FILELIST) $(BUILD_DIR)/synth
