@@ -1,0 +1,154 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. A second review of the plan followed later.
+Each finding below gives the failing case, its severity, the fix now in the design and the
+test or run that covers it. A finding whose covering test is not yet in the suite says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 26 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Latency 16, window 40. A paired channel holds the watermark at its open leading
+       edge. When the trailing edge comes, the watermark jumps while in-window hits are
+       still in the merge and fine-time pipeline, so the engine reaches the ring head without
+       them and the event leaves empty and unflagged. A 16-channel burst through the merge
+       does the same.
+     - silent data loss
+     - The watermark travels in-band with the hits, and only the value past the ring's
+       write port drives the index, age-out and matching.
+     - TBD
+   * - DR-2
+     - Glitch width 8 bins. A leading edge held by the glitch filter, or delayed eight cycles
+       by the macro, lands below a watermark computed from now minus a fixed capture
+       latency, out of order and missing from its event.
+     - data loss, unsorted ring
+     - Each channel contributes the smallest of its open leading edge, its oldest queued key
+       and now - CAPTURE_BOUND, which covers the macro delay, the largest glitch width and
+       the pipeline. The glitch width register is bounded to 64 bins.
+     - TBD
+   * - DR-3
+     - A 0.5 ns glitch sets taps 10 to 19 of a low channel. Counting taps at the old level
+       reports one edge and flips the tracked level, so every later edge on the channel
+       decodes with inverted polarity.
+     - persistent data corruption
+     - The end level comes from a majority vote on the last three taps. A snapshot that
+       ends at its start level but is not uniform holds two edges, found by pair encoders
+       on each side.
+     - TBD
+   * - DR-4
+     - A paired channel holds the watermark at tick 1000 with no trigger pending. At now =
+       1080, age-out targets a bucket whose index entry is not yet written, so the tail loads
+       a stale address and the ring reads as full.
+     - spurious loss, corrupt tail
+     - The age-out bound is also limited by the ring watermark.
+     - TBD
+   * - DR-5
+     - Streaming with 1,000-tick frames at latency 16. A frame requested at its start is
+       duplicated across a begin-of-spill inside it, and one requested at its end has lost
+       most hits to age-out.
+     - duplication or routine loss
+     - Frames are requested at their end, the open frame's start holds age-out back, and
+       begin-of-spill ends the open frame as a flagged short frame.
+     - not covered: the streaming framer is not built
+   * - DR-6
+     - The serializer holds ready low for 64 µs at latency 7,963. A queued request is never
+       reached, so it never expires. Its window start wraps past half the counter range and
+       it is later served with hits from 105 µs later, unflagged.
+     - data corruption
+     - Every request carries its arrival time, and a sweep sets a sticky expired bit long
+       before the counter range turns. Expired requests are skipped, status writes never
+       wait, and age-out never holds data older than now - EXPIRY_TICKS.
+     - TBD
+   * - DR-7
+     - With the trigger FIFO full, a run of lost triggers of spill 7 is pending when
+       begin-of-spill 8 arrives, and the run record has no spill number. A number jump
+       inside a run relabels the triggers after it.
+     - misnumbered events
+     - The run record latches spill number and event type and closes at begin-of-spill and
+       at any number jump. Closed runs wait in order in a run queue.
+     - TBD
+   * - DR-8
+     - An upset flips bit 0 of group 3's read position in the trigger FIFO, so group 3 skips
+       a request and every later event carries group 3's hits from the next trigger, with a
+       good CRC and no flag.
+     - silent data corruption
+     - Every pointer and counter that sequences events or addresses a ring or FIFO is
+       triplicated. Status entries carry low event-number bits, and the builder flags a
+       mismatch.
+     - TBD
+   * - DR-9
+     - Streaming at 2 MHz per channel with 64-tick frames needs 37.3 output cycles per
+       32-cycle frame, so the rings overflow at the rated rate.
+     - flagged loss at rated load
+     - Fragment ends and group errors move to status entries, so an empty group costs no
+       cycle, and the shortest frame is 128 ticks.
+     - not covered: the streaming framer is not built
+   * - DR-10
+     - With 2^16 random-phase hits and bin widths off by up to 32%, about half the channels
+       exceed 0.1 bin of residual INL from counting statistics alone.
+     - target at the statistical floor
+     - No design change beats counting statistics at this number of hits. The target
+       stands, and the report gives measured worst and median channels and the design's
+       own rounding error separately.
+     - not covered: calibration is not built
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 26 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - At 2 MHz triggers and a 3.2 µs window the trigger FIFO fills and a lost run opens. A
+       run closed only at begin-of-spill or a number jump, so every later trigger of the
+       spill joined it although the FIFO drained.
+     - loss of a whole spill
+     - A run also closes as soon as the FIFO has room for its entry and no earlier run
+       waits. Later triggers enter the FIFO behind it.
+     - TBD
+   * - SR-2
+     - One domain's reset alone clears its crossing flops at an arbitrary moment, so the
+       other domain, not in reset, samples a changing value and can go metastable or take a
+       torn coarse count.
+     - state corruption
+     - The reset control first blocks the crossing signals in the receiving domain, then
+       asserts the internal reset from a flop on the resetting domain's clock.
+     - TBD
+   * - SR-3
+     - Synthesis can merge the three copies of a triplicated register, since they have the
+       same inputs, and every planned check would still pass.
+     - upsets uncorrected
+     - The copies carry keep attributes, synthesis is told to preserve them, and the
+       synthesized netlist is checked for three copies.
+     - TBD
+   * - SR-4
+     - The coarse counters were outside the triplicated set. An upset in bit 12 stamps every
+       later hit 4,096 ticks wrong until a reset.
+     - persistent data corruption
+     - The time base's coarse, now and spill counters are triplicated and voted, and each
+       group's copy of the coarse count is reloaded every cycle from the voted count.
+     - TBD
+   * - SR-5
+     - An uncorrectable status entry leaves the builder without a fragment length, so a
+       group's hits shift into the wrong events from then on.
+     - silent data corruption
+     - Every fragment word carries the low event-number bits of its request. The builder
+       finds fragment ends from them, discards stale hits and flags only the affected event.
+     - TBD

@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+# Draw deliberate test bugs (mutants) into dv/mutants/mutants.tsv
+#
+# usage: draw.sh COUNT SEED
+# Lines are drawn with shuf across the RTL of the units in dv/mutants/units.tsv, half of
+# them in control logic. Each line gets the first operator of the fixed list below that
+# applies to it. Rows already in the table stay; new draws only add rows.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+count=${1:-30}
+seed=${2:-2026}
+table=dv/mutants/mutants.tsv
+units=dv/mutants/units.tsv
+
+# Fixed operator list: pattern@@replacement (sed -E syntax), applied once on the line
+operators=(
+  ' == @@ != '
+  ' != @@ == '
+  ' && @@ || '
+  ' \|\| @@ \&\& '
+  ' < @@ >= '
+  ' >= @@ < '
+  ' \+ @@ - '
+  ' - @@ + '
+  "1'b1@@1'b0"
+  "1'b0@@1'b1"
+  '\(!@@('
+  ' & @@ | '
+  ' \| @@ \& '
+  '~@@'
+)
+
+# List candidate lines as file:line:class, skipping declarations, comments and checks
+candidates() {
+  local unit file
+  while IFS=$'\t' read -r unit glob test; do
+    [[ "$unit" =~ ^# ]] && continue
+    for file in $glob; do
+      awk -v f="$file" -v u="$unit" '
+        /^\s*\/\// || /^\s*(`|import|localparam|parameter|typedef|input|output|logic|module|endmodule|end|begin|else|case|default)\b/ { next }
+        /assert|cover|\$error|\$fatal|\$display|RBT_ASSERT|RBT_COVER/ { next }
+        !/(==|!=|&&|\|\||<|>=| \+ | - |1'\''b[01]|\(!| & | \| |~)/ { next }
+        { cls = ($0 ~ /(if \(|\?|valid|ready|push|pop|full|empty|state|_en|grant|req|last|first|start|stop|done|clear|flush)/) ? "control" : "data"
+          print u "\t" f "\t" FNR "\t" cls }' "$file"
+    done
+  done <"$units"
+}
+
+pick() {
+  local class=$1 n=$2
+  candidates | awk -F'\t' -v c="$class" '$4 == c' |
+    shuf -n "$n" --random-source=<(yes "$seed-$class")
+}
+
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
+next_id=$(($(wc -l <"$table")))
+
+{
+  pick control $((count / 2))
+  pick data $((count - count / 2))
+} | while IFS=$'\t' read -r unit file line class; do
+  text=$(sed -n "${line}p" "$file")
+  for op in "${operators[@]}"; do
+    pattern=${op%@@*}
+    replacement=${op#*@@}
+    if grep -qE -- "$pattern" <<<"$text"; then
+      new=$(sed -E "s/$pattern/$replacement/" <<<"$text")
+      [ "$new" != "$text" ] || continue
+      test=$(awk -F'\t' -v u="$unit" '$1 == u { print $3 }' "$units")
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" \
+        "$(sed -E 's/^\s+//' <<<"$text")" "$(sed -E 's/^\s+//' <<<"$new")" "$test" >>"$table"
+      next_id=$((next_id + 1))
+      break
+    fi
+  done
+done
+echo "$((next_id - 1)) rows in $table"

@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Run the test list
+#
+# usage: run_tests.sh [REGEX]   (JOBS sets parallel runs, SIM_TEST the runner)
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+pattern=${1:-.}
+jobs=${JOBS:-$(nproc)}
+runner=${SIM_TEST:?SIM_TEST names the simulator runner}
+build=${BUILD_DIR:-build}
+export BUILD_DIR=$build
+mkdir -p "$build/sim"
+
+# Collect the selected tests
+mapfile -t lines < <(cat dv/lists/*.list | grep -vE '^\s*(#|$)' | awk -v p="$pattern" '$1 ~ p')
+total=${#lines[@]}
+if [ "$total" -eq 0 ]; then
+  echo "no test matches '$pattern'"
+  exit 1
+fi
+echo "running $total tests, $jobs at a time"
+
+# Run one line and record its verdict
+run_one() {
+  local name filelist top seed dut
+  read -r name filelist top seed dut plusargs <<<"$1"
+  local start=$SECONDS
+  if timeout "${TEST_TIMEOUT:-1200}" "$runner" "$name" "$filelist" "$top" "$seed" "$dut" $plusargs; then
+    echo pass >"$BUILD_DIR/sim/$name/verdict"
+  else
+    echo fail >"$BUILD_DIR/sim/$name/verdict"
+  fi
+  echo "  $(cat "$BUILD_DIR/sim/$name/verdict") $name ($((SECONDS - start)) s)"
+}
+export -f run_one
+export runner
+
+printf '%s\n' "${lines[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+
+# Tally against the known-issue list
+passed=0
+failed=0
+unexpected=0
+known_names=$(grep -vE '^\s*(#|$)' dv/known_issues.list 2>/dev/null | awk '{print $1}')
+for line in "${lines[@]}"; do
+  name=${line%% *}
+  verdict=$(cat "$build/sim/$name/verdict" 2>/dev/null || echo fail)
+  if [ "$verdict" = pass ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    if grep -qx "$name" <<<"$known_names"; then
+      echo "known issue: $name (log in $build/sim/$name/log)"
+    else
+      echo "FAILED: $name (log in $build/sim/$name/log)"
+      unexpected=$((unexpected + 1))
+    fi
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$unexpected" -eq 0 ]
