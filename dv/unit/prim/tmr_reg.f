@@ -1,0 +1,2 @@
+-F ../../../rtl/rbt_prim.f
+tb_rbt_tmr_reg.sv
