@@ -1,0 +1,612 @@
+// Derandomizer and fine-time stage testbench
+
+`timescale 1ps / 1ps
+
+module tb_rbt_derandomizer;
+  import rbt_pkg::*;
+
+  localparam int CHANNELS = GROUP_CHANNELS;
+  localparam longint BOUND = longint'(CAPTURE_BOUND);
+  localparam longint WRAP = longint'(1) << COARSE_W;
+  localparam int MAX_CYCLES = 200000;
+  localparam int LATEST = -2;
+
+  // one edge as the stimulus knows it, in absolute bins
+  typedef struct {
+    longint stamp;
+    bit     rising;
+    longint ready;
+  } stim_edge_t;
+
+  // one expected hit, keyed by absolute key and slice
+  typedef struct {
+    hit_kind_e kind;
+    longint    tot;
+    int        fine;
+  } expect_t;
+
+  // DUT ports
+  logic                              clk;
+  logic                              rst_n;
+  logic                              flush;
+  edge_lane_t    [CHANNELS-1:0][1:0] lanes;
+  chan_cfg_t     [CHANNELS-1:0]      cfg;
+  orphan_t                           timeout;
+  coarse_t                           now;
+  logic                              raw_hit_valid;
+  logic                              raw_loss_valid;
+  raw_hit_t                          raw_hit;
+  coarse_t                           raw_watermark;
+  logic          [CHANNELS-1:0]      orphan_pulse;
+  logic          [CHANNELS-1:0]      unpaired_pulse;
+  logic          [CHANNELS-1:0]      loss_pulse;
+  logic                              tmr_error;
+  logic                              lookup_valid;
+  slice_t                            lookup_slice;
+  pos_t                              lookup_lead_pos;
+  pos_t                              lookup_trail_pos;
+  group_stream_t                     stream;
+
+  // stimulus and model state
+  stim_edge_t                        edges            [CHANNELS] [$];
+  int                                next_edge        [CHANNELS];
+  expect_t                           expected         [longint];
+  longint                            marks            [longint];
+  int                                model_orphans    [CHANNELS];
+  int                                model_unpaired   [CHANNELS];
+  int                                seen_orphans     [CHANNELS];
+  int                                seen_unpaired    [CHANNELS];
+  int                                seen_losses      [CHANNELS];
+  longint                            now_abs;
+  longint                            start_tick;
+  longint                            last_tick;
+  longint                            last_item;
+  longint                            watermark_abs;
+  bit                                watermark_seen;
+  bit                                allow_loss;
+  int                                cycle;
+  int                                hits_seen;
+  int                                marks_seen;
+  int                                errors;
+  string                             scenario;
+  int                                timeout_ticks;
+  longint                            burst_first;
+  longint                            burst_last;
+  int                                burst_hits;
+  longint                            burst_key_limit;
+
+  rbt_derandomizer u_derandomizer (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .flush_i            (flush),
+      .lanes_i            (lanes),
+      .cfg_i              (cfg),
+      .orphan_timeout_i   (timeout),
+      .now_i              (now),
+      .hit_valid_o        (raw_hit_valid),
+      .loss_valid_o       (raw_loss_valid),
+      .hit_o              (raw_hit),
+      .watermark_o        (raw_watermark),
+      .orphan_o           (orphan_pulse),
+      .unpaired_trailing_o(unpaired_pulse),
+      .queue_loss_o       (loss_pulse),
+      .tmr_error_o        (tmr_error)
+  );
+
+  rbt_fine_time u_fine_time (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .flush_i            (flush),
+      .hit_valid_i        (raw_hit_valid),
+      .loss_valid_i       (raw_loss_valid),
+      .hit_i              (raw_hit),
+      .watermark_i        (raw_watermark),
+      .lookup_valid_o     (lookup_valid),
+      .lookup_slice_o     (lookup_slice),
+      .lookup_lead_pos_o  (lookup_lead_pos),
+      .lookup_trail_pos_o (lookup_trail_pos),
+      .lookup_lead_fine_i ('0),
+      .lookup_trail_fine_i('0),
+      .stream_o           (stream)
+  );
+
+  initial clk = 1'b0;
+  always #1607.5 clk = ~clk;
+
+  // ---------------------------------------------------------------- stimulus
+
+  // Add one edge with a delivery delay of 2 to CAPTURE_BOUND - 6 ticks, or with
+  // LATEST at the last cycle the bound allows (now is always even)
+  function automatic void add_edge(int c, longint stamp, bit rising, int delay = -1);
+    stim_edge_t e;
+    if (delay == LATEST) delay = CAPTURE_BOUND - int'((stamp / 32) % 2);
+    if (delay < 0) delay = int'($urandom_range(2, CAPTURE_BOUND - 6));
+    e.stamp  = stamp;
+    e.rising = rising;
+    e.ready  = stamp / 32 + delay;
+    if (edges[c].size() != 0 && edges[c][$].stamp >= stamp) begin
+      $fatal(1, "stimulus: channel %0d edges out of order", c);
+    end
+    edges[c].push_back(e);
+    if (stamp / 32 > last_tick) last_tick = stamp / 32;
+  endfunction
+
+  // Add a pulse; rising and falling stamp are absolute
+  function automatic void add_pulse(int c, longint rise, longint fall, int delay = -1);
+    add_edge(c, rise, 1'b1, delay);
+    add_edge(c, fall, 1'b0, delay);
+  endfunction
+
+  // Add a train of pulses obeying the minimum dead time, returns the last tick
+  function automatic longint add_train(int c, longint tick, int count, int gap_min, int gap_max,
+                                       int width_min, int width_max);
+    longint rise;
+    longint fall;
+    for (int k = 0; k < count; k++) begin
+      rise = tick * 32 + $urandom_range(0, 31);
+      fall = rise + $urandom_range(width_min, width_max);
+      add_pulse(c, rise, fall);
+      tick = fall / 32 + 1;
+      if (tick < rise / 32 + 2) tick = rise / 32 + 2;
+      tick += $urandom_range(gap_min, gap_max);
+    end
+    return tick;
+  endfunction
+
+  function automatic void set_channel(int c, edge_mode_e mode, bit enable = 1'b1);
+    cfg[c]           = '0;
+    cfg[c].mode      = mode;
+    cfg[c].enable    = enable;
+    cfg[c].dead_time = 6'd2;
+  endfunction
+
+  function automatic edge_mode_e random_mode();
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1, 2: return MODE_LEADING;
+      3, 4:    return MODE_TRAILING;
+      9:       return MODE_OFF;
+      default: return MODE_PAIRED;
+    endcase
+  endfunction
+
+  // Scenario: random modes and pulses on every channel
+  task automatic build_random();
+    timeout_ticks = $urandom_range(8, 300);
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_channel(c, random_mode(), $urandom_range(0, 15) != 0);
+      void'(add_train(
+          c,
+          start_tick + $urandom_range(
+              0, 40
+          ),
+          $urandom_range(
+              20, 50
+          ),
+          0,
+          60,
+          1,
+          (timeout_ticks + 40) * 32
+      ));
+    end
+  endtask
+
+  // Scenario: all channels fire eight pulses at once at the shortest dead time
+  task automatic build_burst();
+    timeout_ticks = 200;
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_channel(c, (c % 3 == 0) ? MODE_PAIRED : MODE_LEADING);
+      void'(add_train(c, start_tick, CHAN_QUEUE_DEPTH, 0, 0, 1, 24));
+    end
+    burst_key_limit = last_tick + 4;
+  endtask
+
+  // Scenario: coincident pulses on every channel, delivered at once, so that
+  // keys ahead of now - CAPTURE_BOUND leave while other channels are idle
+  task automatic build_coincident();
+    longint tick;
+    longint rise;
+    timeout_ticks = 20;
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_channel(c, (c % 3 == 0) ? MODE_PAIRED : (c % 3 == 1) ? MODE_LEADING : MODE_TRAILING);
+    end
+    tick = start_tick;
+    for (int k = 0; k < 40; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if ($urandom_range(0, 3) != 0) begin
+          rise = tick * 32 + $urandom_range(0, 31);
+          add_pulse(c, rise, rise + $urandom_range(1, 40), 2);
+        end
+      end
+      tick += $urandom_range(4, 60);
+    end
+  endtask
+
+  // Scenario: trailing edges exactly at the timeout and one tick past it
+  task automatic build_orphan();
+    longint rise;
+    longint tick;
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_channel(c, MODE_PAIRED);
+      tick = start_tick + c;
+      for (int k = 0; k < 6; k++) begin
+        rise = tick * 32 + $urandom_range(0, 31);
+        case ((c + k) % 4)
+          // at the timeout, delivered as late as allowed: paired
+          0: begin
+            add_edge(c, rise, 1'b1);
+            add_edge(c, (rise / 32 + timeout_ticks) * 32 + $urandom_range(0, 31), 1'b0, LATEST);
+          end
+          // one tick past: orphan and an unpaired trailing edge, delivered late
+          1:
+          add_pulse(c, rise, (rise / 32 + timeout_ticks + 1) * 32 + $urandom_range(0, 31),
+                    CAPTURE_BOUND - 6);
+          // one tick past, delivered at once
+          2: add_pulse(c, rise, (rise / 32 + timeout_ticks + 1) * 32 + $urandom_range(0, 31), 2);
+          // at the timeout, first bin to last bin
+          default: add_pulse(c, rise / 32 * 32, (rise / 32 + timeout_ticks) * 32 + 31);
+        endcase
+        tick = edges[c][$].stamp / 32 + 2 + $urandom_range(0, 5);
+      end
+      // a last leading edge with no trailing edge leaves on the timer
+      add_edge(c, (tick + 3) * 32 + $urandom_range(0, 31), 1'b1);
+    end
+  endtask
+
+  // Scenario: trailing edges with no leading edge, and channels that ignore edges
+  task automatic build_unpaired();
+    longint tick;
+    timeout_ticks = 50;
+    for (int c = 0; c < CHANNELS; c++) begin
+      case (c % 4)
+        0: set_channel(c, MODE_PAIRED);
+        1: set_channel(c, MODE_OFF);
+        2: set_channel(c, MODE_PAIRED, 1'b0);
+        default: set_channel(c, MODE_PAIRED);
+      endcase
+      tick = start_tick + c;
+      // the channel starts high, as after a reset inside a pulse
+      add_edge(c, tick * 32 + $urandom_range(0, 31), 1'b0);
+      tick = add_train(c, tick + 2, 4, 0, 10, 1, 20 * 32);
+      // a long pulse: orphan, then its trailing edge counts as unpaired
+      add_pulse(c, tick * 32 + 3, (tick + timeout_ticks + 20) * 32 + 9);
+      void'(add_train(c, tick + timeout_ticks + 23, 3, 0, 10, 1, 20 * 32));
+    end
+  endtask
+
+  // Scenario: sixteen channels at the highest rate overflow their queues
+  task automatic build_overflow();
+    timeout_ticks = 100;
+    allow_loss = 1'b1;
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_channel(c, (c % 4 == 3) ? MODE_TRAILING : MODE_LEADING);
+      void'(add_train(c, start_tick, 40, 0, 0, 1, 20));
+    end
+  endtask
+
+  // Scenario: a paired channel holds the watermark at its open edge while a
+  // sixteen-channel burst is in the merge, then its trailing edge arrives late
+  task automatic build_dr1();
+    longint hold;
+    timeout_ticks = 200;
+    hold = start_tick + 10;
+    set_channel(0, MODE_PAIRED);
+    add_edge(0, hold * 32 + 5, 1'b1);
+    add_edge(0, (hold + 40) * 32 + 17, 1'b0, LATEST);
+    void'(add_train(0, hold + 44, 3, 0, 4, 1, 40));
+    for (int c = 1; c < CHANNELS; c++) begin
+      set_channel(c, (c % 2 == 0) ? MODE_PAIRED : MODE_LEADING);
+      void'(add_train(c, hold - 6, CHAN_QUEUE_DEPTH - 1, 0, 0, 1, 30));
+      void'(add_train(c, hold + 38, 2, 0, 2, 1, 30));
+    end
+  endtask
+
+  // -------------------------------------------------------------------- model
+
+  function automatic longint item_id(longint stamp, int slice);
+    return stamp * CHANNELS + slice;
+  endfunction
+
+  function automatic void expect_hit(int c, longint stamp, hit_kind_e kind, longint tot);
+    expect_t e;
+    e.kind = kind;
+    e.tot  = tot;
+    e.fine = int'(stamp % 32) * 16 + 8;
+    if (expected.exists(item_id(stamp, c))) $fatal(1, "model: duplicate key on channel %0d", c);
+    expected[item_id(stamp, c)] = e;
+  endfunction
+
+  // Pairing rules applied to each channel's edge list
+  function automatic void run_model();
+    bit     open;
+    longint open_bins;
+    bit     enabled;
+    for (int c = 0; c < CHANNELS; c++) begin
+      open    = 1'b0;
+      enabled = cfg[c].enable && cfg[c].mode != MODE_OFF;
+      for (int k = 0; k < edges[c].size(); k++) begin
+        if (edges[c][k].rising) begin
+          if (enabled && cfg[c].mode == MODE_LEADING) begin
+            expect_hit(c, edges[c][k].stamp, KIND_LEADING, 0);
+          end else if (enabled && cfg[c].mode == MODE_PAIRED) begin
+            if (open) begin
+              expect_hit(c, open_bins, KIND_ORPHAN, 0);
+              model_orphans[c]++;
+            end
+            open      = 1'b1;
+            open_bins = edges[c][k].stamp;
+          end
+        end else if (open) begin
+          if (edges[c][k].stamp / 32 - open_bins / 32 <= timeout_ticks) begin
+            expect_hit(c, open_bins, KIND_PAIRED, (edges[c][k].stamp - open_bins) * 16);
+          end else begin
+            expect_hit(c, open_bins, KIND_ORPHAN, 0);
+            model_orphans[c]++;
+            model_unpaired[c]++;
+          end
+          open = 1'b0;
+        end else if (enabled && cfg[c].mode == MODE_TRAILING) begin
+          expect_hit(c, edges[c][k].stamp, KIND_TRAILING, 0);
+        end else if (enabled && cfg[c].mode == MODE_PAIRED) begin
+          model_unpaired[c]++;
+        end
+      end
+      if (open) begin
+        expect_hit(c, open_bins, KIND_ORPHAN, 0);
+        model_orphans[c]++;
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------- checking
+
+  function automatic longint unwrap(coarse_t value);
+    return now_abs - ((now_abs - longint'(value)) % WRAP + WRAP) % WRAP;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Check one output beat against the model and the stream rules
+  function automatic void check_beat();
+    longint  coarse;
+    longint  stamp;
+    longint  id;
+    longint  wm;
+    expect_t e;
+    if (stream.hit_valid && stream.loss_valid) fail("hit and loss mark in one beat");
+    if (stream.hit_valid || stream.loss_valid) begin
+      coarse = unwrap(stream.hit.key.coarse);
+      stamp  = coarse * 32 + longint'(stream.hit.key.pos);
+      id     = item_id(stamp, int'(stream.hit.slice));
+      if (id <= last_item) begin
+        fail($sformatf(
+             "order: slice %0d key %0d after key %0d slice %0d",
+             stream.hit.slice,
+             stamp,
+             last_item / CHANNELS,
+             last_item % CHANNELS
+             ));
+      end
+      last_item = id;
+      if (watermark_seen && coarse < watermark_abs) begin
+        fail($sformatf(
+             "slice %0d coarse %0d behind watermark %0d", stream.hit.slice, coarse, watermark_abs));
+      end
+      if (!expected.exists(id)) begin
+        fail($sformatf(
+             "unexpected %s slice %0d key %0d",
+             stream.hit_valid ? "hit" : "mark",
+             stream.hit.slice,
+             stamp
+             ));
+      end else if (stream.hit_valid) begin
+        e = expected[id];
+        if (e.kind != stream.hit.kind || e.tot != longint'(stream.hit.tot)
+            || e.fine != int'(stream.hit.fine)) begin
+          fail($sformatf(
+               "slice %0d key %0d: kind %0d tot %0d fine %0d, expected %0d %0d %0d",
+               stream.hit.slice,
+               stamp,
+               stream.hit.kind,
+               stream.hit.tot,
+               stream.hit.fine,
+               e.kind,
+               e.tot,
+               e.fine
+               ));
+        end
+        expected.delete(id);
+        hits_seen++;
+        if (coarse <= burst_key_limit) begin
+          if (burst_hits == 0) burst_first = cycle;
+          burst_last = cycle;
+          burst_hits++;
+        end
+      end else begin
+        if (!allow_loss) fail($sformatf("loss mark slice %0d key %0d", stream.hit.slice, stamp));
+        marks[id] = stamp;
+        expected.delete(id);
+        marks_seen++;
+      end
+    end
+    wm = unwrap(stream.watermark);
+    if (watermark_seen && wm < watermark_abs)
+      fail($sformatf("watermark back from %0d to %0d", watermark_abs, wm));
+    if (wm > now_abs - BOUND) fail($sformatf("watermark %0d ahead of now %0d", wm, now_abs));
+    watermark_abs  = wm;
+    watermark_seen = 1'b1;
+  endfunction
+
+  // Losses: every mark names a lost hit, the first loss of a channel is marked
+  function automatic void check_losses();
+    int     lost;
+    longint first_lost  [CHANNELS];
+    bit     first_marked[CHANNELS];
+    int     pulses;
+    lost = 0;
+    for (int c = 0; c < CHANNELS; c++) first_lost[c] = -1;
+    foreach (expected[id]) begin
+      lost++;
+      if (first_lost[id%CHANNELS] < 0 || id < first_lost[id%CHANNELS]) begin
+        first_lost[id%CHANNELS]   = id;
+        first_marked[id%CHANNELS] = 1'b0;
+      end
+    end
+    foreach (marks[id]) begin
+      lost++;
+      if (first_lost[id%CHANNELS] < 0 || id < first_lost[id%CHANNELS]) begin
+        first_lost[id%CHANNELS]   = id;
+        first_marked[id%CHANNELS] = 1'b1;
+      end
+    end
+    pulses = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      pulses += seen_losses[c];
+      if (first_lost[c] >= 0 && !first_marked[c]) begin
+        fail($sformatf(
+             "channel %0d: first lost hit key %0d has no loss mark", c, first_lost[c] / CHANNELS));
+      end
+    end
+    if (pulses != lost) fail($sformatf("%0d queue loss pulses for %0d lost hits", pulses, lost));
+    if (!allow_loss && lost != 0) fail($sformatf("%0d hits missing", lost));
+    if (allow_loss && lost == 0) fail("overflow scenario lost no hit");
+    $display("losses: %0d hits lost, %0d loss marks", lost, marks_seen);
+  endfunction
+
+  // Count the counter pulses
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        seen_orphans[c] += int'(orphan_pulse[c]);
+        seen_unpaired[c] += int'(unpaired_pulse[c]);
+        seen_losses[c] += int'(loss_pulse[c]);
+      end
+      if (tmr_error) fail("voter mismatch without an upset");
+    end
+  end
+
+  // ------------------------------------------------------------------- driver
+
+  // Present up to two due edges per channel for the coming cycle
+  task automatic drive_lanes();
+    stim_edge_t e;
+    int         lane;
+    lanes = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      lane = 0;
+      while (lane < 2 && next_edge[c] < edges[c].size() && edges[c][next_edge[c]].ready <= now_abs)
+      begin
+        e = edges[c][next_edge[c]];
+        if (e.stamp / 32 < now_abs - BOUND) begin
+          $fatal(1, "stimulus: channel %0d edge at tick %0d delivered past the bound at %0d", c,
+                 e.stamp / 32, now_abs);
+        end
+        lanes[c][lane].valid            = 1'b1;
+        lanes[c][lane].edge_data.rising = e.rising;
+        lanes[c][lane].edge_data.coarse = coarse_t'(e.stamp / 32);
+        lanes[c][lane].edge_data.pos    = pos_t'(e.stamp % 32);
+        next_edge[c]++;
+        lane++;
+      end
+    end
+  endtask
+
+  initial begin
+    longint end_tick;
+    bit     pending;
+
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "random";
+    if (!$value$plusargs("TIMEOUT=%d", timeout_ticks)) timeout_ticks = 100;
+    errors          = 0;
+    allow_loss      = 1'b0;
+    last_item       = -1;
+    watermark_seen  = 1'b0;
+    burst_hits      = 0;
+    burst_key_limit = -1;
+    last_tick       = 0;
+    cfg             = '0;
+    lanes           = '0;
+    flush           = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      next_edge[c]      = 0;
+      model_orphans[c]  = 0;
+      model_unpaired[c] = 0;
+      seen_orphans[c]   = 0;
+      seen_unpaired[c]  = 0;
+      seen_losses[c]    = 0;
+    end
+
+    // Start just before a rollover of the coarse count
+    now_abs    = 3 * WRAP - 200 - 2 * longint'($urandom_range(0, 50));
+    start_tick = now_abs + 60;
+    now        = coarse_t'(now_abs);
+    case (scenario)
+      "random":     build_random();
+      "burst":      build_burst();
+      "orphan":     build_orphan();
+      "unpaired":   build_unpaired();
+      "overflow":   build_overflow();
+      "dr1":        build_dr1();
+      "coincident": build_coincident();
+      default:      $fatal(1, "unknown scenario %s", scenario);
+    endcase
+    timeout = orphan_t'(timeout_ticks);
+    run_model();
+    $display("scenario %s: timeout %0d ticks, %0d hits expected", scenario, timeout_ticks,
+             expected.size());
+
+    // Reset
+    rst_n = 1'b0;
+    cycle = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Run until every edge is in and every hit has had time to leave
+    end_tick = last_tick + timeout_ticks + 2 * BOUND + 2 * 512;
+    while (now_abs < end_tick) begin
+      @(negedge clk);
+      cycle++;
+      if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+      if (cycle > 8) check_beat();
+      now_abs += 2;
+      now = coarse_t'(now_abs);
+      drive_lanes();
+      if (cycle % 2000 == 0) begin
+        $display("cycle %0d: %0d hits, %0d marks out, %0d expected left", cycle, hits_seen,
+                 marks_seen, expected.size());
+      end
+    end
+    pending = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) pending |= next_edge[c] != edges[c].size();
+    if (pending) fail("stimulus not fully delivered");
+
+    // Final checks
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (seen_orphans[c] != model_orphans[c] || seen_unpaired[c] != model_unpaired[c]) begin
+        fail($sformatf(
+             "channel %0d: %0d orphans %0d unpaired, expected %0d %0d",
+             c,
+             seen_orphans[c],
+             seen_unpaired[c],
+             model_orphans[c],
+             model_unpaired[c]
+             ));
+      end
+    end
+    check_losses();
+    if (watermark_abs < last_tick) fail("watermark never passed the last edge");
+    if (burst_key_limit >= 0) begin
+      $display("burst: %0d hits left in %0d cycles", burst_hits, burst_last - burst_first + 1);
+      if (burst_last - burst_first + 1 > burst_hits + 8) fail("merge below one hit per cycle");
+    end
+    $display("%0d hits and %0d loss marks checked in %0d cycles", hits_seen, marks_seen, cycle);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS tb_rbt_derandomizer %s", scenario);
+    $finish;
+  end
+
+endmodule

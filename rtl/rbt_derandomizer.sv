@@ -1,0 +1,259 @@
+// Group edge pairing and derandomizer
+
+`include "rbt_assert.svh"
+
+module rbt_derandomizer
+  import rbt_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 flush_i,
+    input  edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_i,
+    input  chan_cfg_t  [GROUP_CHANNELS-1:0]      cfg_i,
+    input  orphan_t                              orphan_timeout_i,
+    input  coarse_t                              now_i,
+    output logic                                 hit_valid_o,
+    output logic                                 loss_valid_o,
+    output raw_hit_t                             hit_o,
+    output coarse_t                              watermark_o,
+    output logic       [GROUP_CHANNELS-1:0]      orphan_o,
+    output logic       [GROUP_CHANNELS-1:0]      unpaired_trailing_o,
+    output logic       [GROUP_CHANNELS-1:0]      queue_loss_o,
+    output logic                                 tmr_error_o
+);
+
+  localparam int unsigned KEY_W = $bits(key_t);
+
+  typedef struct packed {
+    logic     mark;
+    raw_hit_t hit;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  logic     [               1:0] warm_q;
+  logic                          warm_mismatch;
+  logic                          clear;
+  coarse_t                       now_bound_q;
+  logic     [GROUP_CHANNELS-1:0] leaf_valid;
+  logic     [GROUP_CHANNELS-1:0] leaf_mark;
+  raw_hit_t [GROUP_CHANNELS-1:0] leaf_hit;
+  key_t     [GROUP_CHANNELS-1:0] leaf_bound;
+  logic     [GROUP_CHANNELS-1:0] leaf_pop;
+  logic     [GROUP_CHANNELS-1:0] queue_tmr_error;
+  logic                          merge_tmr_error;
+  logic                          tmr_error_q;
+
+  // Modular key order: a not after b
+  function automatic logic key_not_after(key_t a, key_t b);
+    key_t diff;
+    diff = b - a;
+    return !diff[KEY_W-1];
+  endfunction
+
+  // Treat the two cycles after reset as a flush, so that every bound starts
+  // from a registered now - CAPTURE_BOUND and not from its reset value.
+  rbt_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b11)
+  ) u_warm (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({warm_q[0], 1'b0}),
+      .q_o       (warm_q),
+      .mismatch_o(warm_mismatch)
+  );
+
+  assign clear = flush_i || (warm_q != '0);
+
+  // Register the capture bound beside the slices' lanes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_bound_q <= '0;
+    end else begin
+      now_bound_q <= now_i - coarse_t'(CAPTURE_BOUND);
+    end
+  end
+
+  // One slice, one queue and one pending loss mark per channel
+  for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_channel
+    logic                                      hit_valid;
+    raw_hit_t                                  hit;
+    logic                                      extra_valid;
+    raw_hit_t                                  extra;
+    logic                                      open_valid;
+    key_t                                      open_key;
+    logic                                      full;
+    logic                                      empty;
+    entry_t                                    head;
+    logic                                      mark_push;
+    logic                                      hit_push;
+    logic                                      push;
+    entry_t                                    push_entry;
+    logic                                      hit_lost;
+    logic                                      loss_valid_d;
+    logic                                      loss_valid_q;
+    raw_hit_t                                  loss_hit_d;
+    raw_hit_t                                  loss_hit_q;
+    logic                                      queue_loss_q;
+    key_t                                      floor_key;
+    key_t                                      now_key;
+    key_t                                      bound_q;
+    logic     [$clog2(CHAN_QUEUE_DEPTH+1)-1:0] unused_fill;
+
+    rbt_pair_slice #(
+        .SLICE(slice_t'(c))
+    ) u_slice (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .flush_i            (clear),
+        .lanes_i            (lanes_i[c]),
+        .now_bound_i        (now_bound_q),
+        .cfg_i              (cfg_i[c]),
+        .orphan_timeout_i   (orphan_timeout_i),
+        .hit_valid_o        (hit_valid),
+        .hit_o              (hit),
+        .extra_valid_o      (extra_valid),
+        .extra_o            (extra),
+        .open_valid_o       (open_valid),
+        .open_key_o         (open_key),
+        .orphan_o           (orphan_o[c]),
+        .unpaired_trailing_o(unpaired_trailing_o[c])
+    );
+
+    // A lost hit leaves a loss mark that waits here, behind the queue, until the
+    // queue has room. Hits lost while it waits are counted and share the mark,
+    // which keeps the key of the first of them.
+    assign mark_push  = loss_valid_q && !full;
+    assign hit_push   = hit_valid && !loss_valid_q && !full;
+    assign push       = mark_push || hit_push;
+    assign push_entry = mark_push ? '{mark: 1'b1, hit: loss_hit_q} : '{mark: 1'b0, hit: hit};
+    assign hit_lost   = hit_valid && !hit_push;
+
+    always_comb begin
+      loss_valid_d = loss_valid_q;
+      loss_hit_d   = loss_hit_q;
+      if (mark_push || !loss_valid_q) begin
+        loss_valid_d = hit_lost || extra_valid;
+        loss_hit_d   = hit_lost ? hit : extra;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        loss_valid_q <= 1'b0;
+        loss_hit_q   <= '0;
+        queue_loss_q <= 1'b0;
+      end else if (clear) begin
+        loss_valid_q <= 1'b0;
+        loss_hit_q   <= '0;
+        queue_loss_q <= 1'b0;
+      end else begin
+        loss_valid_q <= loss_valid_d;
+        loss_hit_q   <= loss_hit_d;
+        queue_loss_q <= hit_lost || extra_valid;
+      end
+    end
+
+    rbt_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(CHAN_QUEUE_DEPTH)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear),
+        .push_i     (push),
+        .wdata_i    (push_entry),
+        .full_o     (full),
+        .pop_i      (leaf_pop[c]),
+        .rdata_o    (head),
+        .empty_o    (empty),
+        .fill_o     (unused_fill),
+        .tmr_error_o(queue_tmr_error[c])
+    );
+
+    // The channel's bound: its pending mark, else its open leading edge, else
+    // now - CAPTURE_BOUND, whichever is older. A pending mark is never after the
+    // open edge, so one compare covers all three.
+    assign now_key   = '{coarse: now_bound_q, pos: '0};
+    assign floor_key = loss_valid_q ? loss_hit_q.key : open_valid ? open_key : now_key;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bound_q <= '0;
+      end else if (clear) begin
+        bound_q <= now_key;
+      end else begin
+        bound_q <= key_not_after(floor_key, now_key) ? floor_key : now_key;
+      end
+    end
+
+    assign leaf_valid[c]   = !empty;
+    assign leaf_mark[c]    = head.mark;
+    assign leaf_hit[c]     = head.hit;
+    assign leaf_bound[c]   = bound_q;
+    assign queue_loss_o[c] = queue_loss_q;
+
+    // Channel bound covers every entry queued after it
+    `RBT_ASSERT(ChannelBoundHolds,
+                push && !$past(clear) |-> key_not_after(bound_q, push_entry.hit.key), clk_i, rst_ni)
+    `RBT_ASSERT(MarkNotAfterOpen,
+                loss_valid_q && open_valid |-> key_not_after(loss_hit_q.key, open_key), clk_i,
+                rst_ni)
+    `RBT_ASSERT(SecondHitOnlyWithFirst, extra_valid |-> hit_valid, clk_i, rst_ni)
+    `RBT_COVER(QueueOverflow, hit_lost, clk_i, rst_ni)
+    `RBT_COVER(MarkWaitsForRoom, loss_valid_q && full, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+    // Entries of one channel are queued in key order
+    key_t last_push_q;
+    logic last_push_valid_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_push_valid_q <= 1'b0;
+        last_push_q       <= '0;
+      end else if (clear) begin
+        last_push_valid_q <= 1'b0;
+      end else if (push) begin
+        last_push_valid_q <= 1'b1;
+        last_push_q       <= push_entry.hit.key;
+      end
+    end
+    `RBT_ASSERT(QueueInKeyOrder,
+                push && last_push_valid_q |-> key_not_after(last_push_q, push_entry.hit.key), clk_i,
+                rst_ni)
+`endif
+  end
+
+  rbt_merge u_merge (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (clear),
+      .restart_bound_i(now_bound_q),
+      .leaf_valid_i   (leaf_valid),
+      .leaf_mark_i    (leaf_mark),
+      .leaf_hit_i     (leaf_hit),
+      .leaf_bound_i   (leaf_bound),
+      .leaf_pop_o     (leaf_pop),
+      .hit_valid_o    (hit_valid_o),
+      .loss_valid_o   (loss_valid_o),
+      .hit_o          (hit_o),
+      .watermark_o    (watermark_o),
+      .tmr_error_o    (merge_tmr_error)
+  );
+
+  // Collect the voter mismatches for counting
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmr_error_q <= 1'b0;
+    end else begin
+      tmr_error_q <= warm_mismatch || (|queue_tmr_error) || merge_tmr_error;
+    end
+  end
+
+  assign tmr_error_o = tmr_error_q;
+
+  `RBT_ASSERT(StreamOneKind, !(hit_valid_o && loss_valid_o), clk_i, rst_ni)
+  `RBT_ASSERT_KNOWN(CountersKnown, {orphan_o, unpaired_trailing_o, queue_loss_o}, clk_i, rst_ni)
+
+endmodule
