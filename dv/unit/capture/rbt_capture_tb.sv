@@ -1,0 +1,657 @@
+// Capture group testbench
+
+`timescale 1ps / 1ps
+
+module rbt_capture_tb;
+
+  import rbt_pkg::*;
+
+  localparam int unsigned CH = GROUP_CHANNELS;
+  localparam int unsigned HALF_FAST = 800;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam longint START_TICK = 3 * 65536 - 2500;
+
+  // Stimulus kinds
+  typedef enum int {
+    STIM_RANDOM,
+    STIM_SWEEP_ONE,
+    STIM_SWEEP_TWO,
+    STIM_PULSES,
+    STIM_DR3
+  } stim_e;
+
+  typedef struct {
+    bit      rising;
+    longint  tick;
+    int      pos;
+  } edge_rec_t;
+
+  typedef struct {
+    longint    deliver;
+    longint    period;
+    snapshot_t taps;
+    bit        in_period;
+  } snap_rec_t;
+
+  // Clocks and reset
+  logic clk_fast = 1'b0;
+  logic clk_core = 1'b0;
+  logic rst_fast_n = 1'b0;
+  logic core_in_reset = 1'b1;
+
+  initial begin
+    #(HALF_FAST);
+    clk_fast = 1'b1;
+    forever #(HALF_FAST) clk_fast = ~clk_fast;
+  end
+
+  initial begin
+    #(HALF_FAST);
+    clk_core = 1'b1;
+    forever #(2 * HALF_FAST) clk_core = ~clk_core;
+  end
+
+  // Time: tick is the C of the current fast period
+  longint tick = START_TICK;
+  logic   core_toggle = 1'b0;
+
+  always @(posedge clk_fast) tick <= tick + 1;
+
+  always @(posedge clk_core) begin
+    if (core_in_reset) core_toggle <= 1'b0;
+    else core_toggle <= ~core_toggle;
+  end
+
+  // DUT
+  logic       [CH-1:0]      tap_valid = '0;
+  snapshot_t  [CH-1:0]      tap_snapshot = '0;
+  tap_cycle_t [CH-1:0]      tap_cycle = '0;
+  chan_cfg_t  [CH-1:0]      chan_cfg;
+  edge_lane_t [CH-1:0][1:0] lanes;
+  logic       [CH-1:0]      glitch;
+  logic       [CH-1:0]      dead_drop;
+  logic                     tmr_error;
+
+  rbt_capture_group dut (
+      .clk_fast_i     (clk_fast),
+      .rst_fast_ni    (rst_fast_n),
+      .core_toggle_i  (core_toggle),
+      .core_in_reset_i(core_in_reset),
+      .tap_valid_i    (tap_valid),
+      .tap_snapshot_i (tap_snapshot),
+      .tap_cycle_i    (tap_cycle),
+      .now_fast_i     (coarse_t'(tick)),
+      .chan_cfg_i     (chan_cfg),
+      .lanes_o        (lanes),
+      .glitch_o       (glitch),
+      .dead_drop_o    (dead_drop),
+      .tmr_error_o    (tmr_error)
+  );
+
+  // Phase settings
+  stim_e      stim;
+  int         delay_min[CH];
+  int         delay_max[CH];
+  int         bubble_pct;
+  int         snap_pct;
+  bit         generate_on;
+  int         gap_min[CH];
+  int         gap_max[CH];
+  int         width_min[CH];
+  int         width_max[CH];
+  int         sweep_index[CH];
+  bit         delay_sweep;
+  int         delay_step[CH];
+
+  // Macro model state
+  logic       level_in[CH];
+  longint     transitions[CH][$];
+  snap_rec_t  in_flight[CH][$];
+  longint     last_deliver[CH];
+
+  // Reference model state
+  logic       ref_level[CH];
+  bit         ref_muted[CH];
+  bit         ref_pending[CH];
+  edge_rec_t  ref_rise[CH];
+  bit         ref_accepted_once[CH];
+  longint     ref_ta[CH];
+  int         ref_glitches[CH];
+  int         ref_dead_drops[CH];
+  edge_rec_t  expected[CH][$];
+  int         seen_glitches[CH];
+  int         seen_dead_drops[CH];
+  edge_rec_t  delivered[CH][$];
+  int         max_latency;
+  longint     edges_checked;
+  int         errors;
+
+  // Decode one snapshot by the port rules
+  function automatic void decode(input snapshot_t taps, input logic level, output int count,
+                                 output bit rising[2], output int pos[2], output logic end_level);
+    int ones;
+    int first;
+    int last;
+    bit differ[TAPS];
+    end_level = (taps[29] + taps[30] + taps[31]) >= 2;
+    count = 0;
+    if (end_level != level) begin
+      ones = 0;
+      for (int i = 0; i < TAPS; i++) if (taps[i] == level) ones++;
+      count = 1;
+      pos[0] = ones;
+      rising[0] = end_level;
+      return;
+    end
+    for (int i = 0; i < TAPS; i++) differ[i] = taps[i] != level;
+    first = -1;
+    last = -1;
+    for (int i = 0; i <= 30; i++) begin
+      if (differ[i] && differ[i+1]) begin
+        if (first < 0) first = i;
+      end
+    end
+    for (int j = 1; j <= 31; j++) begin
+      if (differ[j] && differ[j-1]) last = j;
+    end
+    if (first >= 0) begin
+      count = 2;
+      pos[0] = first;
+      rising[0] = !level;
+      pos[1] = last + 1;
+      rising[1] = level;
+    end
+  endfunction
+
+  // Pulse filters of the reference: enable at the rising edge, glitch, then dead time
+  function automatic void ref_edge(int c, edge_rec_t e);
+    longint width;
+    int dead;
+    if (e.rising) begin
+      if (!chan_cfg[c].enable || chan_cfg[c].mode == MODE_OFF || core_in_reset) begin
+        ref_muted[c] = 1;
+      end else begin
+        ref_muted[c] = 0;
+        ref_pending[c] = 1;
+        ref_rise[c] = e;
+      end
+      return;
+    end
+    if (ref_muted[c]) begin
+      ref_muted[c] = 0;
+      return;
+    end
+    if (!ref_pending[c]) begin
+      $error("model: falling edge without a pulse on channel %0d", c);
+      errors++;
+      return;
+    end
+    ref_pending[c] = 0;
+    width = (e.tick * 32 + e.pos) - (ref_rise[c].tick * 32 + ref_rise[c].pos);
+    if (chan_cfg[c].glitch != 0 && width < longint'(chan_cfg[c].glitch)) begin
+      ref_glitches[c]++;
+      return;
+    end
+    dead = int'(chan_cfg[c].dead_time);
+    if (ref_accepted_once[c] && ((ref_rise[c].tick - ref_ta[c]) & 16'hFFFF) < dead) begin
+      ref_dead_drops[c]++;
+      return;
+    end
+    ref_accepted_once[c] = 1;
+    ref_ta[c] = ref_rise[c].tick;
+    expected[c].push_back(ref_rise[c]);
+    expected[c].push_back(e);
+  endfunction
+
+  function automatic void ref_snapshot(int c, longint period, snapshot_t taps, bit in_period);
+    int count;
+    bit rising[2];
+    int pos[2];
+    logic end_level;
+    edge_rec_t e;
+    decode(taps, ref_level[c], count, rising, pos, end_level);
+    if (stim == STIM_DR3 && in_period && count != 2) begin
+      $error("DR-3: in-period pulse on channel %0d decoded as %0d edges (taps %h)", c, count,
+             taps);
+      errors++;
+    end
+    ref_level[c] = end_level;
+    for (int k = 0; k < count; k++) begin
+      e.rising = rising[k];
+      e.tick = period;
+      e.pos = pos[k];
+      ref_edge(c, e);
+    end
+  endfunction
+
+  // Add isolated bubbles to a snapshot
+  function automatic snapshot_t add_bubbles(snapshot_t taps);
+    snapshot_t out;
+    int tries;
+    int i;
+    out = taps;
+    if ($urandom_range(99) >= bubble_pct) return out;
+    tries = $urandom_range(1, 3);
+    repeat (tries) begin
+      i = $urandom_range(1, 30);
+      if (taps[i-1] == taps[i] && taps[i+1] == taps[i] && out[i-1] == taps[i-1]
+          && out[i+1] == taps[i+1]) begin
+        out[i] = ~taps[i];
+      end
+    end
+    return out;
+  endfunction
+
+  // Append the next pulse of the phase's pattern to a channel's waveform
+  function automatic void next_pulse(int c);
+    longint last;
+    longint base;
+    int idx;
+    int p1;
+    int p2;
+    last = transitions[c].size() > 0 ? transitions[c][$] : (tick + 4) * 32;
+    idx = sweep_index[c]++;
+    case (stim)
+      STIM_SWEEP_ONE: begin
+        base = (last / 32 + 3) * 32;
+        transitions[c].push_back(base + (idx % 32));
+        transitions[c].push_back(base + 64 + ((idx / 32 + c) % 32));
+      end
+      STIM_SWEEP_TWO: begin
+        p1 = (idx / 2 + c * 7) % 31;
+        p2 = p1 + 1 + ((idx / 62 + c) % (31 - p1));
+        base = (last / 32 + 3) * 32;
+        if (idx % 2 == 0) begin
+          transitions[c].push_back(base + p1);
+          transitions[c].push_back(base + p2);
+        end else begin
+          transitions[c].push_back(base + $urandom_range(31));
+          transitions[c].push_back(base + 96 + p1);
+          transitions[c].push_back(base + 96 + p2);
+          transitions[c].push_back(base + 192 + $urandom_range(31));
+        end
+      end
+      STIM_DR3: begin
+        base = (last / 32 + 3) * 32;
+        if (idx % 2 == 0) begin
+          transitions[c].push_back(base + 10);
+          transitions[c].push_back(base + 20);
+        end else begin
+          transitions[c].push_back(base + $urandom_range(30));
+          transitions[c].push_back(base + 96 + 10);
+          transitions[c].push_back(base + 96 + 20);
+          transitions[c].push_back(base + 192 + $urandom_range(30));
+        end
+      end
+      default: begin
+        base = last + $urandom_range(gap_min[c], gap_max[c]);
+        transitions[c].push_back(base);
+        transitions[c].push_back(base + $urandom_range(width_min[c], width_max[c]));
+      end
+    endcase
+  endfunction
+
+  // Sample one period of a channel's input
+  function automatic bit sample_period(int c, longint period, output snapshot_t taps);
+    bit changed;
+    changed = 0;
+    for (int i = 0; i < TAPS; i++) begin
+      while (transitions[c].size() > 0 && transitions[c][0] <= period * 32 + i) begin
+        void'(transitions[c].pop_front());
+        level_in[c] = ~level_in[c];
+        changed = 1;
+      end
+      taps[i] = level_in[c];
+    end
+    return changed;
+  endfunction
+
+  // Macro model: snapshot of the period that just ended, delivered in order 1 to 8 later
+  always @(posedge clk_fast) begin
+    snap_rec_t s;
+    snapshot_t taps;
+    bit changed;
+    longint period;
+    period = tick;
+    for (int c = 0; c < CH; c++) begin
+      changed = 0;
+      if (stim == STIM_RANDOM) begin
+        if (generate_on && $urandom_range(99) < snap_pct) begin
+          taps = {$urandom(), $urandom()};
+          if ($urandom_range(1)) taps = taps | (taps << 1);
+          changed = 1;
+          s.in_period = 0;
+        end
+      end else begin
+        if (generate_on && transitions[c].size() < 2) next_pulse(c);
+        changed = sample_period(c, period, taps);
+        s.in_period = taps[0] == taps[TAPS-1] && taps != '0 && taps != '1;
+        taps = add_bubbles(taps);
+      end
+      if (changed) begin
+        s.period = period;
+        s.taps = taps;
+        if (delay_sweep) begin
+          // Delays fall from 8 to 1 and rise again, bunching deliveries together
+          s.deliver = period + 1 + (delay_step[c] < 8 ? 7 - delay_step[c] : delay_step[c] - 8);
+          delay_step[c] = (delay_step[c] + 1) % 16;
+        end else begin
+          s.deliver = period + $urandom_range(delay_min[c], delay_max[c]);
+        end
+        if (s.deliver <= last_deliver[c]) s.deliver = last_deliver[c] + 1;
+        if (s.deliver > period + MAX_TAP_DELAY) $fatal(1, "macro model broke its delay");
+        last_deliver[c] = s.deliver;
+        in_flight[c].push_back(s);
+      end
+      if (in_flight[c].size() > 0 && in_flight[c][0].deliver == period + 1) begin
+        s = in_flight[c].pop_front();
+        tap_valid[c] <= 1'b1;
+        tap_snapshot[c] <= s.taps;
+        tap_cycle[c] <= tap_cycle_t'(s.period);
+        ref_snapshot(c, s.period, s.taps, s.in_period);
+      end else begin
+        tap_valid[c] <= 1'b0;
+        tap_snapshot[c] <= {$urandom(), $urandom()};
+        tap_cycle[c] <= tap_cycle_t'($urandom());
+      end
+    end
+  end
+
+  // Lanes hold between core edges
+  edge_lane_t [CH-1:0][1:0] lanes_last;
+  bit core_phase;
+
+  always @(posedge clk_fast) begin
+    if (rst_fast_n && !core_in_reset && core_phase && lanes !== lanes_last) begin
+      $error("lanes changed between core edges");
+      errors++;
+    end
+    lanes_last <= lanes;
+  end
+
+  always @(posedge clk_core) core_phase <= 1'b0;
+  always @(negedge clk_core) core_phase <= 1'b1;
+
+  // Collect delivered edges at core edges and compare in order per channel
+  always @(posedge clk_core) begin
+    edge_rec_t e;
+    edge_rec_t x;
+    longint now_core;
+    coarse_t age;
+    int latency;
+    now_core = tick + 1;
+    if (rst_fast_n) begin
+      for (int c = 0; c < CH; c++) begin
+        if (core_in_reset && (lanes[c][0].valid || lanes[c][1].valid)) begin
+          $error("lane valid on channel %0d while the core is in reset", c);
+          errors++;
+        end
+        if (lanes[c][1].valid && !lanes[c][0].valid) begin
+          $error("lane 1 without lane 0 on channel %0d", c);
+          errors++;
+        end
+        for (int l = 0; l < 2; l++) begin
+          if (lanes[c][l].valid) begin
+            age = coarse_t'(now_core) - lanes[c][l].edge_data.coarse;
+            latency = int'(age);
+            if (latency > max_latency) max_latency = latency;
+            if (latency > CAPTURE_BOUND) begin
+              $error("channel %0d edge at %0d delivered %0d ticks late, bound %0d", c,
+                     lanes[c][l].edge_data.coarse, latency, CAPTURE_BOUND);
+              errors++;
+            end
+            e.rising = lanes[c][l].edge_data.rising;
+            e.tick = now_core - latency;
+            e.pos = lanes[c][l].edge_data.pos;
+            delivered[c].push_back(e);
+          end
+        end
+        if (glitch[c]) seen_glitches[c]++;
+        if (dead_drop[c]) seen_dead_drops[c]++;
+        while (delivered[c].size() > 0 && expected[c].size() > 0) begin
+          e = delivered[c].pop_front();
+          x = expected[c].pop_front();
+          edges_checked++;
+          if (e.rising != x.rising || e.tick != x.tick || e.pos != x.pos) begin
+            $error("channel %0d: got %s at %0d.%0d, expected %s at %0d.%0d", c,
+                   e.rising ? "rise" : "fall", e.tick, e.pos, x.rising ? "rise" : "fall",
+                   x.tick, x.pos);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Deepest hand-off queue seen
+  int max_fill = 0;
+
+  for (genvar c = 0; c < CH; c++) begin : gen_fill
+    always @(posedge clk_fast) begin
+      if (rst_fast_n && int'(dut.gen_channel[c].fill) > max_fill) max_fill = int'(dut.gen_channel[c].fill);
+    end
+  end
+
+  initial begin
+    static int n = 0;
+    forever begin
+      @(posedge clk_fast);
+      n++;
+      if (n > WATCHDOG_CYCLES) $fatal(1, "watchdog: test did not finish");
+    end
+  end
+
+  // Phase helpers
+  task automatic set_all(int enable, edge_mode_e mode, int dead, int glitch_bins, int dmin,
+                         int dmax);
+    for (int c = 0; c < CH; c++) begin
+      chan_cfg[c].enable = 1'(enable);
+      chan_cfg[c].mode = mode;
+      chan_cfg[c].dead_time = dead_time_t'(dead);
+      chan_cfg[c].glitch = glitch_t'(glitch_bins);
+      delay_min[c] = dmin;
+      delay_max[c] = dmax;
+      sweep_index[c] = 0;
+    end
+  endtask
+
+  task automatic set_pulses(int c, int gmin, int gmax, int wmin, int wmax);
+    gap_min[c] = gmin;
+    gap_max[c] = gmax;
+    width_min[c] = wmin;
+    width_max[c] = wmax;
+  endtask
+
+  // Stop new pulses and bring every channel low, in the model too. A transition at tap 31 is
+  // taken for a bubble by the majority vote, so the tracked level can lag the input until the
+  // next change; a short pulse or a falling edge clear of tap 31 settles both.
+  task automatic finish_phase(string name);
+    bit busy;
+    generate_on = 0;
+    if (stim == STIM_RANDOM) begin
+      for (int c = 0; c < CH; c++) level_in[c] = 0;
+    end
+    stim = STIM_PULSES;
+    do begin
+      @(posedge clk_fast);
+      busy = 0;
+      for (int c = 0; c < CH; c++) begin
+        if (transitions[c].size() != 0 || in_flight[c].size() != 0) busy = 1;
+      end
+    end while (busy);
+    for (int c = 0; c < CH; c++) begin
+      if (level_in[c]) begin
+        transitions[c].push_back((tick + 2) * 32 + 5);
+      end else if (ref_level[c]) begin
+        transitions[c].push_back((tick + 2) * 32 + 10);
+        transitions[c].push_back((tick + 2) * 32 + 20);
+      end
+    end
+    repeat (120) @(posedge clk_fast);
+    for (int c = 0; c < CH; c++) begin
+      if (expected[c].size() != 0 || delivered[c].size() != 0 || ref_pending[c]) begin
+        $error("%s: channel %0d left %0d expected and %0d delivered edges", name, c,
+               expected[c].size(), delivered[c].size());
+        errors++;
+      end
+      if (seen_glitches[c] != ref_glitches[c] || seen_dead_drops[c] != ref_dead_drops[c]) begin
+        $error("%s: channel %0d glitches %0d/%0d, dead-time drops %0d/%0d (seen/expected)",
+               name, c, seen_glitches[c], ref_glitches[c], seen_dead_drops[c],
+               ref_dead_drops[c]);
+        errors++;
+      end
+      expected[c].delete();
+      delivered[c].delete();
+    end
+    $display("[%0t] %s done: %0d edges checked so far, worst latency %0d ticks, %0d errors",
+             $time, name, edges_checked, max_latency, errors);
+  endtask
+
+  task automatic run_phase(string name, stim_e kind, int periods);
+    $display("[%0t] %s", $time, name);
+    stim = kind;
+    generate_on = 1;
+    repeat (periods) @(posedge clk_fast);
+    finish_phase(name);
+  endtask
+
+  // Sequence
+  initial begin
+    errors = 0;
+    edges_checked = 0;
+    max_latency = 0;
+    bubble_pct = 30;
+    snap_pct = 30;
+    generate_on = 0;
+    delay_sweep = 0;
+    stim = STIM_PULSES;
+    for (int c = 0; c < CH; c++) begin
+      delay_step[c] = c;
+      level_in[c] = 0;
+      ref_level[c] = 0;
+      ref_muted[c] = 0;
+      ref_pending[c] = 0;
+      ref_accepted_once[c] = 0;
+      ref_ta[c] = 0;
+      ref_glitches[c] = 0;
+      ref_dead_drops[c] = 0;
+      seen_glitches[c] = 0;
+      seen_dead_drops[c] = 0;
+      last_deliver[c] = 0;
+      set_pulses(c, 40, 400, 20, 300);
+    end
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+
+    repeat (5) @(posedge clk_fast);
+    rst_fast_n = 1'b1;
+    repeat (6) @(posedge clk_fast);
+    @(posedge clk_core);
+    core_in_reset = 1'b0;
+    repeat (10) @(posedge clk_fast);
+
+    // Random snapshots, random dead time, filter off
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) chan_cfg[c].dead_time = dead_time_t'($urandom_range(2, 63));
+    run_phase("random snapshots with bubbles", STIM_RANDOM, 3000);
+
+    // One transition per snapshot at every rising and falling position
+    set_all(1, MODE_LEADING, 2, 0, 1, 8);
+    run_phase("one transition at every position", STIM_SWEEP_ONE, 1024 * 6);
+
+    // Two transitions in one snapshot, pulses and gaps, every pair of positions
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    run_phase("two transitions at every pair of positions", STIM_SWEEP_TWO, 7000);
+
+    // Every fixed delay, eight channels a delay, across the coarse rollover
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) begin
+      delay_min[c] = c % 8 + 1;
+      delay_max[c] = c % 8 + 1;
+      set_pulses(c, 40, 200, 20, 200);
+    end
+    run_phase("tag extension at every delay", STIM_PULSES, 2000);
+
+    // Glitch widths 0, 1, 63 and 64 with pulses just below, at and above the width
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) begin
+      int g;
+      g = (c % 4 == 0) ? 0 : (c % 4 == 1) ? 1 : (c % 4 == 2) ? 63 : 64;
+      chan_cfg[c].glitch = glitch_t'(g);
+      set_pulses(c, 70, 300, g > 1 ? g - 1 : 1, g + 1);
+    end
+    run_phase("glitch width boundaries", STIM_PULSES, 3000);
+
+    // Dead time 2 and 63 with pulses at dead_time - 1 and dead_time ticks
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) begin
+      int d;
+      d = (c % 2 == 0) ? 2 : 63;
+      chan_cfg[c].dead_time = dead_time_t'(d);
+      set_pulses(c, (d - 1) * 32 - 10, d * 32 + 10, 8, 10);
+    end
+    run_phase("dead time boundaries", STIM_PULSES, 4000);
+
+    // Disabled channels, and enable changed while a pulse is open
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) begin
+      set_pulses(c, 40, 200, 20, 200);
+      if (c % 4 == 1) chan_cfg[c].enable = 1'b0;
+      if (c % 4 == 2) chan_cfg[c].mode = MODE_OFF;
+    end
+    run_phase("disabled channels", STIM_PULSES, 2000);
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) begin
+      chan_cfg[c].enable = 1'(c % 2);
+      transitions[c].push_back((tick + 3) * 32 + 7);
+    end
+    repeat (40) @(posedge clk_fast);
+    for (int c = 0; c < CH; c++) begin
+      chan_cfg[c].enable = 1'(!chan_cfg[c].enable);
+      transitions[c].push_back((tick + 3) * 32 + 9);
+    end
+    finish_phase("enable changed inside a pulse");
+
+    // DR-2: largest glitch width, delay 8, densest pulses the filters let through
+    set_all(1, MODE_PAIRED, 2, 64, 8, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 1, 40, 64, 90);
+    run_phase("DR-2 glitch width 64 and delay 8", STIM_PULSES, 3000);
+
+    // Densest traffic with delays that jump between 1 and 8
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 1, 40, 1, 40);
+    run_phase("densest traffic, random delays", STIM_PULSES, 3000);
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 40, 52, 8, 14);
+    run_phase("pulses every two ticks, random delays", STIM_PULSES, 3000);
+    delay_sweep = 1;
+    for (int c = 0; c < CH; c++) set_pulses(c, 50, 52, 10, 12);
+    run_phase("pulses every two ticks, delays swept 8 to 1 and back", STIM_PULSES, 3000);
+    delay_sweep = 0;
+    set_all(1, MODE_PAIRED, 2, 64, 1, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 1, 70, 60, 100);
+    run_phase("densest traffic, glitch width 64, random delays", STIM_PULSES, 3000);
+
+    // DR-3: ten-tap pulses and gaps inside a period, with bubbles
+    bubble_pct = 60;
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    run_phase("DR-3 in-period pulses and gaps", STIM_DR3, 3000);
+    bubble_pct = 30;
+
+    // Core reset: pulses during the reset are dropped, tracked levels stay right
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 40, 200, 20, 200);
+    @(posedge clk_core);
+    core_in_reset = 1'b1;
+    repeat (20) @(posedge clk_fast);
+    run_phase("pulses during a core reset", STIM_PULSES, 1000);
+    @(posedge clk_core);
+    core_in_reset = 1'b0;
+    run_phase("pulses after the core reset", STIM_PULSES, 1000);
+
+    if (errors != 0) $fatal(1, "capture test FAILED with %0d errors", errors);
+    $display("capture test PASSED: %0d edges checked, worst latency %0d ticks (bound %0d), deepest queue %0d",
+             edges_checked, max_latency, CAPTURE_BOUND, max_fill);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,243 @@
+// Capture for one group of channels
+
+`include "rbt_assert.svh"
+
+module rbt_capture_group
+  import rbt_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 16
+) (
+    input  logic                                 clk_fast_i,
+    input  logic                                 rst_fast_ni,
+    input  logic                                 core_toggle_i,
+    input  logic                                 core_in_reset_i,
+    input  logic       [GROUP_CHANNELS-1:0]      tap_valid_i,
+    input  snapshot_t  [GROUP_CHANNELS-1:0]      tap_snapshot_i,
+    input  tap_cycle_t [GROUP_CHANNELS-1:0]      tap_cycle_i,
+    input  coarse_t                              now_fast_i,
+    input  chan_cfg_t  [GROUP_CHANNELS-1:0]      chan_cfg_i,
+    output edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_o,
+    output logic       [GROUP_CHANNELS-1:0]      glitch_o,
+    output logic       [GROUP_CHANNELS-1:0]      dead_drop_o,
+    output logic                                 tmr_error_o
+);
+
+  localparam int unsigned GLITCH_SPAN_W = $clog2(GLITCH_MAX_BINS);
+  localparam int unsigned QUEUE_FILL_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam int unsigned CARRY_W = 3;
+
+  // A lane loaded at a core edge is sampled at the next one, where core now is three periods
+  // ahead of the fast now seen before the loading edge.
+  localparam int unsigned DELIVERY_AHEAD = 3;
+
+  typedef struct packed {
+    logic                     enable;
+    logic                     glitch_on;
+    logic [GLITCH_SPAN_W-1:0] glitch_span;
+    dead_time_t               dead_time;
+  } slice_cfg_t;
+
+  // Configuration, held at disabled while the core is in reset
+  slice_cfg_t [GROUP_CHANNELS-1:0] cfg_q;
+
+  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+    if (!rst_fast_ni) begin
+      cfg_q <= '0;
+    end else begin
+      for (int c = 0; c < GROUP_CHANNELS; c++) begin
+        cfg_q[c].enable    <= !core_in_reset_i && chan_cfg_i[c].enable
+                            && chan_cfg_i[c].mode != MODE_OFF;
+        cfg_q[c].glitch_on <= chan_cfg_i[c].glitch != '0;
+
+        // Bound the glitch width and dead time to their specified ranges
+        if (chan_cfg_i[c].glitch > glitch_t'(GLITCH_MAX_BINS)) begin
+          cfg_q[c].glitch_span <= GLITCH_SPAN_W'(GLITCH_MAX_BINS - 1);
+        end else begin
+          cfg_q[c].glitch_span <= GLITCH_SPAN_W'(chan_cfg_i[c].glitch - glitch_t'(1));
+        end
+        if (chan_cfg_i[c].dead_time < dead_time_t'(DEAD_TIME_MIN)) begin
+          cfg_q[c].dead_time <= dead_time_t'(DEAD_TIME_MIN);
+        end else begin
+          cfg_q[c].dead_time <= chan_cfg_i[c].dead_time;
+        end
+      end
+    end
+  end
+
+  // Channels, each with its own phase tracker and flush flop to keep fan-out low
+  edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
+  logic       [GROUP_CHANNELS-1:0]      core_edge;
+  logic       [GROUP_CHANNELS-1:0]      flush;
+  logic       [GROUP_CHANNELS-1:0]      pop;
+  logic       [GROUP_CHANNELS-1:0]      slice_glitch;
+  logic       [GROUP_CHANNELS-1:0]      slice_dead_drop;
+  logic       [GROUP_CHANNELS-1:0]      slice_tmr_error;
+  logic       [GROUP_CHANNELS-1:0]      queue_tmr_error;
+  logic       [GROUP_CHANNELS-1:0]      phase_tmr_error;
+
+  for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : gen_channel
+    logic  [             1:0] edge_valid;
+    edge_t [             1:0] edges;
+    logic  [QUEUE_FILL_W-1:0] fill;
+    logic                     flush_q;
+
+    rbt_time_phase u_phase (
+        .clk_i        (clk_fast_i),
+        .rst_ni       (rst_fast_ni),
+        .core_toggle_i(core_toggle_i),
+        .core_edge_o  (core_edge[c]),
+        .tmr_error_o  (phase_tmr_error[c])
+    );
+
+    always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+      if (!rst_fast_ni) begin
+        flush_q <= 1'b1;
+      end else begin
+        flush_q <= core_in_reset_i;
+      end
+    end
+
+    assign flush[c] = flush_q;
+    assign pop[c]   = core_edge[c] && !flush_q;
+
+    rbt_capture_slice u_slice (
+        .clk_i         (clk_fast_i),
+        .rst_ni        (rst_fast_ni),
+        .tap_valid_i   (tap_valid_i[c]),
+        .tap_snapshot_i(tap_snapshot_i[c]),
+        .tap_cycle_i   (tap_cycle_i[c]),
+        .now_i         (now_fast_i),
+        .enable_i      (cfg_q[c].enable),
+        .glitch_on_i   (cfg_q[c].glitch_on),
+        .glitch_span_i (cfg_q[c].glitch_span),
+        .dead_time_i   (cfg_q[c].dead_time),
+        .flush_i       (flush_q),
+        .edge_valid_o  (edge_valid),
+        .edge_o        (edges),
+        .glitch_o      (slice_glitch[c]),
+        .dead_drop_o   (slice_dead_drop[c]),
+        .tmr_error_o   (slice_tmr_error[c])
+    );
+
+    rbt_capture_queue #(
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk_i      (clk_fast_i),
+        .rst_ni     (rst_fast_ni),
+        .clear_i    (flush_q),
+        .push_i     (edge_valid),
+        .push_edge_i(edges),
+        .pop_i      (pop[c]),
+        .head_o     (heads[c]),
+        .fill_o     (fill),
+        .tmr_error_o(queue_tmr_error[c])
+    );
+
+    // The lanes keep the hand-off under the capture bound
+    for (genvar l = 0; l < 2; l++) begin : gen_bound
+      `RBT_ASSERT(DeliveryBound,
+                  pop[c] && heads[c][l].valid
+                  |-> coarse_t'(now_fast_i + coarse_t'(DELIVERY_AHEAD)
+                                - heads[c][l].edge_data.coarse) <= coarse_t'(CAPTURE_BOUND),
+                  clk_fast_i, rst_fast_ni)
+    end
+    `RBT_ASSERT(LanesInOrder,
+                pop[c] && heads[c][1].valid
+                |-> heads[c][0].edge_data.rising != heads[c][1].edge_data.rising,
+                clk_fast_i, rst_fast_ni)
+    `RBT_COVER(QueueHoldsThird, fill > QUEUE_FILL_W'(2), clk_fast_i, rst_fast_ni)
+    `RBT_ASSERT(PhaseCopiesAgree, core_edge[c] == core_edge[0], clk_fast_i, rst_fast_ni)
+  end
+
+  // Lanes change only at a core edge and are cleared while the core is in reset
+  edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_q;
+
+  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+    if (!rst_fast_ni) begin
+      lanes_q <= '0;
+    end else begin
+      for (int c = 0; c < GROUP_CHANNELS; c++) begin
+        if (flush[c]) begin
+          lanes_q[c] <= '0;
+        end else if (core_edge[c]) begin
+          lanes_q[c] <= heads[c];
+        end
+      end
+    end
+  end
+
+  assign lanes_o = lanes_q;
+
+  // Drop counts: one pulse per core cycle, the excess carried to later core cycles
+  logic [GROUP_CHANNELS-1:0][CARRY_W-1:0] glitch_carry_q;
+  logic [GROUP_CHANNELS-1:0][CARRY_W-1:0] dead_carry_q;
+  logic [GROUP_CHANNELS-1:0]              glitch_q;
+  logic [GROUP_CHANNELS-1:0]              dead_drop_q;
+
+  function automatic logic [CARRY_W-1:0] carry_next(logic [CARRY_W-1:0] carry, logic add,
+                                                    logic take);
+    logic [CARRY_W-1:0] kept;
+    kept = carry - CARRY_W'(take && carry != '0);
+    if (add && kept != '1) begin
+      kept = kept + CARRY_W'(1);
+    end
+    return kept;
+  endfunction
+
+  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+    if (!rst_fast_ni) begin
+      glitch_carry_q <= '0;
+      dead_carry_q   <= '0;
+      glitch_q       <= '0;
+      dead_drop_q    <= '0;
+    end else begin
+      for (int c = 0; c < GROUP_CHANNELS; c++) begin
+        if (flush[c]) begin
+          glitch_carry_q[c] <= '0;
+          dead_carry_q[c]   <= '0;
+          glitch_q[c]       <= 1'b0;
+          dead_drop_q[c]    <= 1'b0;
+        end else begin
+          glitch_carry_q[c] <= carry_next(glitch_carry_q[c], slice_glitch[c], core_edge[c]);
+          dead_carry_q[c]   <= carry_next(dead_carry_q[c], slice_dead_drop[c], core_edge[c]);
+          if (core_edge[c]) begin
+            glitch_q[c]    <= glitch_carry_q[c] != '0;
+            dead_drop_q[c] <= dead_carry_q[c] != '0;
+          end
+        end
+      end
+    end
+  end
+
+  assign glitch_o    = glitch_q;
+  assign dead_drop_o = dead_drop_q;
+
+  // Disagreements, collected over a core cycle
+  logic tmr_any;
+  logic tmr_seen_q;
+  logic tmr_error_q;
+
+  assign tmr_any = (|phase_tmr_error) || (|slice_tmr_error) || (|queue_tmr_error);
+
+  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+    if (!rst_fast_ni) begin
+      tmr_seen_q  <= 1'b0;
+      tmr_error_q <= 1'b0;
+    end else if (core_edge[0]) begin
+      tmr_seen_q  <= 1'b0;
+      tmr_error_q <= tmr_seen_q || tmr_any;
+    end else begin
+      tmr_seen_q <= tmr_seen_q || tmr_any;
+    end
+  end
+
+  assign tmr_error_o = tmr_error_q;
+
+  // Outputs to the core hold for a whole core cycle
+  `RBT_ASSERT(LanesHeld, !core_edge[0] && flush == '0 |=> $stable(lanes_o), clk_fast_i, rst_fast_ni)
+  `RBT_ASSERT(PulsesHeld, !core_edge[0] && flush == '0 |=> $stable({glitch_o, dead_drop_o}),
+              clk_fast_i, rst_fast_ni)
+  `RBT_ASSERT(NoLanesInReset, flush[0] |=> lanes_o == '0, clk_fast_i, rst_fast_ni)
+  `RBT_COVER(CountCarried, glitch_carry_q[0] > CARRY_W'(1), clk_fast_i, rst_fast_ni)
+
+endmodule

@@ -1,0 +1,41 @@
+// Core phase tracker for fast-domain logic
+
+`include "rbt_assert.svh"
+
+module rbt_time_phase (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic core_toggle_i,
+    output logic core_edge_o,
+    output logic tmr_error_o
+);
+
+  typedef struct packed {
+    logic sample;
+    logic edge_next;
+  } phase_t;
+
+  phase_t phase_d;
+  phase_t phase_q;
+
+  // The toggle differs from its last sample only during the second half of a core cycle, so the
+  // coming fast edge is then also a core edge.
+  assign phase_d.sample    = core_toggle_i;
+  assign phase_d.edge_next = phase_q.sample != core_toggle_i;
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(phase_t))
+  ) u_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (phase_d),
+      .q_o       (phase_q),
+      .mismatch_o(tmr_error_o)
+  );
+
+  assign core_edge_o = phase_q.edge_next;
+
+  // A running core never gives two core edges in a row
+  `RBT_ASSERT(CoreEdgeAlternates, core_edge_o |=> !core_edge_o, clk_i, rst_ni)
+
+endmodule
