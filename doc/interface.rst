@@ -105,7 +105,10 @@ decoded as follows.
    taps ``j - 1`` and ``j`` both differ from ``L``. If such a pair exists, the snapshot holds
    two edges: the first at position ``first``, leading away from ``L`` (rising when ``L`` is
    0), and the second at position ``last + 1``, leading back to ``L``. ``L`` is unchanged.
-   If no such pair exists, the snapshot holds only bubbles and yields no edge.
+4. If ``E`` equals ``L`` and no such pair exists, but tap 31 differs from ``L``, the input
+   changed in the last bin of the period: the snapshot holds one edge at position 31,
+   leading away from ``L``, and ``L`` flips. Otherwise the snapshot holds only bubbles and
+   yields no edge.
 
 The first edge of a channel after a fast-domain reset is therefore always rising. Snapshots
 of a disabled channel update ``L`` and yield no edge.
@@ -126,7 +129,9 @@ pulses, in this order.
   accepted pulse. A pulse whose rising edge has coarse stamp ``t`` with
   ``(t - t_a) mod 2^16`` less than the dead time (2 to 63 ticks) is dropped whole and counted
   as a dead-time drop, and ``t_a`` is kept. Otherwise the pulse is accepted and ``t_a``
-  becomes ``t``. The first pulse after a fast-domain reset is accepted.
+  becomes ``t``. The first pulse after a fast-domain reset is accepted, and so is every
+  pulse that starts 128 ticks or more after ``t_a`` in elapsed time, also when the coarse
+  count has rolled over since.
 
 Edge modes and hits
 -------------------
