@@ -1,0 +1,562 @@
+// Level-1 buffer testbench
+
+`timescale 1ps / 1ps
+
+module tb_rbt_l1_buffer;
+  import rbt_pkg::*;
+
+  localparam int unsigned CLOCK_PS = 3215;
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned PTR_W = RING_ADDR_W + 1;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  typedef struct {
+    hit_t hit;
+    ptr_t ptr;
+  } stored_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic flush;
+  coarse_t now;
+  latency_t latency;
+  group_stream_t stream;
+  logic hold_valid;
+  coarse_t hold_start;
+  logic ring_rd_req;
+  ptr_t ring_rd_ptr;
+  logic ring_rd_gnt;
+  logic ring_rd_valid;
+  hit_t ring_rd_hit;
+  logic ring_rd_error;
+  logic index_rd_req;
+  bucket_t index_rd_bucket;
+  logic index_rd_gnt;
+  logic index_rd_valid;
+  ptr_t index_rd_ptr;
+  logic index_rd_error;
+  bucket_t loss_bucket;
+  logic loss_bit;
+  logic started;
+  coarse_t ring_wm;
+  bucket_t fill_bucket;
+  bucket_t freed_bucket;
+  ptr_t head;
+  ptr_t tail;
+  logic [1:0] ecc_corrected;
+  logic [1:0] ecc_uncorrectable;
+  logic [GROUP_CHANNELS-1:0] ring_loss;
+  logic tmr_error;
+
+  always #(CLOCK_PS / 2) clk = ~clk;
+
+  rbt_l1_buffer dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .flush_i            (flush),
+      .now_i              (now),
+      .latency_i          (latency),
+      .stream_i           (stream),
+      .hold_valid_i       (hold_valid),
+      .hold_start_i       (hold_start),
+      .ring_rd_req_i      (ring_rd_req),
+      .ring_rd_ptr_i      (ring_rd_ptr),
+      .ring_rd_gnt_o      (ring_rd_gnt),
+      .ring_rd_valid_o    (ring_rd_valid),
+      .ring_rd_hit_o      (ring_rd_hit),
+      .ring_rd_error_o    (ring_rd_error),
+      .index_rd_req_i     (index_rd_req),
+      .index_rd_bucket_i  (index_rd_bucket),
+      .index_rd_gnt_o     (index_rd_gnt),
+      .index_rd_valid_o   (index_rd_valid),
+      .index_rd_ptr_o     (index_rd_ptr),
+      .index_rd_error_o   (index_rd_error),
+      .loss_bucket_i      (loss_bucket),
+      .loss_bit_o         (loss_bit),
+      .started_o          (started),
+      .ring_wm_o          (ring_wm),
+      .fill_bucket_o      (fill_bucket),
+      .freed_bucket_o     (freed_bucket),
+      .head_o             (head),
+      .tail_o             (tail),
+      .ecc_corrected_o    (ecc_corrected),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .ring_loss_o        (ring_loss),
+      .tmr_error_o        (tmr_error)
+  );
+
+  // Reference state: every hit the ring should hold, in write order
+  stored_t model[$];
+  ptr_t model_head;
+  int unsigned model_drops[GROUP_CHANNELS];
+  int unsigned seen_drops[GROUP_CHANNELS];
+  bit model_loss[int];
+  bit model_full_hold;
+  bit wm_held;
+  coarse_t last_key_coarse;
+  pos_t last_key_pos;
+  coarse_t gen_wm;
+  int unsigned errors;
+  int unsigned corrected_seen;
+  int unsigned uncorrectable_seen;
+  int unsigned cycle;
+  ptr_t head_seen1;
+  ptr_t head_seen2;
+
+  function automatic bucket_t bucket_of(coarse_t t);
+    return t[COARSE_W-1:BUCKET_SHIFT];
+  endfunction
+
+  // a is before b, modulo the counter
+  function automatic bit is_before(coarse_t a, coarse_t b);
+    coarse_t d = b - a;
+    return d != 0 && d < coarse_t'(1 << (COARSE_W - 1));
+  endfunction
+
+  function automatic bit bucket_lt(bucket_t a, bucket_t b);
+    bucket_t d = b - a;
+    return d != 0 && d < bucket_t'(1 << (BUCKET_W - 1));
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  // Clock, time and monitors
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    head_seen1 <= model_head;
+    head_seen2 <= head_seen1;
+    now <= now + coarse_t'(2);
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: cycle %0d", cycle);
+    if (rst_n) begin
+      for (int s = 0; s < GROUP_CHANNELS; s++) if (ring_loss[s]) seen_drops[s]++;
+      if (ecc_corrected != 0) corrected_seen++;
+      if (ecc_uncorrectable != 0) uncorrectable_seen++;
+      if (tmr_error) fail("triplicated state disagrees");
+    end
+  end
+
+  // Start from an empty ring
+  task automatic reset_model();
+    model.delete();
+    model_head = '0;
+    model_loss.delete();
+    for (int s = 0; s < GROUP_CHANNELS; s++) begin
+      model_drops[s] = 0;
+      seen_drops[s]  = 0;
+    end
+    last_key_coarse = now - coarse_t'(CAPTURE_BOUND);
+    last_key_pos = '0;
+    gen_wm = now - coarse_t'(CAPTURE_BOUND);
+  endtask
+
+  task automatic do_flush();
+    @(negedge clk);
+    stream.hit_valid = 1'b0;
+    stream.loss_valid = 1'b0;
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    // the first beat after the flush starts the index at its watermark
+    reset_model();
+    stream.watermark = gen_wm;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Drive one beat; the model stores or drops a hit as the specification says
+  task automatic beat(bit want_hit, bit want_loss, bit hold_wm, coarse_t held_wm);
+    hit_t h;
+    coarse_t lo;
+    coarse_t key;
+    @(negedge clk);
+    stream.hit_valid  = 1'b0;
+    stream.loss_valid = 1'b0;
+    if (!hold_wm && is_before(gen_wm, now - coarse_t'(CAPTURE_BOUND))) begin
+      gen_wm = now - coarse_t'(CAPTURE_BOUND);
+    end else if (hold_wm) begin
+      gen_wm = held_wm;
+    end
+    if (want_hit || want_loss) begin
+      lo  = is_before(last_key_coarse, gen_wm) ? gen_wm : last_key_coarse;
+      key = lo + coarse_t'($urandom_range(0, 3));
+      if (is_before(now, key)) key = now;
+      h = '0;
+      h.key.coarse = key;
+      h.key.pos = (key == last_key_coarse) ? pos_t'($urandom_range(last_key_pos, 31)) :
+          pos_t'($urandom_range(0, 31));
+      h.fine = fine_t'({h.key.pos, 4'd8});
+      h.slice = slice_t'($urandom_range(0, 15));
+      h.kind = hit_kind_e'($urandom_range(0, 3));
+      h.tot = tot_t'($urandom);
+      last_key_coarse = h.key.coarse;
+      last_key_pos = h.key.pos;
+      stream.hit = h;
+      if (want_hit) begin
+        stream.hit_valid = 1'b1;
+        if (model_full_hold && model.size() == RING_DEPTH) begin
+          model_drops[h.slice]++;
+          model_loss[int'(bucket_of(key))] = 1'b1;
+        end else begin
+          model.push_back('{hit: h, ptr: model_head});
+          model_head++;
+        end
+      end else begin
+        stream.loss_valid = 1'b1;
+        model_loss[int'(bucket_of(key))] = 1'b1;
+      end
+    end
+    stream.watermark = gen_wm;
+  endtask
+
+  // Expected index entry of bucket b: the first stored hit at or after it
+  function automatic ptr_t expected_entry(bucket_t b);
+    foreach (model[i]) begin
+      if (!bucket_lt(bucket_of(model[i].hit.key.coarse), b)) return model[i].ptr;
+    end
+    return model_head;
+  endfunction
+
+  // Drop model entries behind the tail the design reports, after checking the tail
+  task automatic check_tail();
+    ptr_t want;
+    if (!started || !bucket_lt(freed_bucket, fill_bucket) && freed_bucket != fill_bucket) return;
+    want = expected_entry(freed_bucket);
+    if (tail != want) begin
+      fail($sformatf("tail %0d, expected %0d for freed bucket %0d", tail, want, freed_bucket));
+    end
+    while (model.size() > 0 && model[0].ptr != tail && (tail - model[0].ptr) <= ptr_t'(RING_DEPTH))
+      void'(model.pop_front());
+    foreach (model_loss[k]) if (bucket_lt(bucket_t'(k), freed_bucket)) model_loss.delete(k);
+  endtask
+
+  // Age-out invariants that hold every cycle
+  task automatic check_invariants(bit hold_stable);
+    if (!started) return;
+    if (bucket_lt(bucket_of(ring_wm), freed_bucket)) fail("freed bucket past the ring watermark");
+    if (bucket_lt(fill_bucket, freed_bucket)) fail("freed bucket past the index");
+    if (hold_stable && hold_valid && bucket_lt(bucket_of(hold_start), freed_bucket))
+      fail("age-out freed a bucket of the pending request");
+    if ((head - tail) > ptr_t'(RING_DEPTH)) fail("occupancy above the ring depth");
+    if (head != head_seen2) fail($sformatf("head %0d, expected %0d", head, head_seen2));
+  endtask
+
+  // Read one ring entry through the read port
+  // Idle beat; the watermark keeps up with time unless an orphan holds it
+  task automatic idle_stream();
+    stream.hit_valid  = 1'b0;
+    stream.loss_valid = 1'b0;
+    if (!wm_held && is_before(gen_wm, now - coarse_t'(CAPTURE_BOUND))) begin
+      gen_wm = now - coarse_t'(CAPTURE_BOUND);
+    end
+    stream.watermark = gen_wm;
+  endtask
+
+  task automatic read_ring(ptr_t p, output hit_t h, output logic err);
+    @(negedge clk);
+    idle_stream();
+    ring_rd_req = 1'b1;
+    ring_rd_ptr = p;
+    #1;
+    while (!ring_rd_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    ring_rd_req = 1'b0;
+    @(posedge clk);
+    #1;
+    if (!ring_rd_valid) fail("ring read returned nothing");
+    h   = ring_rd_hit;
+    err = ring_rd_error;
+  endtask
+
+  task automatic read_index(bucket_t b, output ptr_t p, output logic err);
+    @(negedge clk);
+    idle_stream();
+    index_rd_req = 1'b1;
+    index_rd_bucket = b;
+    #1;
+    while (!index_rd_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    index_rd_req = 1'b0;
+    @(posedge clk);
+    #1;
+    if (!index_rd_valid) fail("index read returned nothing");
+    p   = index_rd_ptr;
+    err = index_rd_error;
+  endtask
+
+  // Compare every held hit, some index entries and the loss bits with the model
+  task automatic check_contents();
+    hit_t h;
+    logic err;
+    ptr_t p;
+    bucket_t b;
+    int unsigned n;
+    bucket_t low;
+    logic saved_valid = hold_valid;
+    coarse_t saved_start = hold_start;
+    // freeze age-out while the port reads the ring
+    @(negedge clk);
+    idle_stream();
+    if (!hold_valid || !bucket_lt(bucket_of(hold_start), freed_bucket)) begin
+      hold_valid = 1'b1;
+      hold_start = {freed_bucket, BUCKET_SHIFT'(0)};
+    end
+    repeat (16) @(posedge clk);
+    check_tail();
+    foreach (model[i]) begin
+      read_ring(model[i].ptr, h, err);
+      if (err || h != model[i].hit) begin
+        fail($sformatf("ring entry %0d holds %h, expected %h", model[i].ptr, h, model[i].hit));
+      end
+    end
+    low = freed_bucket;
+    n   = bucket_t'(fill_bucket - low);
+    for (int k = 0; k < 4 && n > 0; k++) begin
+      b = low + bucket_t'($urandom_range(0, n - 1));
+      read_index(b, p, err);
+      if (err || p != expected_entry(b)) begin
+        fail($sformatf("index entry of bucket %0d is %0d, expected %0d", b, p, expected_entry(b)));
+      end
+    end
+    for (bucket_t k = freed_bucket; k != fill_bucket; k++) begin
+      loss_bucket = k;
+      #1;
+      if (loss_bit != model_loss.exists(int'(k))) begin
+        fail($sformatf("loss bit of bucket %0d is %0b", k, loss_bit));
+      end
+    end
+    @(negedge clk);
+    hold_valid = saved_valid;
+    hold_start = saved_start;
+  endtask
+
+  task automatic run_traffic(int unsigned cycles, int unsigned hit_permille,
+                             int unsigned loss_permille, bit hold_stable);
+    for (int unsigned c = 0; c < cycles; c++) begin
+      beat($urandom_range(0, 999) < hit_permille, $urandom_range(0, 999) < loss_permille, 1'b0, '0);
+      check_invariants(hold_stable);
+      check_tail();
+    end
+  endtask
+
+  task automatic settle(int unsigned cycles);
+    for (int unsigned c = 0; c < cycles; c++) begin
+      beat(1'b0, 1'b0, 1'b0, '0);
+      check_invariants(1'b0);
+      check_tail();
+    end
+  endtask
+
+  // Expected freed bucket once the bound has settled
+  function automatic bucket_t expected_freed();
+    coarse_t bound = now - coarse_t'(latency) - coarse_t'(TRIGGER_MARGIN);
+    coarse_t floor_time = now - coarse_t'(EXPIRY_TICKS);
+    if (hold_valid && is_before(hold_start, bound)) bound = hold_start;
+    if (is_before(bound, floor_time)) bound = floor_time;
+    if (is_before(ring_wm, bound)) bound = ring_wm;
+    return bucket_of(bound);
+  endfunction
+
+  task automatic check_freed(string phase);
+    bucket_t want = expected_freed();
+    // the bound pipeline lags by a few cycles, so one bucket of slack is allowed
+    if (freed_bucket != want && freed_bucket != want - bucket_t'(1)) begin
+      fail($sformatf("%s: freed bucket %0d, expected %0d", phase, freed_bucket, want));
+    end
+  endtask
+
+  task automatic check_drops(string phase);
+    // drop pulses leave three cycles after their beat
+    settle(4);
+    for (int s = 0; s < GROUP_CHANNELS; s++) begin
+      if (seen_drops[s] != model_drops[s]) begin
+        fail($sformatf(
+             "%s: slice %0d lost %0d hits, expected %0d", phase, s, seen_drops[s], model_drops[s]));
+      end
+    end
+  endtask
+
+  initial begin
+    hit_t h;
+    logic err;
+    ptr_t p;
+    coarse_t held;
+    bit dr4_only;
+    int unsigned before_count;
+
+    cycle = 0;
+    errors = 0;
+    corrected_seen = 0;
+    uncorrectable_seen = 0;
+    now = 16'hf000;
+    latency = 14'd200;
+    flush = 1'b0;
+    stream = '0;
+    hold_valid = 1'b0;
+    hold_start = '0;
+    ring_rd_req = 1'b0;
+    ring_rd_ptr = '0;
+    index_rd_req = 1'b0;
+    index_rd_bucket = '0;
+    loss_bucket = '0;
+    model_full_hold = 1'b0;
+    wm_held = 1'b0;
+    reset_model();
+    stream.watermark = gen_wm;
+    // a falling edge resets every flop before the first clock edge
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // +DR4_ONLY runs the design-review case alone
+    dr4_only = $test$plusargs("DR4_ONLY");
+    if (!dr4_only) begin
+      // Random hits and loss marks across a rollover, no request pending
+      $display("[l1] random traffic across rollover, latency %0d", latency);
+      for (int round = 0; round < 12; round++) begin
+        run_traffic(400, 300, 20, 1'b0);
+        check_freed("no request");
+        check_contents();
+      end
+      check_drops("random traffic");
+
+      // Age-out held by a pending request
+      $display("[l1] age-out with a request pending");
+      hold_start = now - coarse_t'(latency) - coarse_t'(TRIGGER_MARGIN);
+      hold_valid = 1'b1;
+      run_traffic(600, 300, 10, 1'b1);
+      check_freed("request pending");
+      if (bucket_lt(bucket_of(hold_start), freed_bucket)) fail("request window freed");
+      check_contents();
+      hold_start = hold_start + coarse_t'(700);
+      run_traffic(100, 300, 10, 1'b1);
+      check_freed("request moved");
+      hold_valid = 1'b0;
+      run_traffic(100, 300, 10, 1'b0);
+      check_freed("request gone");
+      check_contents();
+
+      // A request older than the expiry floor holds age-out only down to the floor
+      $display("[l1] expiry floor");
+      do_flush();
+      latency = 14'(LATENCY_MAX);
+      hold_valid = 1'b1;
+      hold_start = gen_wm;
+      run_traffic(EXPIRY_TICKS / 2 + 1000, 50, 0, 1'b0);
+      check_freed("expiry floor");
+      if (!is_before(hold_start, now - coarse_t'(EXPIRY_TICKS))) fail("request not past the floor");
+      check_contents();
+      hold_valid = 1'b0;
+      latency = 14'd200;
+      run_traffic(200, 300, 0, 1'b0);
+      check_freed("after expiry floor");
+
+      // Overflow of a full ring: hold age-out at the first hit and write past the depth
+      $display("[l1] overflow of a full ring");
+      do_flush();
+      hold_valid = 1'b1;
+      hold_start = gen_wm - coarse_t'(64);
+      latency = 14'(LATENCY_MAX);
+      model_full_hold = 1'b1;
+      run_traffic(RING_DEPTH + 300, 1000, 0, 1'b0);
+      check_drops("overflow");
+      if (model.size() != RING_DEPTH) fail("model did not fill");
+      if ((head - tail) != ptr_t'(RING_DEPTH)) fail("ring not full");
+      check_contents();
+      model_full_hold = 1'b0;
+      hold_valid = 1'b0;
+      latency = 14'd100;
+      settle(20);
+      run_traffic(300, 300, 0, 1'b0);
+      check_freed("after overflow");
+      check_contents();
+      check_drops("after overflow");
+    end
+
+    // DR-4: an orphan holds the watermark at latency 16 with no request pending
+    $display("[l1] DR-4 orphan-held watermark at latency 16");
+    do_flush();
+    latency = 14'(LATENCY_MIN);
+    run_traffic(300, 300, 0, 1'b0);
+    held = gen_wm;
+    wm_held = 1'b1;
+    before_count = model.size();
+    for (int c = 0; c < 500; c++) begin
+      beat(c % 2 == 0, 1'b0, 1'b1, held);
+      check_invariants(1'b0);
+      check_tail();
+      if (bucket_lt(bucket_of(held), freed_bucket)) fail("DR-4: freed past the held watermark");
+    end
+    if (model.size() <= before_count) fail("DR-4: no hits stored at the held watermark");
+    check_contents();
+    wm_held = 1'b0;
+    run_traffic(300, 300, 0, 1'b0);
+    check_freed("DR-4 release");
+    check_contents();
+    check_drops("DR-4");
+    if (model_loss.num() != 0) fail("DR-4: loss marked");
+    for (bucket_t k = freed_bucket; k != fill_bucket; k++) begin
+      loss_bucket = k;
+      #1;
+      if (loss_bit) fail($sformatf("DR-4: spurious loss in bucket %0d", k));
+    end
+
+    // ECC: single errors corrected, double errors flagged
+    $display("[l1] ECC errors in ring and index");
+    latency = 14'd2000;
+    run_traffic(200, 500, 0, 1'b0);
+    hold_start = {freed_bucket, BUCKET_SHIFT'(0)};
+    hold_valid = 1'b1;
+    settle(10);
+    if (model.size() < 8) fail("too few hits for the ECC test");
+    before_count = corrected_seen;
+    dut.u_ring.flip_bit(model[2].ptr[RING_ADDR_W-1:0], $urandom_range(0, HIT_W - 1));
+    read_ring(model[2].ptr, h, err);
+    if (err || h != model[2].hit) fail("single-bit ring error not corrected");
+    @(posedge clk);
+    #1;
+    if (corrected_seen != before_count + 1) fail("single-bit ring error not counted");
+    before_count = uncorrectable_seen;
+    dut.u_ring.flip_bit(model[5].ptr[RING_ADDR_W-1:0], 3);
+    dut.u_ring.flip_bit(model[5].ptr[RING_ADDR_W-1:0], 40);
+    read_ring(model[5].ptr, h, err);
+    if (!err) fail("double-bit ring error not flagged");
+    @(posedge clk);
+    #1;
+    if (uncorrectable_seen != before_count + 1) fail("double-bit ring error not counted");
+    before_count = corrected_seen;
+    dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(freed_bucket + bucket_t'(1)), 4);
+    read_index(freed_bucket + bucket_t'(1), p, err);
+    if (err || p != expected_entry(freed_bucket + bucket_t'(1))) fail("index error not corrected");
+    repeat (2) @(posedge clk);
+    #1;
+    if (corrected_seen != before_count + 1) fail("single-bit index error not counted");
+    dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(freed_bucket + bucket_t'(2)), 1);
+    dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(freed_bucket + bucket_t'(2)), 7);
+    read_index(freed_bucket + bucket_t'(2), p, err);
+    if (!err) fail("double-bit index error not flagged");
+    // restore the two entries so the rest of the run is clean
+    dut.u_ring.flip_bit(model[5].ptr[RING_ADDR_W-1:0], 3);
+    dut.u_ring.flip_bit(model[5].ptr[RING_ADDR_W-1:0], 40);
+    dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(freed_bucket + bucket_t'(2)), 1);
+    dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(freed_bucket + bucket_t'(2)), 7);
+    hold_valid = 1'b0;
+    run_traffic(300, 300, 10, 1'b0);
+    check_contents();
+
+    if (errors != 0) $fatal(1, "[l1] FAILED with %0d errors", errors);
+    $display("[l1] PASSED after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

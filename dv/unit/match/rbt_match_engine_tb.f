@@ -1,0 +1,7 @@
+-F ../../../rtl/rbt_prim.f
+-F ../../models/models.f
+../../../rtl/rbt_l1_index.sv
+../../../rtl/rbt_l1_ageout.sv
+../../../rtl/rbt_l1_buffer.sv
+../../../rtl/rbt_match_engine.sv
+tb_rbt_match_engine.sv

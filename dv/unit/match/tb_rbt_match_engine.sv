@@ -1,0 +1,686 @@
+// Matching engine testbench, with the level-1 buffer
+
+`timescale 1ps / 1ps
+
+module tb_rbt_match_engine;
+  import rbt_pkg::*;
+
+  localparam int unsigned CLOCK_PS = 3215;
+  localparam int unsigned PTR_W = RING_ADDR_W + 1;
+  localparam group_t GROUP = 3'd5;
+  // hits older than this are out of reach of any request still checked
+  localparam int unsigned PRUNE_TICKS = 30_000;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  // Reference request with the time it was made
+  typedef struct {
+    request_t req;
+    coarse_t  made_at;
+    bit       must_be_incomplete;
+    bit       may_be_incomplete;
+  } pending_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic flush;
+  coarse_t now;
+  latency_t latency;
+  group_stream_t stream;
+  logic req_valid;
+  request_t req;
+  logic req_pop;
+  logic hold_valid;
+  coarse_t hold_start;
+  logic ring_rd_req;
+  ptr_t ring_rd_ptr;
+  logic ring_rd_gnt;
+  logic ring_rd_valid;
+  hit_t ring_rd_hit;
+  logic ring_rd_error;
+  logic index_rd_req;
+  bucket_t index_rd_bucket;
+  logic index_rd_gnt;
+  logic index_rd_valid;
+  ptr_t index_rd_ptr;
+  logic index_rd_error;
+  bucket_t loss_bucket;
+  logic loss_bit;
+  logic started;
+  coarse_t ring_wm;
+  bucket_t fill_bucket;
+  bucket_t freed_bucket;
+  ptr_t head;
+  ptr_t tail;
+  logic [1:0] ecc_corrected;
+  logic [1:0] ecc_uncorrectable;
+  logic [GROUP_CHANNELS-1:0] ring_loss;
+  logic buffer_tmr_error;
+  logic status_valid;
+  status_t status;
+  logic status_pop;
+  logic frag_valid;
+  fragment_t frag;
+  logic frag_pop;
+  fill_t frag_fill;
+  logic engine_tmr_error;
+
+  always #(CLOCK_PS / 2) clk = ~clk;
+
+  rbt_l1_buffer u_buffer (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .flush_i            (flush),
+      .now_i              (now),
+      .latency_i          (latency),
+      .stream_i           (stream),
+      .hold_valid_i       (hold_valid),
+      .hold_start_i       (hold_start),
+      .ring_rd_req_i      (ring_rd_req),
+      .ring_rd_ptr_i      (ring_rd_ptr),
+      .ring_rd_gnt_o      (ring_rd_gnt),
+      .ring_rd_valid_o    (ring_rd_valid),
+      .ring_rd_hit_o      (ring_rd_hit),
+      .ring_rd_error_o    (ring_rd_error),
+      .index_rd_req_i     (index_rd_req),
+      .index_rd_bucket_i  (index_rd_bucket),
+      .index_rd_gnt_o     (index_rd_gnt),
+      .index_rd_valid_o   (index_rd_valid),
+      .index_rd_ptr_o     (index_rd_ptr),
+      .index_rd_error_o   (index_rd_error),
+      .loss_bucket_i      (loss_bucket),
+      .loss_bit_o         (loss_bit),
+      .started_o          (started),
+      .ring_wm_o          (ring_wm),
+      .fill_bucket_o      (fill_bucket),
+      .freed_bucket_o     (freed_bucket),
+      .head_o             (head),
+      .tail_o             (tail),
+      .ecc_corrected_o    (ecc_corrected),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .ring_loss_o        (ring_loss),
+      .tmr_error_o        (buffer_tmr_error)
+  );
+
+  rbt_match_engine #(
+      .GROUP(GROUP)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .flush_i          (flush),
+      .req_valid_i      (req_valid),
+      .req_i            (req),
+      .req_pop_o        (req_pop),
+      .hold_valid_o     (hold_valid),
+      .hold_start_o     (hold_start),
+      .ring_rd_req_o    (ring_rd_req),
+      .ring_rd_ptr_o    (ring_rd_ptr),
+      .ring_rd_gnt_i    (ring_rd_gnt),
+      .ring_rd_valid_i  (ring_rd_valid),
+      .ring_rd_hit_i    (ring_rd_hit),
+      .ring_rd_error_i  (ring_rd_error),
+      .index_rd_req_o   (index_rd_req),
+      .index_rd_bucket_o(index_rd_bucket),
+      .index_rd_gnt_i   (index_rd_gnt),
+      .index_rd_valid_i (index_rd_valid),
+      .index_rd_ptr_i   (index_rd_ptr),
+      .index_rd_error_i (index_rd_error),
+      .loss_bucket_o    (loss_bucket),
+      .loss_bit_i       (loss_bit),
+      .started_i        (started),
+      .ring_wm_i        (ring_wm),
+      .fill_bucket_i    (fill_bucket),
+      .freed_bucket_i   (freed_bucket),
+      .head_i           (head),
+      .tail_i           (tail),
+      .status_valid_o   (status_valid),
+      .status_o         (status),
+      .status_pop_i     (status_pop),
+      .frag_valid_o     (frag_valid),
+      .frag_o           (frag),
+      .frag_pop_i       (frag_pop),
+      .frag_fill_o      (frag_fill),
+      .tmr_error_o      (engine_tmr_error)
+  );
+
+  // Reference state: the hits sent, the loss marks sent and the requests in order
+  hit_t sent[$];
+  int unsigned sent_index[$];
+  int unsigned sent_count;
+  int unsigned ecc_expected;
+  bit ecc_injected;
+  int unsigned upsets_done;
+  int unsigned tmr_seen;
+  coarse_t loss_keys[$];
+  pending_t fifo[$];
+  pending_t issued[$];
+  fragment_t got_frags[$];
+  coarse_t gen_wm;
+  coarse_t last_key_coarse;
+  pos_t last_key_pos;
+  event_num_t next_event;
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned watchdog_cycles;
+  int unsigned events_checked;
+  int unsigned hits_checked;
+  int unsigned truncated_seen;
+  int unsigned incomplete_seen;
+  int unsigned expired_seen;
+  int unsigned runs_seen;
+  int unsigned loss_seen;
+  int unsigned overlaps;
+  coarse_t last_end;
+  int unsigned rollovers;
+  int unsigned hit_permille;
+  int unsigned loss_permille;
+  int unsigned frag_pop_permille;
+  bit frag_hold;
+  bit latency_stepped;
+  string scenario;
+
+  function automatic bucket_t bucket_of(coarse_t t);
+    return t[COARSE_W-1:BUCKET_SHIFT];
+  endfunction
+
+  function automatic bit is_before(coarse_t a, coarse_t b);
+    coarse_t d = b - a;
+    return d != 0 && d < coarse_t'(1 << (COARSE_W - 1));
+  endfunction
+
+  // window [start, start + len) modulo the counter
+  function automatic bit in_window(coarse_t t, coarse_t start, window_t len);
+    coarse_t d = t - start;
+    return d < coarse_t'(len);
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  // Time, trigger FIFO read side with its expiry sweep, and the consumer
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= now + coarse_t'(2);
+    if (now > coarse_t'(16'hfffd)) rollovers++;
+    if (cycle > watchdog_cycles) $fatal(1, "watchdog: cycle %0d", cycle);
+    if (rst_n) begin
+      if (buffer_tmr_error || engine_tmr_error) begin
+        tmr_seen++;
+        if (upsets_done == 0) fail("triplicated state disagrees");
+      end
+      if (ecc_uncorrectable != 0 && !ecc_injected) fail("unexpected uncorrectable error");
+      if (ring_loss != 0) fail("ring overflow in a test that sizes traffic to avoid it");
+      if (req_pop) begin
+        if (fifo.size() == 0) fail("pop of an empty trigger FIFO");
+        else issued.push_back(fifo.pop_front());
+      end
+      foreach (fifo[i]) begin
+        if (is_before(fifo[i].req.window_start, now - coarse_t'(EXPIRY_TICKS))) begin
+          fifo[i].req.expired = 1'b1;
+        end
+      end
+      if (frag_pop) got_frags.push_back(frag);
+    end
+  end
+
+  always @(negedge clk) begin
+    req_valid = fifo.size() > 0;
+    req = req_valid ? fifo[0].req : '0;
+    frag_pop = frag_valid && !frag_hold && $urandom_range(0, 999) < frag_pop_permille;
+  end
+
+  // Hit stream: random keys in order, watermark at now - CAPTURE_BOUND
+  task automatic beat();
+    hit_t h;
+    coarse_t lo;
+    bit want_hit;
+    bit want_loss;
+    @(negedge clk);
+    stream.hit_valid  = 1'b0;
+    stream.loss_valid = 1'b0;
+    if (is_before(gen_wm, now - coarse_t'(CAPTURE_BOUND))) gen_wm = now - coarse_t'(CAPTURE_BOUND);
+    want_hit  = $urandom_range(0, 999) < hit_permille;
+    want_loss = !want_hit && $urandom_range(0, 999) < loss_permille;
+    if (want_hit || want_loss) begin
+      lo = is_before(last_key_coarse, gen_wm) ? gen_wm : last_key_coarse;
+      h = '0;
+      h.key.coarse = lo + coarse_t'($urandom_range(0, 8));
+      if (is_before(now, h.key.coarse)) h.key.coarse = now;
+      h.key.pos = (h.key.coarse == last_key_coarse) ? pos_t'($urandom_range(last_key_pos, 31)) :
+          pos_t'($urandom_range(0, 31));
+      h.fine = fine_t'({h.key.pos, 4'd8});
+      h.slice = slice_t'($urandom_range(0, 15));
+      h.kind = hit_kind_e'($urandom_range(0, 3));
+      h.tot = tot_t'($urandom);
+      last_key_coarse = h.key.coarse;
+      last_key_pos = h.key.pos;
+      stream.hit = h;
+      if (want_hit) begin
+        stream.hit_valid = 1'b1;
+        sent.push_back(h);
+        sent_index.push_back(sent_count);
+        sent_count++;
+      end else begin
+        stream.loss_valid = 1'b1;
+        loss_keys.push_back(h.key.coarse);
+      end
+    end
+    stream.watermark = gen_wm;
+    // forget what no live request can reach
+    while (sent.size() > 0 && is_before(
+        sent[0].key.coarse, now - coarse_t'(PRUNE_TICKS)
+    )) begin
+      void'(sent.pop_front());
+      void'(sent_index.pop_front());
+    end
+    while (loss_keys.size() > 0 && is_before(
+        loss_keys[0], now - coarse_t'(PRUNE_TICKS)
+    ))
+      void'(loss_keys.pop_front());
+  endtask
+
+  // Make a request at the current time
+  task automatic trigger(window_t len, hit_limit_t limit, bit run, bit time_invalid,
+                         bit must_be_incomplete);
+    pending_t p;
+    p.req = '0;
+    p.req.is_run = run;
+    p.req.event_num = next_event;
+    p.req.run_count = run ? run_count_t'(3) : '0;
+    p.req.window_start = now - coarse_t'(latency);
+    p.req.window_len = len;
+    p.req.hit_limit = limit;
+    p.req.arrival = now;
+    p.req.flags.time_invalid = time_invalid;
+    p.made_at = now;
+    if (!run && !time_invalid && is_before(p.req.window_start, last_end)) overlaps++;
+    if (!run && !time_invalid) last_end = p.req.window_start + coarse_t'(len);
+    p.must_be_incomplete = must_be_incomplete;
+    // only windows that start before the first hit or after a latency step may miss hits
+    p.may_be_incomplete = must_be_incomplete || latency_stepped ||
+                          cycle < int'(latency) / 2 + 2 * BUCKET_TICKS;
+    next_event = next_event + event_num_t'(run ? 3 : 1);
+    fifo.push_back(p);
+  endtask
+
+  // Check one status entry and its fragment words against the reference
+  task automatic check_event(status_t st);
+    pending_t p;
+    hit_t expected[$];
+    fragment_t words[$];
+    bit loss_required;
+    bit loss_allowed;
+    int unsigned n;
+    int unsigned k;
+    if (issued.size() == 0) begin
+      fail("status entry with no request");
+      return;
+    end
+    p = issued.pop_front();
+    if ($isunknown(st)) fail("status entry holds unknown bits");
+    if (st.event_low != p.req.event_num[EVENT_LOW_W-1:0]) begin
+      fail($sformatf(
+           "status event %0d, expected %0d", st.event_low, p.req.event_num[EVENT_LOW_W-1:0]));
+    end
+    while (got_frags.size() < st.hit_count) @(posedge clk);
+    for (int i = 0; i < st.hit_count; i++) words.push_back(got_frags.pop_front());
+    foreach (words[i]) if ($isunknown(words[i])) fail("fragment word holds unknown bits");
+    foreach (words[i]) begin
+      if (words[i].event_low != st.event_low) fail("fragment word of another event");
+    end
+    events_checked++;
+    if (st.truncated) truncated_seen++;
+    if (st.incomplete) incomplete_seen++;
+    if (st.expired) expired_seen++;
+    if (st.loss) loss_seen++;
+
+    // run entries and requests without time read nothing
+    if (p.req.is_run || p.req.flags.time_invalid) begin
+      runs_seen += p.req.is_run;
+      if (st.hit_count != 0 || st.truncated || st.incomplete || st.expired || st.ecc_error) begin
+        fail("run or time-invalid entry returned hits or flags");
+      end
+      return;
+    end
+
+    // window arithmetic on the list of hits sent
+    foreach (sent[i]) begin
+      if (in_window(sent[i].key.coarse, p.req.window_start, p.req.window_len)) begin
+        expected.push_back(sent[i]);
+      end
+    end
+    loss_required = 1'b0;
+    loss_allowed  = 1'b0;
+    foreach (loss_keys[i]) begin
+      if (in_window(loss_keys[i], p.req.window_start, p.req.window_len)) loss_required = 1'b1;
+      if (!is_before(
+              bucket_of(loss_keys[i]) << BUCKET_SHIFT, bucket_of(p.req.window_start) << BUCKET_SHIFT
+          ) && !is_before(
+              bucket_of(
+                  p.req.window_start + coarse_t'(p.req.window_len) - 1
+              ) << BUCKET_SHIFT,
+              bucket_of(
+                  loss_keys[i]) << BUCKET_SHIFT
+          )) begin
+        loss_allowed = 1'b1;
+      end
+    end
+
+    if (p.must_be_incomplete && !st.incomplete) fail("window behind the freed point not flagged");
+    if (!p.may_be_incomplete && st.incomplete) fail("window flagged incomplete with its hits held");
+    if (st.ecc_error != (ecc_expected == p.req.event_num)) fail("ECC error flag wrong");
+    if (!st.expired && !st.incomplete) begin
+      if (loss_required && !st.loss) fail("loss in the window not flagged");
+      if (st.loss && !loss_allowed) fail("loss flagged with no loss near the window");
+    end
+
+    // every word must be an expected hit in order: exactly the list, its head, or a subset
+    k = 0;
+    foreach (words[i]) begin
+      fragment_t w = words[i];
+      bit found = 1'b0;
+      while (k < expected.size()) begin
+        hit_t h = expected[k];
+        k++;
+        if (w.channel == {GROUP, h.slice} && w.kind == h.kind && w.fine == h.fine &&
+            w.tot == h.tot && w.rel_coarse == window_t'(h.key.coarse - p.req.window_start)) begin
+          found = 1'b1;
+          break;
+        end
+        if (!st.incomplete && !st.ecc_error) break;
+      end
+      if (!found) begin
+        fail($sformatf(
+             "event %0d word %0d (channel %0d, rel %0d) is not the expected hit",
+             p.req.event_num,
+             i,
+             w.channel,
+             w.rel_coarse
+             ));
+        break;
+      end
+    end
+    hits_checked += words.size();
+    n = expected.size();
+    if (st.ecc_error) begin
+      // the corrupted hit is dropped and every other hit of the window is sent
+      if (st.hit_count != n - 1 || st.truncated) fail("event with a dropped hit has a wrong count");
+      return;
+    end
+    if (st.expired || st.incomplete) return;
+    if (n > p.req.hit_limit) begin
+      if (!st.truncated || st.hit_count != p.req.hit_limit) begin
+        fail($sformatf(
+             "event %0d: %0d hits in window, limit %0d, got %0d truncated %0b",
+             p.req.event_num,
+             n,
+             p.req.hit_limit,
+             st.hit_count,
+             st.truncated
+             ));
+      end
+    end else if (st.truncated || st.hit_count != n) begin
+      fail($sformatf(
+           "event %0d: expected %0d hits, got %0d truncated %0b",
+           p.req.event_num,
+           n,
+           st.hit_count,
+           st.truncated
+           ));
+    end
+  endtask
+
+  // Status consumer
+  initial begin
+    status_t st;
+    status_pop = 1'b0;
+    forever begin
+      @(negedge clk);
+      status_pop = 1'b0;
+      if (status_valid && $urandom_range(0, 3) != 0) begin
+        st = status;
+        status_pop = 1'b1;
+        @(negedge clk);
+        status_pop = 1'b0;
+        check_event(st);
+      end
+    end
+  end
+
+  task automatic run(int unsigned cycles, int unsigned trigger_permille, int unsigned max_len,
+                     int unsigned max_limit);
+    for (int unsigned c = 0; c < cycles; c++) begin
+      beat();
+      if ($urandom_range(0, 999) < trigger_permille && fifo.size() < TRIG_FIFO_DEPTH - 2) begin
+        if ($urandom_range(0, 19) == 0) trigger(window_t'(1), '0, 1'b1, 1'b0, 1'b0);
+        else if ($urandom_range(0, 49) == 0) trigger(window_t'(10), '1, 1'b0, 1'b1, 1'b0);
+        else
+          trigger(window_t'($urandom_range(1, max_len)), hit_limit_t'($urandom_range(0, max_limit)),
+                  1'b0, 1'b0, 1'b0);
+      end
+    end
+  endtask
+
+  task automatic drain();
+    int unsigned c = 0;
+    while ((fifo.size() != 0 || issued.size() != 0 || status_valid) && c < 200_000) begin
+      beat();
+      c++;
+    end
+    if (c >= 200_000) fail("requests did not drain");
+  endtask
+
+  task automatic report(string phase);
+    $display(
+        "[match] %s: %0d sent, %0d events, %0d hits, %0d truncated, %0d incomplete, %0d expired, %0d runs, %0d with loss, %0d rollovers",
+        phase, sent.size(), events_checked, hits_checked, truncated_seen, incomplete_seen,
+        expired_seen, runs_seen, loss_seen, rollovers);
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    events_checked = 0;
+    hits_checked = 0;
+    truncated_seen = 0;
+    incomplete_seen = 0;
+    expired_seen = 0;
+    runs_seen = 0;
+    loss_seen = 0;
+    rollovers = 0;
+    overlaps = 0;
+    sent_count = 0;
+    upsets_done = 0;
+    tmr_seen = 0;
+    ecc_expected = '1;
+    ecc_injected = 1'b0;
+    last_end = '0;
+    watchdog_cycles = 400_000;
+    now = 16'hc000;
+    latency = 14'd300;
+    flush = 1'b0;
+    stream = '0;
+    next_event = event_num_t'($urandom);
+    hit_permille = 250;
+    loss_permille = 5;
+    frag_pop_permille = 700;
+    frag_hold = 1'b0;
+    latency_stepped = 1'b0;
+    gen_wm = now - coarse_t'(CAPTURE_BOUND);
+    last_key_coarse = gen_wm;
+    last_key_pos = '0;
+    stream.watermark = gen_wm;
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "overlap";
+    // a falling edge resets every flop before the first clock edge
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    case (scenario)
+      // Overlapping windows and run entries over several counter rollovers
+      "overlap": begin
+        $display("[match] overlapping windows across rollovers");
+        for (int round = 0; round < 6; round++) begin
+          latency = 14'($urandom_range(LATENCY_MIN, 600));
+          run(20_000, 40, 400, 2047);
+          drain();
+          report($sformatf("round %0d latency %0d", round, latency));
+        end
+        if (rollovers < 3) fail("fewer than three rollovers crossed");
+        if (overlaps < 100) fail("too few overlapping windows");
+        $display("[match] %0d windows overlapped the one before", overlaps);
+        if (runs_seen == 0) fail("no run entry seen");
+      end
+
+      // Hit limit and truncation, with long windows and small limits
+      "limit": begin
+        $display("[match] hit limit");
+        hit_permille = 400;
+        run(20_000, 20, 1000, 20);
+        drain();
+        report("limit");
+        if (truncated_seen == 0) fail("no event truncated");
+      end
+
+      // A request expires while the engine waits on a full fragment FIFO
+      "expiry": begin
+        $display("[match] expiry while waiting on a full fragment FIFO");
+        latency = 14'd200;
+        hit_permille = 300;
+        run(2_000, 20, 300, 2047);
+        drain();
+        hit_permille = 150;
+        frag_hold = 1'b1;
+        trigger(window_t'(1991), '1, 1'b0, 1'b0, 1'b0);
+        run(1_200, 0, 1, 0);
+        hit_permille = 50;
+        if (frag_fill != fill_t'(FRAG_FIFO_DEPTH)) fail("fragment FIFO did not fill");
+        trigger(window_t'(100), '1, 1'b0, 1'b0, 1'b0);
+        trigger(window_t'(1), '0, 1'b1, 1'b0, 1'b0);
+        run(EXPIRY_TICKS / 2, 0, 1, 0);
+        frag_hold = 1'b0;
+        drain();
+        report("expiry");
+        if (expired_seen < 2) fail("requests did not expire");
+        hit_permille = 250;
+        run(3_000, 30, 300, 2047);
+        drain();
+        report("after expiry");
+      end
+
+      // Latency increase: requests behind the freed point are served and flagged
+      "latency": begin
+        $display("[match] incomplete windows after a latency increase");
+        latency = 14'd100;
+        run(3_000, 30, 200, 2047);
+        drain();
+        latency = 14'd1500;
+        latency_stepped = 1'b1;
+        for (int i = 0; i < 3; i++) begin
+          // the start lies over 1,300 ticks behind a point freed at latency 100
+          trigger(window_t'(1400), '1, 1'b0, 1'b0, 1'b1);
+          repeat (10) beat();
+        end
+        run(3_000, 0, 1, 0);
+        drain();
+        report("latency step");
+        if (incomplete_seen == 0) fail("no incomplete window");
+        run(3_000, 30, 300, 2047);
+        drain();
+        report("after latency step");
+      end
+
+      // Flush after a fast-domain reset: time restarts and pending requests are flagged
+      "flush": begin
+        $display("[match] flush with requests pending");
+        latency = 14'd400;
+        run(3_000, 30, 600, 2047);
+        for (int i = 0; i < 4; i++) trigger(window_t'(300), '1, 1'b0, 1'b0, 1'b0);
+        @(negedge clk);
+        stream.hit_valid = 1'b0;
+        stream.loss_valid = 1'b0;
+        flush = 1'b1;
+        foreach (fifo[i]) begin
+          fifo[i].may_be_incomplete = 1'b1;
+          if (i > 0) fifo[i].must_be_incomplete = 1'b1;
+        end
+        repeat (8) @(negedge clk);
+        now = '0;
+        gen_wm = now - coarse_t'(CAPTURE_BOUND);
+        last_key_coarse = gen_wm;
+        flush = 1'b0;
+        // triggers while time is invalid carry their flag and read nothing
+        for (int i = 0; i < 200; i++) begin
+          beat();
+          if (i % 40 == 0) trigger(window_t'(50), '1, 1'b0, 1'b1, 1'b0);
+        end
+        drain();
+        report("flush");
+        if (incomplete_seen < 3) fail("pending requests not flagged after the flush");
+        latency_stepped = 1'b0;
+        run(4_000, 30, 400, 2047);
+        drain();
+        report("after flush");
+      end
+
+      // A double-bit error in a ring entry drops that hit and flags its event
+      "ecc": begin
+        int unsigned victim;
+        $display("[match] double-bit ring error under a pending window");
+        latency = 14'd100;
+        run(2_000, 30, 200, 2047);
+        drain();
+        trigger(window_t'(400), '1, 1'b0, 1'b0, 1'b0);
+        repeat (20) beat();
+        victim = sent.size() - 1;
+        while (!in_window(sent[victim].key.coarse, fifo[0].req.window_start, 400)) victim--;
+        ecc_expected = fifo[0].req.event_num;
+        ecc_injected = 1'b1;
+        u_buffer.u_ring.flip_bit(sent_index[victim] % RING_DEPTH, 5);
+        u_buffer.u_ring.flip_bit(sent_index[victim] % RING_DEPTH, 33);
+        sent.delete(victim);
+        sent_index.delete(victim);
+        drain();
+        report("ecc");
+        // later windows over the same entry see the error too, so stop injecting here
+        if (events_checked == 0) fail("no event");
+      end
+
+      // Upsets in one copy of the triplicated state under traffic are voted out and counted
+      "upset": begin
+        $display("[match] upsets of triplicated state under traffic");
+        latency = 14'd300;
+        fork
+          run(30_000, 40, 400, 2047);
+          repeat (200) begin
+            repeat ($urandom_range(50, 150)) @(negedge clk);
+            #1;
+            case ($urandom_range(
+                0, 3
+            ))
+              0: u_buffer.u_state_q.upset($urandom_range(0, 2), $urandom_range(0, 60));
+              1: u_buffer.u_index.u_fill_q.upset($urandom_range(0, 2), $urandom_range(0, 10));
+              2: u_buffer.u_ageout.u_ctrl_q.upset($urandom_range(0, 2), $urandom_range(0, 11));
+              default: dut.u_ctrl_q.upset($urandom_range(0, 2), $urandom_range(0, 138));
+            endcase
+            upsets_done++;
+          end
+        join
+        drain();
+        report("upset");
+        $display("[match] %0d upsets, %0d cycles with a disagreement", upsets_done, tmr_seen);
+        if (tmr_seen < upsets_done) fail("an upset was not reported");
+      end
+
+      default: $fatal(1, "unknown scenario %s", scenario);
+    endcase
+
+    if (events_checked == 0) fail("no event checked");
+    if (errors != 0) $fatal(1, "[match] FAILED with %0d errors", errors);
+    $display("[match] PASSED after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule
