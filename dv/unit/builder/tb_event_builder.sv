@@ -1,0 +1,756 @@
+// Event builder, readout and throttle testbench
+
+`timescale 1ps / 1ps
+
+module tb_event_builder;
+
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 300_000;
+  localparam int unsigned RandomRequests = 400;
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       req_valid;
+  request_t                   req;
+  logic                       req_pop;
+  logic      [NUM_GROUPS-1:0] status_valid;
+  status_t                    status             [NUM_GROUPS];
+  logic      [NUM_GROUPS-1:0] status_pop;
+  logic      [NUM_GROUPS-1:0] frag_valid;
+  fragment_t                  frag               [NUM_GROUPS];
+  logic      [NUM_GROUPS-1:0] frag_pop;
+  logic                       ready;
+  logic                       word_valid;
+  logic      [    DATA_W-1:0] word_data;
+  logic                       word_last;
+  logic                       count_event;
+  logic                       count_truncated;
+  logic                       count_status_error;
+  logic                       builder_tmr_error;
+  logic      [    DATA_W-1:0] tdata;
+  logic                       tvalid;
+  logic                       tready;
+  logic                       tlast;
+  fill_t                      readout_fill;
+  logic                       ecc_corrected;
+  logic                       ecc_uncorrectable;
+  logic                       readout_tmr_error;
+
+  fill_t                      trigger_fill;
+  fill_t                      frag_fill          [NUM_GROUPS];
+  fill_t                      test_readout_fill;
+  busy_reg_t                  busy_trigger;
+  busy_reg_t                  busy_fragment;
+  busy_reg_t                  busy_readout;
+  logic                       busy;
+  logic                       throttle_tmr_error;
+
+  rbt_event_builder dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .req_valid_i         (req_valid),
+      .req_i               (req),
+      .req_pop_o           (req_pop),
+      .status_valid_i      (status_valid),
+      .status_i            (status),
+      .status_pop_o        (status_pop),
+      .frag_valid_i        (frag_valid),
+      .frag_i              (frag),
+      .frag_pop_o          (frag_pop),
+      .out_ready_i         (ready),
+      .out_valid_o         (word_valid),
+      .out_data_o          (word_data),
+      .out_last_o          (word_last),
+      .count_event_o       (count_event),
+      .count_truncated_o   (count_truncated),
+      .count_status_error_o(count_status_error),
+      .tmr_error_o         (builder_tmr_error)
+  );
+
+  rbt_readout u_readout (
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .in_valid_i               (word_valid),
+      .in_data_i                (word_data),
+      .in_last_i                (word_last),
+      .ready_o                  (ready),
+      .m_axis_tdata_o           (tdata),
+      .m_axis_tvalid_o          (tvalid),
+      .m_axis_tready_i          (tready),
+      .m_axis_tlast_o           (tlast),
+      .fill_o                   (readout_fill),
+      .count_ecc_corrected_o    (ecc_corrected),
+      .count_ecc_uncorrectable_o(ecc_uncorrectable),
+      .tmr_error_o              (readout_tmr_error)
+  );
+
+  rbt_throttle u_throttle (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .trigger_fill_i (trigger_fill),
+      .frag_fill_i    (frag_fill),
+      .readout_fill_i (test_readout_fill),
+      .busy_trigger_i (busy_trigger),
+      .busy_fragment_i(busy_fragment),
+      .busy_readout_i (busy_readout),
+      .busy_o         (busy),
+      .tmr_error_o    (throttle_tmr_error)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #1608 clk = 1'b1;
+      #1607 clk = 1'b0;
+    end
+  end
+
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial begin
+    int unsigned limit;
+    limit = WatchdogCycles;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", limit);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Scripted matching-engine side and expected output, from the interface specification
+  // ---------------------------------------------------------------------------------------
+
+  typedef struct {
+    bit        is_status;
+    status_t   status;
+    fragment_t frag;
+    int        gate;
+  } item_t;
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    bit                last;
+  } word_t;
+
+  request_t    req_script     [         $];
+  request_t    req_shown      [         $];
+  item_t       stream         [NUM_GROUPS] [$];
+  fragment_t   frag_shown     [NUM_GROUPS] [$];
+  status_t     status_shown   [NUM_GROUPS] [$];
+  int unsigned status_popped  [NUM_GROUPS];
+  int unsigned status_scripted[NUM_GROUPS];
+  word_t       expected       [         $];
+  int unsigned show_percent;
+  bit          hold_requests;
+  int unsigned ready_percent;
+
+  int unsigned m_events, m_truncated, m_status_errors;
+  int unsigned seen_events, seen_truncated, seen_status_errors, seen_corrected, seen_uncorrectable;
+  int unsigned words_out, events_out;
+  int unsigned seen_tmr, upsets;
+  int unsigned words_before_reset;
+  bit          in_reset;
+
+  // Reference CRC-32, one byte at a time, least significant byte of each word first
+  function automatic logic [31:0] crc_of(logic [DATA_W-1:0] words[$]);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (words[i]) begin
+      for (int b = 0; b < 8; b++) begin
+        crc ^= {24'h0, words[i][8*b+:8]};
+        for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic fragment_t random_hit(int unsigned group, event_low_t low);
+    fragment_t f;
+    f.event_low = low;
+    f.channel = channel_t'(group * GROUP_CHANNELS + $urandom_range(15));
+    f.kind = hit_kind_e'($urandom_range(3));
+    f.rel_coarse = window_t'($urandom());
+    f.fine = fine_t'($urandom());
+    f.tot = tot_t'($urandom());
+    return f;
+  endfunction
+
+  // One group's share of one request
+  typedef struct {
+    fragment_t  hits[$];
+    status_t    status;
+    int         stale;
+    event_low_t stale_low;
+  } share_t;
+
+  function automatic share_t plain_share(request_t r, int unsigned group, int unsigned hits);
+    share_t s;
+    event_low_t low;
+    low = r.event_num[EVENT_LOW_W-1:0];
+    s.hits = {};
+    for (int unsigned i = 0; i < hits; i++) s.hits.push_back(random_hit(group, low));
+    s.status = '0;
+    s.status.event_low = low;
+    s.status.hit_count = hit_limit_t'(hits);
+    s.stale = 0;
+    s.stale_low = '0;
+    return s;
+  endfunction
+
+  // Script the engine streams and the expected words of one request
+  task automatic add_request(request_t r, share_t shares[NUM_GROUPS]);
+    logic [DATA_W-1:0] words[$];
+    event_low_t low;
+    data_flags_t flags;
+    logic [NUM_GROUPS-1:0] loss;
+    int unsigned kept;
+    int unsigned events;
+
+    req_script.push_back(r);
+    low = r.event_num[EVENT_LOW_W-1:0];
+
+    // engine streams: stale words first, then the hits, then the status entry
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int i = 0; i < shares[g].stale; i++) begin
+        item_t it;
+        it.is_status = 0;
+        it.frag = random_hit(g, shares[g].stale_low);
+        it.status = '0;
+        it.gate = status_scripted[g];
+        stream[g].push_back(it);
+      end
+      foreach (shares[g].hits[i]) begin
+        item_t it;
+        it.is_status = 0;
+        it.frag = shares[g].hits[i];
+        it.status = '0;
+        it.gate = 0;
+        stream[g].push_back(it);
+      end
+      begin
+        item_t it;
+        it.is_status = 1;
+        it.status = shares[g].status;
+        it.frag = '0;
+        it.gate = 0;
+        stream[g].push_back(it);
+        status_scripted[g]++;
+      end
+    end
+
+    // data flags from every status entry, taken in order
+    flags = '0;
+    loss = '0;
+    flags.expired = r.expired && !r.is_run;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      status_t s;
+      s = shares[g].status;
+      loss[g] = s.loss;
+      flags.truncated |= s.truncated;
+      flags.incomplete |= s.incomplete;
+      flags.expired |= s.expired;
+      flags.ecc_error |= s.ecc_error;
+      if (s.event_low != low) flags.status_mismatch = 1;
+      if (shares[g].stale != 0) flags.fragment_error = 1;
+      if (r.is_run && shares[g].hits.size() != 0) flags.fragment_error = 1;
+      if (s.event_low == low && s.hit_count != hit_limit_t'(r.is_run ? 0 : shares[g].hits.size()))
+        flags.fragment_error = 1;
+    end
+
+    events = r.is_run ? r.run_count : 1;
+    for (int unsigned n = 0; n < events; n++) begin
+      header0_word_t h0;
+      header1_word_t h1;
+      trailer_word_t t;
+      data_flags_t   event_flags;
+      words = {};
+      event_flags = flags;
+      h0 = '0;
+      h0.tag = TAG_HEADER0;
+      h0.event_type = r.event_type;
+      h0.event_num = r.event_num + event_num_t'(n);
+      h0.spill_num = r.spill_num;
+      h0.window_len = r.is_run ? '0 : r.window_len;
+      words.push_back(h0);
+      h1 = '0;
+      h1.tag = TAG_HEADER1;
+      h1.flags = r.flags;
+      h1.flags.lost = r.is_run;
+      h1.flags.number_jump = r.flags.number_jump && (n == 0);
+      h1.spill_time = r.is_run ? '0 : r.spill_time;
+      words.push_back(h1);
+      kept = 0;
+      if (!r.is_run) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          foreach (shares[g].hits[i]) begin
+            if (kept < r.hit_limit) begin
+              hit_word_t w;
+              w = '0;
+              w.tag = TAG_HIT;
+              w.channel = shares[g].hits[i].channel;
+              w.kind = shares[g].hits[i].kind;
+              w.rel_coarse = shares[g].hits[i].rel_coarse;
+              w.fine = shares[g].hits[i].fine;
+              w.tot = shares[g].hits[i].tot;
+              words.push_back(w);
+              kept++;
+            end else begin
+              event_flags.truncated = 1;
+            end
+          end
+        end
+      end
+      t = '0;
+      t.tag = TAG_TRAILER;
+      t.word_count = word_count_t'(words.size() + 1);
+      t.loss_mask = loss;
+      t.flags = event_flags;
+      words.push_back(t);
+      t.crc = crc_of(words);
+      words[words.size()-1] = t;
+      foreach (words[i]) expected.push_back('{data: words[i], last: i == words.size() - 1});
+      m_events++;
+      if (event_flags.truncated) m_truncated++;
+      if (event_flags.status_mismatch || event_flags.fragment_error) m_status_errors++;
+    end
+  endtask
+
+  function automatic request_t base_request(event_num_t number);
+    request_t r;
+    r = '0;
+    r.event_num = number;
+    r.run_count = 1;
+    r.event_type = event_type_t'($urandom());
+    r.spill_num = spill_num_t'($urandom());
+    r.spill_time = $urandom();
+    r.window_start = coarse_t'($urandom());
+    r.window_len = window_t'($urandom_range(WINDOW_MIN, WINDOW_MAX));
+    r.hit_limit = 11'd2047;
+    r.arrival = coarse_t'($urandom());
+    r.flags.time_invalid = ($urandom_range(19) == 0);
+    r.flags.resync_error = ($urandom_range(19) == 0);
+    r.flags.no_spill = ($urandom_range(19) == 0);
+    r.flags.number_jump = ($urandom_range(19) == 0);
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Drive the engine side and the sink; check the stream
+  // ---------------------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      // take what the builder popped
+      if (req_pop) void'(req_shown.pop_front());
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (frag_pop[g]) void'(frag_shown[g].pop_front());
+        if (status_pop[g]) begin
+          void'(status_shown[g].pop_front());
+          status_popped[g]++;
+        end
+      end
+
+      // show requests at once, engine words one at a time per group, at random
+      while (!hold_requests && req_script.size() > 0 && req_shown.size() < 4) begin
+        req_shown.push_back(req_script.pop_front());
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (stream[g].size() > 0 && $urandom_range(
+                99
+            ) < show_percent && status_popped[g] >= stream[g][0].gate) begin
+          item_t it;
+          it = stream[g].pop_front();
+          if (it.is_status) status_shown[g].push_back(it.status);
+          else frag_shown[g].push_back(it.frag);
+        end
+      end
+
+      // sink
+      if (tvalid && tready) begin
+        if (expected.size() == 0) begin
+          $error("cycle %0d: unexpected word %h", cycle, tdata);
+          errors++;
+        end else begin
+          word_t w;
+          w = expected.pop_front();
+          if (tdata !== w.data || tlast !== w.last) begin
+            $error("cycle %0d word %0d: got %h last %b, expected %h last %b", cycle, words_out,
+                   tdata, tlast, w.data, w.last);
+            errors++;
+          end
+        end
+        words_out++;
+        if (tlast) events_out++;
+      end
+      seen_events += int'(count_event);
+      seen_truncated += int'(count_truncated);
+      seen_status_errors += int'(count_status_error);
+      seen_corrected += int'(ecc_corrected);
+      seen_uncorrectable += int'(ecc_uncorrectable);
+      seen_tmr += int'(builder_tmr_error) + int'(readout_tmr_error) + int'(throttle_tmr_error);
+    end
+
+    req_valid <= req_shown.size() > 0;
+    req <= req_shown.size() > 0 ? req_shown[0] : '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      frag_valid[g] <= frag_shown[g].size() > 0;
+      frag[g] <= frag_shown[g].size() > 0 ? frag_shown[g][0] : '0;
+      status_valid[g] <= status_shown[g].size() > 0;
+      status[g] <= status_shown[g].size() > 0 ? status_shown[g][0] : '0;
+    end
+    tready <= rst_n && ($urandom_range(99) < ready_percent);
+  end
+
+  // Busy must rise within three cycles of a fill above its high threshold, fall within
+  // three cycles of every fill at or below its low threshold, and change at no other time.
+  logic [3:0] any_high_history;
+  logic [3:0] all_low_history;
+  logic       busy_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      any_high_history <= '0;
+      all_low_history  <= '0;
+    end else begin
+      logic any_high, all_low;
+      any_high = trigger_fill > busy_trigger.high || test_readout_fill > busy_readout.high;
+      all_low  = trigger_fill <= busy_trigger.low && test_readout_fill <= busy_readout.low;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        any_high |= frag_fill[g] > busy_fragment.high;
+        all_low &= frag_fill[g] <= busy_fragment.low;
+      end
+      any_high_history <= {any_high_history[2:0], any_high};
+      all_low_history  <= {all_low_history[2:0], all_low};
+      if (&any_high_history[2:0] && !busy) begin
+        $error("cycle %0d: busy low with a fill above its high threshold", cycle);
+        errors++;
+      end
+      if (&all_low_history[2:0] && busy && cycle > 10) begin
+        $error("cycle %0d: busy high with every fill at or below its low threshold", cycle);
+        errors++;
+      end
+      if (busy && !busy_prev && !(|any_high_history[2:0])) begin
+        $error("cycle %0d: busy rose without a fill above its high threshold", cycle);
+        errors++;
+      end
+      if (!busy && busy_prev && !(|all_low_history[2:0])) begin
+        $error("cycle %0d: busy fell with a fill above its low threshold", cycle);
+        errors++;
+      end
+    end
+    busy_prev <= busy;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------------------
+
+  task automatic wait_drained();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 50) begin
+      @(negedge clk);
+      if (expected.size() == 0 && req_script.size() == 0 && req_shown.size() == 0) quiet++;
+      else quiet = 0;
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (stream[g].size() != 0 || frag_shown[g].size() != 0 || status_shown[g].size() != 0) begin
+        $error("group %0d: %0d engine words left over", g,
+               stream[g].size() + frag_shown[g].size() + status_shown[g].size());
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic random_fills();
+    trigger_fill = fill_t'($urandom_range(32));
+    test_readout_fill = fill_t'($urandom_range(256));
+    for (int g = 0; g < NUM_GROUPS; g++) frag_fill[g] = fill_t'($urandom_range(64));
+  endtask
+
+  event_num_t number;
+
+  initial begin
+    share_t   shares[NUM_GROUPS];
+    request_t r;
+
+    show_percent = 100;
+    ready_percent = 100;
+    busy_trigger = '{high: 10'd24, low: 10'd8, default: '0};
+    busy_fragment = '{high: 10'd48, low: 10'd16, default: '0};
+    busy_readout = '{high: 10'd192, low: 10'd64, default: '0};
+    trigger_fill = '0;
+    test_readout_fill = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) frag_fill[g] = '0;
+    number = event_num_t'($urandom());
+    rst_n  = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    if (tvalid !== 1'b0 || busy !== 1'b1) begin
+      $error("during reset: tvalid %b busy %b", tvalid, busy);
+      errors++;
+    end
+    rst_n = 1'b1;
+
+    // Groups in order, empty groups, and a window holding no hit at all
+    $display("[%0d] phase 1: group order and empty groups", cycle);
+    r = base_request(number++);
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, (g == 2 || g == 5) ? 3 : 0);
+    add_request(r, shares);
+    r = base_request(number++);
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+    add_request(r, shares);
+    r = base_request(number++);
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, NUM_GROUPS - g);
+    add_request(r, shares);
+    wait_drained();
+
+    // The event hit limit across groups, zero included
+    $display("[%0d] phase 2: hit limit across groups", cycle);
+    r = base_request(number++);
+    r.hit_limit = 11'd5;
+    for (int g = 0; g < NUM_GROUPS; g++)
+    shares[g] = plain_share(r, g, g == 1 ? 3 : (g == 4 ? 4 : 0));
+    add_request(r, shares);
+    r = base_request(number++);
+    r.hit_limit = 11'd0;
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 2);
+    add_request(r, shares);
+    r = base_request(number++);
+    r.hit_limit = 11'd16;
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 2);
+    add_request(r, shares);
+    wait_drained();
+
+    // Lost runs expand into flagged empty events with consecutive numbers
+    $display("[%0d] phase 3: lost-run expansion", cycle);
+    r = base_request(number);
+    r.is_run = 1'b1;
+    r.run_count = 16'd4;
+    r.flags.number_jump = 1'b1;
+    r.spill_time = '0;
+    r.window_len = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+    add_request(r, shares);
+    number += 4;
+    r = base_request(number++);
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 1);
+    add_request(r, shares);
+    r = base_request(number);
+    r.is_run = 1'b1;
+    r.run_count = 16'd1;
+    r.spill_time = '0;
+    r.window_len = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+    add_request(r, shares);
+    number += 1;
+
+    // a stray word carrying a run's number is discarded and flagged
+    r = base_request(number);
+    r.is_run = 1'b1;
+    r.run_count = 16'd2;
+    r.spill_time = '0;
+    r.window_len = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, g == 2 ? 1 : 0);
+    shares[2].status.hit_count = '0;
+    add_request(r, shares);
+    number += 2;
+    wait_drained();
+
+    // A status entry with the wrong event number flags only its own event
+    $display("[%0d] phase 4: status event-number mismatch", cycle);
+    for (int n = 0; n < 3; n++) begin
+      r = base_request(number++);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 2);
+      if (n == 1) shares[6].status.event_low += 8'd1;
+      add_request(r, shares);
+    end
+    wait_drained();
+
+    // A status entry destroyed by an upset, then stale hits left behind by an earlier event
+    $display("[%0d] phase 5: bad status entry and stale hits", cycle);
+    show_percent = 40;
+    for (int n = 0; n < 6; n++) begin
+      r = base_request(number++);
+      for (int g = 0; g < NUM_GROUPS; g++)
+      shares[g] = plain_share(r, g, g == 3 ? (n == 0 ? 10 : 8) : 1);
+      if (n == 0) begin
+        shares[3].status.event_low ^= 8'h5A;
+        shares[3].status.hit_count = 11'd1234;
+        shares[3].status.ecc_error = 1'b1;
+      end
+      if (n == 3) begin
+        shares[3].stale = 3;
+        shares[3].stale_low = r.event_num[EVENT_LOW_W-1:0] - 8'd1;
+      end
+      add_request(r, shares);
+    end
+    wait_drained();
+
+    // Status flags, loss mask and hit-count checks with everything random
+    $display("[%0d] phase 6: random requests, engine timing and backpressure", cycle);
+    for (int n = 0; n < RandomRequests; n++) begin
+      r = base_request(number);
+      if ($urandom_range(9) == 0) begin
+        r.is_run = 1'b1;
+        r.run_count = run_count_t'($urandom_range(1, 5));
+        r.spill_time = '0;
+        r.window_len = '0;
+        r.flags.time_invalid = 1'b0;
+      end
+      if ($urandom_range(4) == 0) r.hit_limit = hit_limit_t'($urandom_range(0, 12));
+      r.expired = !r.is_run && ($urandom_range(29) == 0);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        shares[g] = plain_share(r, g, (r.is_run || $urandom_range(1)) ? 0 : $urandom_range(1, 8));
+        shares[g].status.loss = ($urandom_range(19) == 0);
+        shares[g].status.truncated = ($urandom_range(29) == 0);
+        shares[g].status.incomplete = ($urandom_range(29) == 0);
+        shares[g].status.expired = ($urandom_range(29) == 0);
+        shares[g].status.ecc_error = ($urandom_range(29) == 0);
+      end
+      add_request(r, shares);
+      number += r.is_run ? r.run_count : 1;
+      if (n % 100 == 0) begin
+        show_percent  = $urandom_range(20, 100);
+        ready_percent = $urandom_range(10, 100);
+      end
+      if (n % 4 == 0) random_fills();
+
+      // upset one copy of the builder's sequencing state and the readout pointers
+      if (n == 200) begin
+        dut.u_control.upset(0, 3);
+        u_readout.u_pointers.upset(2, 1);
+        upsets += 2;
+      end
+      while (req_script.size() > 8) @(negedge clk);
+    end
+    wait_drained();
+    ready_percent = 100;
+    show_percent  = 100;
+
+    // Readout RAM errors: one corrected, one detected and sent as read
+    $display("[%0d] phase 7: readout FIFO single- and double-bit errors", cycle);
+    ready_percent = 0;
+    for (int n = 0; n < 20; n++) begin
+      r = base_request(number++);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 1);
+      add_request(r, shares);
+    end
+    repeat (300) @(negedge clk);
+    begin
+      int unsigned rd, at;
+      rd = u_readout.pointers_q.read;
+      at = rd + 20;
+      if (at[0]) u_readout.gen_bank[1].u_ram.flip_bit(at[7:1], 5);
+      else u_readout.gen_bank[0].u_ram.flip_bit(at[7:1], 5);
+      at = rd + 40;
+      if (at[0]) begin
+        u_readout.gen_bank[1].u_ram.flip_bit(at[7:1], DATA_W + 1);
+        u_readout.gen_bank[1].u_ram.flip_bit(at[7:1], DATA_W + 3);
+      end else begin
+        u_readout.gen_bank[0].u_ram.flip_bit(at[7:1], DATA_W + 1);
+        u_readout.gen_bank[0].u_ram.flip_bit(at[7:1], DATA_W + 3);
+      end
+    end
+    ready_percent = 100;
+    wait_drained();
+
+    // Throughput with all engine words already present: one bubble per event at most
+    $display("[%0d] phase 8: throughput", cycle);
+    hold_requests = 1;
+    begin
+      int unsigned words_expected, start, busy_cycles;
+      words_expected = 0;
+      for (int n = 0; n < 40; n++) begin
+        r = base_request(number++);
+        for (int g = 0; g < NUM_GROUPS; g++)
+        shares[g] = plain_share(r, g, $urandom_range(1) ? 0 : 3);
+        add_request(r, shares);
+      end
+      words_expected = expected.size();
+      repeat (300) @(negedge clk);
+      hold_requests = 0;
+      start = cycle;
+      busy_cycles = 0;
+      while (expected.size() != 0) begin
+        @(negedge clk);
+        busy_cycles++;
+      end
+      $display("  %0d words in %0d cycles", words_expected, busy_cycles);
+      if (busy_cycles > words_expected + 40 + 20) begin
+        $error("throughput: %0d words took %0d cycles", words_expected, busy_cycles);
+        errors++;
+      end
+    end
+    wait_drained();
+
+    // Core reset in mid-traffic: the event in progress is cut off, nothing is offered in
+    // reset, and the first request after it is built normally
+    $display("[%0d] phase 9: reset in mid-traffic", cycle);
+    words_before_reset = words_out;
+    ready_percent = 50;
+    for (int n = 0; n < 10; n++) begin
+      r = base_request(number++);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 4);
+      add_request(r, shares);
+    end
+    while (words_out < words_before_reset + 30) @(negedge clk);
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      if (tvalid !== 1'b0 || word_valid !== 1'b0) begin
+        $error("cycle %0d: transfer offered in reset", cycle);
+        errors++;
+      end
+    end
+    req_script = {};
+    req_shown  = {};
+    expected   = {};
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      stream[g] = {};
+      frag_shown[g] = {};
+      status_shown[g] = {};
+      status_popped[g] = 0;
+      status_scripted[g] = 0;
+    end
+    m_events = seen_events;
+    m_truncated = seen_truncated;
+    m_status_errors = seen_status_errors;
+    @(negedge clk);
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    ready_percent = 100;
+    for (int n = 0; n < 5; n++) begin
+      r = base_request(number++);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, n);
+      add_request(r, shares);
+    end
+    wait_drained();
+
+    $display("[%0d] final checks", cycle);
+    if (seen_events != m_events || seen_truncated != m_truncated
+        || seen_status_errors != m_status_errors) begin
+      $error("counters: events %0d/%0d truncated %0d/%0d status errors %0d/%0d", seen_events,
+             m_events, seen_truncated, m_truncated, seen_status_errors, m_status_errors);
+      errors++;
+    end
+    if (seen_tmr != upsets) begin
+      $error("%0d cycles with a TMR disagreement, %0d upsets", seen_tmr, upsets);
+      errors++;
+    end
+    if (seen_corrected != 1 || seen_uncorrectable != 1) begin
+      $error("readout ECC: %0d corrected, %0d uncorrectable, expected 1 and 1", seen_corrected,
+             seen_uncorrectable);
+      errors++;
+    end
+    $display("  %0d events, %0d words, %0d truncated, %0d status errors", events_out, words_out,
+             seen_truncated, seen_status_errors);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS: event builder and readout");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,761 @@
+// Trigger unit testbench
+
+`timescale 1ps / 1ps
+
+module tb_trigger_unit;
+
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+
+  localparam int unsigned Consumers = NUM_GROUPS + 1;
+  localparam int unsigned Depth = TRIG_FIFO_DEPTH;
+  localparam int unsigned WatchdogCycles = 400_000;
+
+  // A message sampled at edge k is decided at edge k + 3, the unit's pipeline latency.
+  localparam int unsigned DecideDelay = 3;
+
+  // A consumer's entry reaches its head register within this many cycles of being written
+  // or of the previous pop, counting a burst of writes that keeps the RAM port busy.
+  localparam int unsigned MaxWait = 3 * Depth;
+
+  // The sweep visits every entry within Depth cycles, plus its own pipeline.
+  localparam int unsigned SweepLagTicks = 2 * (Depth + 4);
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        timing_valid;
+  timing_msg_t                 timing_msg;
+  coarse_t                     now;
+  spill_time_t                 spill_time;
+  logic                        time_valid;
+  logic                        time_valid_next;
+  global_cfg_t                 cfg;
+  logic        [Consumers-1:0] req_valid;
+  request_t                    req                     [Consumers];
+  logic        [Consumers-1:0] req_pop;
+  fill_t                       fill;
+  logic                        bos;
+  logic                        spill_open;
+  logic                        count_trigger;
+  logic                        count_malformed;
+  logic                        count_number_jump;
+  logic                        count_resync_error;
+  logic                        count_lost;
+  logic                        count_dropped;
+  logic                        count_expired;
+  logic                        count_ecc_corrected;
+  logic                        count_ecc_uncorrectable;
+  logic                        tmr_error;
+
+  rbt_trigger_unit dut (
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .timing_valid_i           (timing_valid),
+      .timing_msg_i             (timing_msg),
+      .now_i                    (now),
+      .spill_time_i             (spill_time),
+      .time_valid_i             (time_valid),
+      .cfg_i                    (cfg),
+      .req_valid_o              (req_valid),
+      .req_o                    (req),
+      .req_pop_i                (req_pop),
+      .fill_o                   (fill),
+      .bos_o                    (bos),
+      .spill_open_o             (spill_open),
+      .count_trigger_o          (count_trigger),
+      .count_malformed_o        (count_malformed),
+      .count_number_jump_o      (count_number_jump),
+      .count_resync_error_o     (count_resync_error),
+      .count_lost_o             (count_lost),
+      .count_dropped_o          (count_dropped),
+      .count_expired_o          (count_expired),
+      .count_ecc_corrected_o    (count_ecc_corrected),
+      .count_ecc_uncorrectable_o(count_ecc_uncorrectable),
+      .tmr_error_o              (tmr_error)
+  );
+
+  // Clock and time base model
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #1608 clk = 1'b1;
+      #1607 clk = 1'b0;
+    end
+  end
+
+  int unsigned edges;
+  int unsigned errors;
+
+  always @(posedge clk) begin
+    edges <= edges + 1;
+    now <= now + coarse_t'(2);
+    time_valid <= time_valid_next;
+    if (timing_valid && timing_msg.kind == MSG_BOS) begin
+      spill_time <= '0;
+    end else begin
+      spill_time <= spill_time + 2;
+    end
+  end
+
+  initial begin
+    int unsigned limit;
+    limit = WatchdogCycles;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", limit);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Reference model, written from the interface specification
+  // ---------------------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned due;
+    bit          seal;
+    request_t    entry;
+    int unsigned sample_edge;
+  } decision_t;
+
+  typedef struct {
+    request_t    entry;
+    int unsigned sample_edge;
+    int unsigned start_age;
+  } slot_t;
+
+  // sent triggers, for the final invariant
+  typedef struct {
+    request_t entry;
+    bit       dropped;
+  } sent_t;
+
+  decision_t   m_pending     [        $];
+  slot_t       m_fifo        [        $];
+  request_t    m_queue       [        $];
+  bit          m_open_valid;
+  bit          m_open_sealed;
+  request_t    m_open;
+  event_num_t  m_open_next;
+  int unsigned m_open_sample;
+  int unsigned m_wr;
+  int unsigned m_tail;
+  int unsigned m_rd          [Consumers];
+  sent_t       m_sent        [        $];
+
+  event_num_t  m_expected;
+  bit          m_have_count;
+  bit          m_seen_bos;
+  bit          m_armed;
+  bit          m_bad;
+  bit          m_last_tv;
+  bit          m_spill_open;
+
+  int unsigned m_triggers, m_malformed, m_jumps, m_resync, m_lost, m_dropped, m_bos;
+  int unsigned seen_triggers, seen_malformed, seen_jumps, seen_resync, seen_lost, seen_dropped;
+  int unsigned seen_expired, seen_bos;
+  bit          expired_seen         [int unsigned];
+  int unsigned lost_events          [event_num_t];
+  int unsigned last_lost_edge;
+  int unsigned wait_cycles          [  Consumers];
+  int unsigned worst_wait;
+  int unsigned seen_ecc;
+  int unsigned seen_tmr;
+  int unsigned expired_before_reset;
+  int unsigned entries_before_reset;
+  int unsigned upsets;
+  int unsigned expected_ecc;
+  int unsigned seen_ecc_double;
+
+  // time of a message sampled at the coming edge
+  function automatic coarse_t now_at_edge();
+    return now + coarse_t'(2);
+  endfunction
+
+  function automatic spill_time_t spill_at_edge();
+    return spill_time + 2;
+  endfunction
+
+  // message decode and checks of the specification
+  task automatic model_message(timing_msg_t msg, int unsigned at_edge);
+    bit is_trigger, is_bos, is_eos, checked, pass;
+    spill_time_t st;
+    ref_tick_t   expected_ref;
+    request_t    e;
+    bit          tv;
+    tv = time_valid_next;
+    is_trigger = msg.kind == MSG_TRIGGER;
+    is_bos = msg.kind == MSG_BOS;
+    is_eos = msg.kind == MSG_EOS;
+    if (!(is_trigger || is_bos || is_eos)) begin
+      m_malformed++;
+      return;
+    end
+    if (m_last_tv && !tv) m_armed = 0;
+    m_last_tv = tv;
+    st = is_bos ? '0 : spill_at_edge();
+    expected_ref = st[19:4] - cfg.resync_offset;
+    checked = is_bos || m_armed;
+    pass = msg.ref_tick == expected_ref;
+    if (is_trigger) begin
+      m_triggers++;
+      e = '0;
+      e.event_num = msg.event_num;
+      e.run_count = 1;
+      e.event_type = msg.event_type;
+      e.spill_num = msg.spill_num;
+      e.spill_time = st;
+      e.window_start = now_at_edge() - coarse_t'(cfg.latency);
+      e.window_len = cfg.window;
+      e.hit_limit = cfg.hit_limit;
+      e.arrival = now_at_edge();
+      e.flags.number_jump = m_have_count && (msg.event_num != m_expected);
+      e.flags.time_invalid = !tv;
+      e.flags.resync_error = m_bad;
+      e.flags.no_spill = !m_seen_bos;
+      if (e.flags.number_jump) m_jumps++;
+      m_expected   = msg.event_num + 1;
+      m_have_count = 1;
+      m_pending.push_back('{due: at_edge + DecideDelay, seal: 0, entry: e, sample_edge: at_edge
+                          });
+      m_sent.push_back('{entry: e, dropped: 0});
+    end
+    if (is_bos) begin
+      m_have_count = 0;
+      m_seen_bos = 1;
+      m_armed = 1;
+      m_bos++;
+      m_pending.push_back('{due: at_edge + DecideDelay, seal: 1, entry: '0, sample_edge: at_edge
+                          });
+    end
+    if (checked) begin
+      if (!pass) m_resync++;
+      m_bad = !pass;
+    end
+  endtask
+
+  // one edge of the FIFO and lost-run rules
+  task automatic model_edge(int unsigned at_edge, logic [Consumers-1:0] pops);
+    bit trig, seal, full, free, push_queued, push_open, push_trigger, lost, stays;
+    bit follows, new_run, drop, queue_full;
+    request_t t;
+    int unsigned t_sample;
+    trig = 0;
+    seal = 0;
+    t = '0;
+    t_sample = 0;
+    while (m_pending.size() > 0 && m_pending[0].due == at_edge) begin
+      if (m_pending[0].seal) seal = 1;
+      else begin
+        trig = 1;
+        t = m_pending[0].entry;
+        t_sample = m_pending[0].sample_edge;
+      end
+      void'(m_pending.pop_front());
+    end
+    full = (m_wr - m_tail) == Depth;
+    free = m_tail != m_wr;
+    for (int c = 0; c < Consumers; c++) if (m_rd[c] == m_tail) free = 0;
+
+    // the run queue is full for this cycle even if its head leaves in it
+    queue_full = m_queue.size() == RUN_QUEUE_DEPTH;
+    push_queued = !full && m_queue.size() > 0;
+    push_open = !full && m_queue.size() == 0 && m_open_valid;
+    push_trigger = !full && m_queue.size() == 0 && !m_open_valid && trig;
+    if (push_queued) begin
+      m_fifo.push_back('{entry: m_queue.pop_front(), sample_edge: at_edge, start_age: 0});
+    end else if (push_open) begin
+      m_fifo.push_back('{entry: m_open, sample_edge: m_open_sample, start_age: 0});
+    end else if (push_trigger) begin
+      m_fifo.push_back('{entry: t, sample_edge: t_sample, start_age: cfg.latency});
+    end
+
+    lost = trig && !push_trigger;
+    stays = m_open_valid && !push_open;
+    follows = stays && !m_open_sealed && !t.flags.number_jump && t.event_num == m_open_next
+        && t.spill_num == m_open.spill_num && t.event_type == m_open.event_type
+        && t.flags.time_invalid == m_open.flags.time_invalid
+        && t.flags.resync_error == m_open.flags.resync_error
+        && t.flags.no_spill == m_open.flags.no_spill && m_open.run_count != 16'hFFFF;
+    new_run = lost && !follows;
+    drop = new_run && stays && queue_full;
+    if (push_open) m_open_valid = 0;
+    if (seal) m_open_sealed = 1;
+    if (lost && follows) begin
+      m_open.run_count++;
+      m_open_next++;
+    end
+    if (new_run && !drop) begin
+      if (stays) m_queue.push_back(m_open);
+      m_open = t;
+      m_open.is_run = 1;
+      m_open.run_count = 1;
+      m_open.spill_time = '0;
+      m_open.window_len = '0;
+      m_open.flags.lost = 1;
+      m_open_next = t.event_num + 1;
+      m_open_valid = 1;
+      m_open_sealed = 0;
+      m_open_sample = at_edge;
+    end
+    if (lost && !drop) begin
+      m_lost++;
+      lost_events[t.event_num] = at_edge;
+      last_lost_edge = at_edge;
+    end
+    if (drop) begin
+      m_dropped++;
+      for (int i = m_sent.size() - 1; i >= 0; i--) begin
+        if (m_sent[i].entry.event_num == t.event_num && m_sent[i].entry.arrival == t.arrival) begin
+          m_sent[i].dropped = 1;
+          break;
+        end
+      end
+    end
+
+    m_wr += int'(push_queued || push_open || push_trigger);
+    if (free) m_tail++;
+    for (int c = 0; c < Consumers; c++) if (pops[c]) m_rd[c]++;
+  endtask
+
+  // compare a consumer's entry with the model
+  function automatic bit same_entry(request_t got, request_t exp);
+    got.expired = 1'b0;
+    exp.expired = 1'b0;
+    return got == exp;
+  endfunction
+
+  // Check every consumer against the model at each edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int unsigned at_edge;
+      logic [Consumers-1:0] pops;
+      at_edge = edges + 1;
+      pops = req_pop & req_valid;
+
+      if (timing_valid) model_message(timing_msg, at_edge);
+
+      for (int c = 0; c < Consumers; c++) begin
+        bit exp_valid;
+        exp_valid = m_rd[c] < m_wr;
+        if (req_valid[c] === 1'b1 && !exp_valid) begin
+          $error("edge %0d consumer %0d: valid without an entry", at_edge, c);
+          errors++;
+        end
+        if (exp_valid && req_valid[c] !== 1'b1) begin
+          wait_cycles[c]++;
+          if (wait_cycles[c] > MaxWait) begin
+            $error("edge %0d consumer %0d: entry %0d not shown after %0d cycles", at_edge, c,
+                   m_rd[c], wait_cycles[c]);
+            errors++;
+          end
+        end else begin
+          if (wait_cycles[c] > worst_wait) worst_wait = wait_cycles[c];
+          wait_cycles[c] = 0;
+        end
+        if (req_valid[c] && exp_valid) begin
+          slot_t s;
+          int unsigned age;
+          s = m_fifo[m_rd[c]];
+          if (!same_entry(req[c], s.entry)) begin
+            $error("edge %0d consumer %0d entry %0d: got %p, model %p", at_edge, c, m_rd[c],
+                   req[c], s.entry);
+            errors++;
+          end
+
+          // expired must follow the age of the window start
+          age = s.start_age + 2 * (at_edge - 1 - s.sample_edge);
+          if (!s.entry.is_run && s.start_age != 0) begin
+            if (req[c].expired && age <= EXPIRY_TICKS) begin
+              $error("edge %0d consumer %0d: entry %0d expired at age %0d", at_edge, c, m_rd[c],
+                     age);
+              errors++;
+            end
+            if (!req[c].expired && age > EXPIRY_TICKS + SweepLagTicks) begin
+              $error("edge %0d consumer %0d: entry %0d not expired at age %0d", at_edge, c,
+                     m_rd[c], age);
+              errors++;
+            end
+          end
+          if (s.entry.is_run && req[c].expired) begin
+            $error("edge %0d consumer %0d: lost run marked expired", at_edge, c);
+            errors++;
+          end
+          if (req[c].expired) expired_seen[m_rd[c]] = 1;
+        end
+      end
+      if (fill !== fill_t'(m_wr - m_tail)) begin
+        $error("edge %0d: fill %0d, model %0d", at_edge, fill, m_wr - m_tail);
+        errors++;
+      end
+      seen_tmr += int'(tmr_error);
+
+      model_edge(at_edge, pops);
+
+      seen_triggers += int'(count_trigger);
+      seen_malformed += int'(count_malformed);
+      seen_jumps += int'(count_number_jump);
+      seen_resync += int'(count_resync_error);
+      seen_lost += int'(count_lost);
+      seen_dropped += int'(count_dropped);
+      seen_expired += int'(count_expired);
+      seen_ecc += int'(count_ecc_corrected);
+      seen_ecc_double += int'(count_ecc_uncorrectable);
+      seen_bos += int'(bos);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------------------
+
+  int unsigned pop_percent[Consumers];
+  event_num_t  next_num;
+  spill_num_t  spill_num;
+  event_type_t event_type;
+  int unsigned ref_error;
+
+  // consumers pop at random with their own rates
+  always @(negedge clk) begin
+    for (int c = 0; c < Consumers; c++) begin
+      req_pop[c] <= req_valid[c] && rst_n && ($urandom_range(99) < pop_percent[c]);
+    end
+  end
+
+  task automatic set_pop(int unsigned percent);
+    for (int c = 0; c < Consumers; c++) pop_percent[c] = percent;
+  endtask
+
+  // send one message on the next edge
+  task automatic send(logic [2:0] kind, event_num_t number, bit good_ref = 1);
+    timing_msg_t msg;
+    spill_time_t st;
+    @(negedge clk);
+    st = (kind == MSG_BOS) ? '0 : spill_time + 2;
+    msg.kind = kind;
+    msg.event_type = event_type;
+    msg.event_num = number;
+    msg.spill_num = spill_num;
+    msg.ref_tick = st[19:4] - cfg.resync_offset + (good_ref ? 16'd0 : 16'd3);
+    timing_valid = 1'b1;
+    timing_msg = msg;
+    @(negedge clk);
+    timing_valid = 1'b0;
+    timing_msg   = '0;
+  endtask
+
+  task automatic trigger(bit good_ref = 1);
+    send(MSG_TRIGGER, next_num, good_ref);
+    next_num++;
+  endtask
+
+  task automatic begin_spill();
+    spill_num++;
+    send(MSG_BOS, '0);
+    next_num = $urandom_range(1000);
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // start the model over, as a core reset does to the unit
+  task automatic model_reset();
+    expired_before_reset += expired_seen.num();
+    entries_before_reset += m_wr;
+    m_pending = {};
+    m_fifo = {};
+    m_queue = {};
+    m_sent = {};
+    m_open_valid = 0;
+    m_open_sealed = 0;
+    m_wr = 0;
+    m_tail = 0;
+    foreach (m_rd[c]) m_rd[c] = 0;
+    foreach (wait_cycles[c]) wait_cycles[c] = 0;
+    m_expected = '0;
+    m_have_count = 0;
+    m_seen_bos = 0;
+    m_armed = 0;
+    m_bad = 0;
+    m_last_tv = 0;
+    expired_seen.delete();
+  endtask
+
+  task automatic drain();
+    set_pop(70);
+    idle(10);
+    while (m_rd[Consumers-1] != m_wr || m_queue.size() != 0 || m_open_valid
+           || m_pending.size() != 0) begin
+      idle(1);
+    end
+    for (int c = 0; c < Consumers; c++) begin
+      while (m_rd[c] != m_wr) idle(1);
+    end
+    idle(5);
+  endtask
+
+  task automatic check_count(string name, int unsigned seen, int unsigned expected);
+    if (seen != expected) begin
+      $error("%s: %0d pulses, model %0d", name, seen, expected);
+      errors++;
+    end else begin
+      $display("  %-16s %0d", name, seen);
+    end
+  endtask
+
+  initial begin
+    timing_valid = 1'b0;
+    timing_msg = '0;
+    now = coarse_t'($urandom());
+    spill_time = $urandom();
+    time_valid_next = 1'b1;
+    cfg = '0;
+    cfg.latency = 14'd200;
+    cfg.window = 11'd62;
+    cfg.hit_limit = 11'd2047;
+    cfg.resync_offset = 16'($urandom());
+    spill_num = 16'($urandom());
+    event_type = 5'd3;
+    next_num = 24'hFFFFF0;
+    set_pop(0);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    idle(3);
+
+    // Triggers before any begin-of-spill carry no_spill and set the count
+    $display("[%0d] phase 1: triggers before begin-of-spill, number rollover", edges);
+    set_pop(60);
+    repeat (30) begin
+      trigger();
+      idle($urandom_range(0, 6));
+    end
+    drain();
+
+    // Normal operation with a jump and random consumers
+    $display("[%0d] phase 2: spill with random consumers and a number jump", edges);
+    begin_spill();
+    for (int i = 0; i < 200; i++) begin
+      for (int c = 0; c < Consumers; c++) pop_percent[c] = $urandom_range(10, 100);
+      if (i == 77) next_num += 5;
+
+      // upset one copy of engine 3's read position and of the check state under traffic
+      if (i == 120) begin
+        dut.u_fifo.u_pointers.upset(1, 3 * (TRIG_PTR_W + 1));
+        dut.u_decode.u_state.upset(2, 5);
+        upsets += 1;  // both disagree in the same single cycle
+      end
+      if (i % 50 == 49) begin
+        idle(2);
+        cfg.latency = 14'($urandom_range(LATENCY_MIN, LATENCY_MAX));
+      end
+      idle(1);
+      trigger();
+      idle($urandom_range(0, 12));
+    end
+    drain();
+
+    // Overflow burst: a run, a number jump inside it and a begin-of-spill while runs wait
+    $display("[%0d] phase 3: overflow burst across a number jump and a begin-of-spill", edges);
+    set_pop(0);
+    repeat (40) trigger();
+
+    // upset two stored entries that no consumer has read yet
+    dut.u_fifo.u_ram.flip_bit((m_tail + 5) % Depth, 37);
+    dut.u_fifo.u_ram.flip_bit((m_tail + 7) % Depth, $bits(request_t) + 1);
+    dut.u_fifo.u_ram.flip_bit((m_tail + 7) % Depth, $bits(request_t) + 3);
+    expected_ecc += Consumers;
+
+    // a resync failure in the burst: later triggers carry the flag, so they start a new run
+    trigger(0);
+    repeat (3) trigger();
+    next_num += 9;
+    repeat (4) trigger();
+    begin_spill();
+    repeat (6) trigger();
+    event_type = 5'd7;
+    repeat (3) trigger();
+
+    // a begin-of-spill that keeps the spill number and the numbering still closes the run
+    send(MSG_BOS, '0);
+    repeat (3) trigger();
+    idle(20);
+    drain();
+
+    // Run queue overflow: type changes force new runs until the queue is full
+    $display("[%0d] phase 4: run queue full, triggers dropped", edges);
+    set_pop(0);
+    repeat (34) trigger();
+    for (int i = 0; i < 10; i++) begin
+      event_type = 5'(i);
+      trigger();
+      idle($urandom_range(0, 3));
+    end
+    idle(30);
+    pop_percent[Consumers-1] = 100;
+    idle(4);
+    for (int i = 0; i < 8; i++) begin
+      event_type = 5'(i + 10);
+      trigger();
+    end
+    drain();
+
+    // Triggers at 2 MHz into a slow consumer, then the FIFO drains
+    $display("[%0d] phase 5: 2 MHz triggers, full FIFO, later triggers enter again", edges);
+    cfg.latency = 14'd15926;
+    cfg.window  = 11'd1991;
+    begin_spill();
+    event_type = 5'd1;
+    set_pop(100);
+    pop_percent[Consumers-1] = 0;
+    for (int i = 0; i < 70; i++) begin
+      fork
+        trigger();
+        begin
+          idle(150);
+          if (i % 6 == 5) pop_percent[Consumers-1] = 100;
+          idle(1);
+          pop_percent[Consumers-1] = 0;
+        end
+      join
+      idle(3);
+    end
+    if (m_lost == 0) begin
+      $error("phase 5: the FIFO never overflowed");
+      errors++;
+    end
+    set_pop(100);
+    idle(300);
+    begin
+      int unsigned lost_before;
+      lost_before = m_lost;
+      repeat (60) begin
+        trigger();
+        idle(153);
+      end
+      if (m_lost > lost_before) begin
+        $error("phase 5: %0d triggers lost after the FIFO drained", m_lost - lost_before);
+        errors++;
+      end
+    end
+    drain();
+
+    // Expiry while one engine stalls, through a counter rollover
+    $display("[%0d] phase 6: expiry sweep through a rollover", edges);
+    set_pop(100);
+    pop_percent[3] = 0;
+    repeat (3) begin
+      trigger();
+      idle(500);
+    end
+    idle(36_000);
+    pop_percent[3] = 100;
+    drain();
+
+    // Malformed kinds, resync errors and a fast-domain reset
+    $display("[%0d] phase 7: malformed kinds, resync errors, time invalid", edges);
+    cfg.latency = 14'd16;
+    cfg.window  = 11'd1;
+    set_pop(80);
+    trigger();
+    send(3'b000, 24'd5);
+    trigger();
+    send(3'b011, 24'd5);
+    send(3'b111, 24'd5);
+    trigger();
+    trigger(0);
+    trigger();
+    trigger();
+    send(MSG_EOS, '0, 0);
+    trigger();
+    send(MSG_EOS, '0);
+    trigger();
+    trigger();
+    send(3'b110, 24'd1);
+    send(3'b101, 24'd1);
+    idle(5);
+    time_valid_next = 1'b0;
+    idle(3);
+    trigger(0);
+    trigger(0);
+    trigger();
+    idle(3);
+    begin_spill();
+    time_valid_next = 1'b1;
+    trigger();
+    trigger(0);
+    trigger();
+    drain();
+
+    // Core reset with a full FIFO and an open run: nothing is offered in reset and the
+    // unit starts empty, without a count or a spill, after it
+    $display("[%0d] phase 8: core reset in mid-traffic", edges);
+    cfg.latency = 14'd200;
+    set_pop(0);
+    repeat (40) trigger();
+    idle(10);
+    set_pop(50);
+    idle(5);
+    rst_n = 1'b0;
+    repeat (4) begin
+      @(negedge clk);
+      if (req_valid !== '0 || fill !== '0) begin
+        $error("in reset: valid %b fill %0d", req_valid, fill);
+        errors++;
+      end
+    end
+    model_reset();
+    rst_n = 1'b1;
+    trigger();
+    trigger();
+    begin_spill();
+    repeat (10) trigger();
+    drain();
+
+    // Model self-check: every sent trigger appears in order, unless dropped
+    $display("[%0d] final checks", edges);
+    begin
+      int unsigned k;
+      k = 0;
+      foreach (m_fifo[i]) begin
+        for (int n = 0; n < m_fifo[i].entry.run_count; n++) begin
+          while (k < m_sent.size() && m_sent[k].dropped) k++;
+          if (k >= m_sent.size() || m_sent[k].entry.event_num != m_fifo[i].entry.event_num + n) begin
+            $error("model order check failed at entry %0d", i);
+            errors++;
+          end
+          k++;
+        end
+      end
+      while (k < m_sent.size() && m_sent[k].dropped) k++;
+      if (k != m_sent.size()) begin
+        $error("model lost %0d triggers", m_sent.size() - k);
+        errors++;
+      end
+    end
+    check_count("triggers", seen_triggers, m_triggers);
+    check_count("malformed", seen_malformed, m_malformed);
+    check_count("number jumps", seen_jumps, m_jumps);
+    check_count("resync errors", seen_resync, m_resync);
+    check_count("lost triggers", seen_lost, m_lost);
+    check_count("dropped events", seen_dropped, m_dropped);
+    check_count("begin-of-spill", seen_bos, m_bos);
+    check_count("expired", seen_expired, expired_before_reset + expired_seen.num());
+    check_count("ECC corrected", seen_ecc, expected_ecc);
+    check_count("TMR disagreements", seen_tmr, upsets);
+    check_count("ECC detected", seen_ecc_double, expected_ecc);
+    $display("  longest wait for a head entry: %0d cycles", worst_wait);
+    if (m_dropped == 0 || m_lost == 0 || seen_expired == 0 || m_jumps < 2) begin
+      $error("a scenario did not reach its case");
+      errors++;
+    end
+    if (!spill_open) begin
+      $error("spill_open low after begin-of-spill");
+      errors++;
+    end
+
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS: trigger unit, %0d FIFO entries checked", entries_before_reset + m_wr);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,352 @@
+// Trigger FIFO with one read position per consumer
+
+`include "rbt_assert.svh"
+
+module rbt_trigger_fifo
+  import rbt_pkg::*;
+#(
+    parameter int unsigned DEPTH = TRIG_FIFO_DEPTH,
+    parameter int unsigned CONSUMERS = NUM_GROUPS + 1,
+    localparam int unsigned IndexW = $clog2(DEPTH),
+    localparam int unsigned ConsumerW = $clog2(CONSUMERS)
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  coarse_t                  now_i,
+    input  logic                     push_i,
+    input  request_t                 push_entry_i,
+    output logic                     full_o,
+    output fill_t                    fill_o,
+    output logic     [CONSUMERS-1:0] req_valid_o,
+    output request_t                 req_o                    [CONSUMERS],
+    input  logic     [CONSUMERS-1:0] req_pop_i,
+    output logic                     count_expired_o,
+    output logic                     count_ecc_corrected_o,
+    output logic                     count_ecc_uncorrectable_o,
+    output logic                     tmr_error_o
+);
+
+  localparam int unsigned EntryW = $bits(request_t);
+  localparam int unsigned CodeW = EntryW + secded_check_w(EntryW);
+
+  typedef logic [IndexW:0] pointer_t;
+
+  typedef struct packed {
+    pointer_t                 write;
+    pointer_t                 tail;
+    pointer_t [CONSUMERS-1:0] read;
+  } pointers_t;
+
+  localparam pointers_t POINTERS_RESET = '0;
+
+  typedef struct packed {
+    logic [CONSUMERS-1:0] valid;
+    logic [CONSUMERS-1:0] in_flight;
+  } heads_t;
+
+  pointers_t                 pointers_d;
+  pointers_t                 pointers_q;
+  logic                      pointers_tmr_error;
+  pointer_t                  fill;
+  logic      [CONSUMERS-1:0] passed_tail;
+  logic                      free;
+  logic      [   IndexW-1:0] write_index;
+
+  coarse_t                   window_start_q     [    DEPTH];
+  logic      [    DEPTH-1:0] is_run_q;
+  logic      [    DEPTH-1:0] expired_q;
+  logic      [   IndexW-1:0] sweep_index;
+  logic                      sweep_set;
+  logic      [   IndexW-1:0] sweep_set_index;
+  logic                      sweep_tmr_error;
+
+  heads_t                    heads_d;
+  heads_t                    heads_q;
+  logic                      heads_tmr_error;
+  logic      [CONSUMERS-1:0] head_valid_q;
+  request_t                  head_q             [CONSUMERS];
+  logic      [CONSUMERS-1:0] in_flight_q;
+  logic      [CONSUMERS-1:0] needs;
+  logic                      read_issue;
+  logic                      store_q;
+  logic      [   IndexW-1:0] store_index_q;
+  request_t                  store_entry_q;
+  logic      [ConsumerW-1:0] last_grant_q;
+  logic      [ConsumerW-1:0] grant;
+  logic      [   IndexW-1:0] read_index;
+  logic      [    CodeW-1:0] write_code;
+  logic      [    CodeW-1:0] read_code;
+  logic                      read_valid_q;
+  logic      [ConsumerW-1:0] read_grant_q;
+  logic                      code_valid_q;
+  logic      [ConsumerW-1:0] code_grant_q;
+  logic      [    CodeW-1:0] code_q;
+  logic      [   EntryW-1:0] decoded;
+  logic                      corrected;
+  logic                      uncorrectable;
+  logic                      corrected_q;
+  logic                      uncorrectable_q;
+
+  assign write_index = pointers_q.write[IndexW-1:0];
+  assign fill = pointers_q.write - pointers_q.tail;
+  assign full_o = fill == pointer_t'(DEPTH);
+  assign fill_o = fill_t'(fill);
+
+  // free the tail entry once every consumer has passed it
+  always_comb begin
+    for (int unsigned c = 0; c < CONSUMERS; c++) begin
+      passed_tail[c] = pointers_q.read[c] != pointers_q.tail;
+    end
+  end
+  assign free = (pointers_q.tail != pointers_q.write) && (&passed_tail);
+
+  // advance pointers
+  always_comb begin
+    pointers_d = pointers_q;
+    if (push_i) begin
+      pointers_d.write = pointers_q.write + 1'b1;
+    end
+    if (free) begin
+      pointers_d.tail = pointers_q.tail + 1'b1;
+    end
+    for (int unsigned c = 0; c < CONSUMERS; c++) begin
+      if (req_pop_i[c]) begin
+        pointers_d.read[c] = pointers_q.read[c] + 1'b1;
+      end
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(pointers_t)),
+      .RESET_VALUE(POINTERS_RESET)
+  ) u_pointers (
+      .clk_i,
+      .rst_ni,
+      .d_i(pointers_d),
+      .q_o(pointers_q),
+      .mismatch_o(pointers_tmr_error)
+  );
+
+  // pick one consumer to refill in round-robin order; writes go first
+  always_comb begin
+    grant = '0;
+    for (int c = CONSUMERS - 1; c >= 0; c--) begin
+      needs[c] = !head_valid_q[c] && !in_flight_q[c] && (pointers_q.read[c] != pointers_q.write);
+      if (needs[c]) begin
+        grant = ConsumerW'(c);
+      end
+    end
+    for (int c = CONSUMERS - 1; c >= 0; c--) begin
+      if (needs[c] && ConsumerW'(c) > last_grant_q) begin
+        grant = ConsumerW'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_grant_q <= '0;
+    end else if (read_issue) begin
+      last_grant_q <= grant;
+    end
+  end
+
+  assign read_issue = !store_q && (|needs);
+  always_comb begin
+    read_index = '0;
+    for (int unsigned c = 0; c < CONSUMERS; c++) begin
+      if (grant == ConsumerW'(c)) begin
+        read_index = pointers_q.read[c][IndexW-1:0];
+      end
+    end
+  end
+
+  // Entries are written into the RAM one cycle after the push, to keep the run selection and
+  // the SECDED encoder in separate cycles. A refill read of that slot waits for the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_q <= 1'b0;
+    end else begin
+      store_q <= push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      store_index_q <= write_index;
+      store_entry_q <= push_entry_i;
+    end
+  end
+
+  // store entries with SECDED
+  rbt_secded_enc #(
+      .DATA_W(EntryW)
+  ) u_encode (
+      .data_i(store_entry_q),
+      .code_o(write_code)
+  );
+
+  rbt_ram_1p #(
+      .DEPTH(DEPTH),
+      .WIDTH(CodeW)
+  ) u_ram (
+      .clk_i,
+      .req_i(store_q || read_issue),
+      .we_i(store_q),
+      .addr_i(store_q ? store_index_q : read_index),
+      .wdata_i(write_code),
+      .rdata_o(read_code)
+  );
+
+  // register read data, then decode into the consumer's head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      code_valid_q <= 1'b0;
+      corrected_q <= 1'b0;
+      uncorrectable_q <= 1'b0;
+    end else begin
+      read_valid_q <= read_issue;
+      code_valid_q <= read_valid_q;
+      corrected_q <= code_valid_q && corrected;
+      uncorrectable_q <= code_valid_q && uncorrectable;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_grant_q <= grant;
+    code_grant_q <= read_grant_q;
+    if (read_valid_q) begin
+      code_q <= read_code;
+    end
+  end
+
+  rbt_secded_dec #(
+      .DATA_W(EntryW)
+  ) u_decode (
+      .code_i(code_q),
+      .data_o(decoded),
+      .corrected_o(corrected),
+      .uncorrectable_o(uncorrectable)
+  );
+
+  // A double-bit error is counted and the entry is passed on as read.
+  assign count_ecc_corrected_o = corrected_q;
+  assign count_ecc_uncorrectable_o = uncorrectable_q;
+
+  // head state, triplicated because a false valid would let a consumer pass the write pointer
+  always_comb begin
+    heads_d = heads_q;
+    for (int unsigned c = 0; c < CONSUMERS; c++) begin
+      if (read_issue && grant == ConsumerW'(c)) begin
+        heads_d.in_flight[c] = 1'b1;
+      end
+      if (code_valid_q && code_grant_q == ConsumerW'(c)) begin
+        heads_d.in_flight[c] = 1'b0;
+        heads_d.valid[c] = 1'b1;
+      end
+      if (req_pop_i[c]) begin
+        heads_d.valid[c] = 1'b0;
+      end
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(heads_t)),
+      .RESET_VALUE('0)
+  ) u_heads (
+      .clk_i,
+      .rst_ni,
+      .d_i(heads_d),
+      .q_o(heads_q),
+      .mismatch_o(heads_tmr_error)
+  );
+
+  assign head_valid_q = heads_q.valid;
+  assign in_flight_q  = heads_q.in_flight;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < CONSUMERS; c++) begin
+      if (code_valid_q && code_grant_q == ConsumerW'(c)) begin
+        head_q[c] <= decoded;
+      end
+    end
+  end
+
+  // window starts kept beside the RAM for the sweep
+  always_ff @(posedge clk_i) begin
+    if (store_q) begin
+      window_start_q[store_index_q] <= store_entry_q.window_start;
+      is_run_q[store_index_q] <= store_entry_q.is_run;
+    end
+  end
+
+  // sticky expired bits, cleared when the slot is written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expired_q <= '0;
+    end else begin
+      if (sweep_set) begin
+        expired_q[sweep_set_index] <= 1'b1;
+      end
+      if (store_q) begin
+        expired_q[store_index_q] <= 1'b0;
+      end
+    end
+  end
+
+  assign count_expired_o = sweep_set && !expired_q[sweep_set_index];
+
+  rbt_trigger_sweep #(
+      .DEPTH(DEPTH)
+  ) u_sweep (
+      .clk_i,
+      .rst_ni,
+      .now_i,
+      .read_index_o(sweep_index),
+      .read_window_start_i(window_start_q[sweep_index]),
+      .read_is_run_i(is_run_q[sweep_index]),
+      .write_i(store_q),
+      .write_index_i(store_index_q),
+      .tail_index_i(pointers_q.tail[IndexW-1:0]),
+      .fill_i(fill),
+      .set_o(sweep_set),
+      .set_index_o(sweep_set_index),
+      .tmr_error_o(sweep_tmr_error)
+  );
+
+  // present each consumer's entry with its live expired bit
+  always_comb begin
+    for (int unsigned c = 0; c < CONSUMERS; c++) begin
+      req_valid_o[c] = head_valid_q[c];
+      req_o[c] = head_q[c];
+      req_o[c].expired = expired_q[pointers_q.read[c][IndexW-1:0]];
+    end
+  end
+
+  assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || heads_tmr_error;
+
+  // assertions
+  `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
+  `RBT_ASSERT(FillBounded, fill <= pointer_t'(DEPTH), clk_i, rst_ni)
+  `RBT_ASSERT(PopOnlyValid, (req_pop_i & ~req_valid_o) == '0, clk_i, rst_ni)
+  `RBT_ASSERT(HeadOnlyWithEntry, (head_valid_q & in_flight_q) == '0, clk_i, rst_ni)
+  `RBT_ASSERT_KNOWN(PopKnown, req_pop_i, clk_i, rst_ni)
+
+  // an unread entry is never overwritten, so a head stays true to its slot
+  for (genvar c = 0; c < CONSUMERS; c++) begin : gen_check
+    `RBT_ASSERT(ReadInsideFifo, pointer_t'(pointers_q.read[c] - pointers_q.tail) <= fill, clk_i,
+                rst_ni)
+    `RBT_ASSERT(WriteNotOnUnread,
+                push_i |-> pointer_t'(pointers_q.write - pointers_q.read[c]) < pointer_t'(DEPTH),
+                clk_i, rst_ni)
+    `RBT_ASSERT(HeadHasEntry, head_valid_q[c] |-> pointers_q.read[c] != pointers_q.write, clk_i,
+                rst_ni)
+    `RBT_ASSERT(ValidUntilPop, req_valid_o[c] && !req_pop_i[c] |=> req_valid_o[c], clk_i, rst_ni)
+  end
+
+  `RBT_COVER(FifoFull, full_o, clk_i, rst_ni)
+  `RBT_COVER(EntryExpired, count_expired_o, clk_i, rst_ni)
+  `RBT_COVER(ReadWaitsForWrite, store_q && (|needs), clk_i, rst_ni)
+
+endmodule
