@@ -154,7 +154,8 @@ PAIRED      a rising edge at coarse ``t_l`` waits for the channel's next falling
 OFF         no hits.
 =========== ============================================================================
 
-The orphan timeout is 1 to 1,023 ticks. Fine time without calibration is
+A pulse's hit follows the mode in force when its rising edge was paired or orphaned, so a
+mode change never splits a pulse. The orphan timeout is 1 to 1,023 ticks. Fine time without calibration is
 ``position * 16 + 8``. ToT is ``(t_t * 512 + fine_t) - (t_l * 512 + fine_l)`` in fine units.
 Calibration is not built yet, so every fine value follows the uncalibrated rule.
 
@@ -221,7 +222,8 @@ dropped: it becomes part of a lost run, and every trigger of a lost run leaves a
 with the ``lost`` flag and no hits, in its place in trigger order, with its own number. A
 run records the first event number, a count, the spill number and the event type. A
 trigger joins the newest open run when its number is the next one and its spill number and
-type match, and when the run has not closed; otherwise a new run opens. A run closes at a
+type and its request flags (``time_invalid``, ``resync_error``, ``no_spill``) match, and
+when the run has not closed; otherwise a new run opens. A run closes at a
 begin-of-spill, at a number jump, and as soon as the FIFO has room for the run's entry with
 no earlier run waiting. Later triggers then enter the FIFO behind it as usual. Closed runs
 wait in a queue of four and enter the FIFO in order. If that queue is full when a new run
@@ -337,7 +339,9 @@ requests expire, each flagged. No data is corrupted by a stall.
 
 ``busy_o`` is asserted when the trigger FIFO's fill, any fragment FIFO's fill or the readout
 FIFO's fill rises above its high threshold, and released when every fill is at or below its
-low threshold (registers ``BUSY_TRIGGER``, ``BUSY_FRAGMENT``, ``BUSY_READOUT``).
+low threshold (registers ``BUSY_TRIGGER``, ``BUSY_FRAGMENT``, ``BUSY_READOUT``). It follows the
+fills within three core cycles. It is also high during a core reset and for two cycles
+after it.
 
 Registers
 ---------
@@ -423,6 +427,10 @@ Sticky bits (``STICKY`` and ``IRQ_MASK``): 0 ``malformed``, 1 ``number_jump``,
 increments the counter of the same name (``hit_lost`` by queue and ring losses,
 ``time_invalid`` by a fast-domain reset). ``irq_o`` is high while any sticky bit is set whose
 mask bit is set.
+
+The glitch and dead-time counters take at most one drop per channel per core cycle and
+carry up to seven more, so a sustained storm of more than one dropped pulse per channel per
+core cycle is undercounted. All other counters are exact.
 
 Per-channel monitors. ``CHAN_HITS[c]`` holds the number of hits of channel ``c`` that entered
 the level-1 buffer stage during the last complete gate of ``RATE_GATE`` core cycles.
