@@ -64,6 +64,18 @@ module rbt_capture_group
     end
   end
 
+  // Register now one period ahead, so that the slices see the C of the current period with the
+  // port delay off their coarse subtracts
+  coarse_t now_q;
+
+  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+    if (!rst_fast_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_fast_i + coarse_t'(1);
+    end
+  end
+
   // Channels, each with its own phase tracker and flush flop to keep fan-out low
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
   logic       [GROUP_CHANNELS-1:0]      core_edge;
@@ -106,7 +118,7 @@ module rbt_capture_group
         .tap_valid_i   (tap_valid_i[c]),
         .tap_snapshot_i(tap_snapshot_i[c]),
         .tap_cycle_i   (tap_cycle_i[c]),
-        .now_i         (now_fast_i),
+        .now_i         (now_q),
         .enable_i      (cfg_q[c].enable),
         .glitch_on_i   (cfg_q[c].glitch_on),
         .glitch_span_i (cfg_q[c].glitch_span),

@@ -45,6 +45,11 @@ module rbt_capture_slice
   localparam int unsigned RELEASE_WAIT = MAX_TAP_DELAY + 5;
   localparam int unsigned HOLD_MAX = RELEASE_WAIT + 3;
 
+  // Dead-time reach: the compare against t_a holds for 128 ticks of elapsed time
+  localparam int unsigned REACH = 128;
+  localparam int unsigned REACH_W = $clog2(REACH);
+  localparam int unsigned DECIDE_MAX = REACH - DEAD_TIME_MAX - 2;
+
   typedef enum logic [1:0] {
     PULSE_IDLE  = 2'd0,
     PULSE_HELD  = 2'd1,
@@ -56,7 +61,7 @@ module rbt_capture_slice
     logic   level;
     pulse_e pulse;
     logic   accepted;
-    logic   accepted_once;
+    logic   armed;
     logic   fall_pass;
   } state_t;
 
@@ -87,6 +92,8 @@ module rbt_capture_slice
   logic                                  end_level;
   snapshot_t                             differ;
   logic      [ TAPS-1:0]                 pair;
+  logic                                  last_bin;
+  logic                                  level_next;
   logic      [PARTS-1:0]                 part_any;
   logic      [PARTS-1:0][PART_IDX_W-1:0] part_low;
   logic      [PARTS-1:0][PART_IDX_W-1:0] part_high;
@@ -97,6 +104,10 @@ module rbt_capture_slice
                      (s1_snap_q[TAPS-2] & s1_snap_q[TAPS-3]);
   assign differ = s1_snap_q ^ {TAPS{state_q.level}};
   assign pair = {1'b0, differ[TAPS-1:1] & differ[TAPS-2:0]};
+
+  // A lone change of tap 31 is an edge in the last bin, which flips the tracked level
+  assign last_bin = end_level == state_q.level && pair == '0 && differ[TAPS-1];
+  assign level_next = end_level ^ last_bin;
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
@@ -121,6 +132,7 @@ module rbt_capture_slice
 
   logic                                   s2_valid_q;
   logic                                   s2_one_q;
+  logic                                   s2_last_q;
   logic                                   s2_level_q;
   logic [      PARTS-1:0]                 s2_any_q;
   logic [      PARTS-1:0][PART_IDX_W-1:0] s2_low_q;
@@ -138,6 +150,7 @@ module rbt_capture_slice
 
   always_ff @(posedge clk_i) begin
     s2_one_q   <= end_level != state_q.level;
+    s2_last_q  <= last_bin;
     s2_level_q <= state_q.level;
     s2_any_q   <= part_any;
     s2_low_q   <= part_low;
@@ -186,7 +199,7 @@ module rbt_capture_slice
     if (!rst_ni) begin
       s3_valid_q <= '0;
     end else begin
-      s3_valid_q[0] <= s2_valid_q && (s2_one_q || any_pair);
+      s3_valid_q[0] <= s2_valid_q && (s2_one_q || s2_last_q || any_pair);
       s3_valid_q[1] <= s2_valid_q && !s2_one_q && any_pair;
     end
   end
@@ -194,7 +207,7 @@ module rbt_capture_slice
   // The first edge always leads away from the tracked level
   always_ff @(posedge clk_i) begin
     s3_rising_q <= !s2_level_q;
-    s3_pos0_q   <= s2_one_q ? level_taps : first;
+    s3_pos0_q   <= s2_last_q ? pos_t'(TAPS - 1) : s2_one_q ? level_taps : first;
     s3_pos1_q   <= last + pos_t'(2);
     s3_lag_q    <= LAG_W'(s2_lag_q) + LAG_W'(LAG_STAGE4);
   end
@@ -465,17 +478,34 @@ module rbt_capture_slice
     s7_since_prev_q  <= s6_rise_coarse_q - s7_rise_coarse_q;
   end
 
+  // Age of t_a, one cycle late
+  coarse_t ta_age_q;
+  logic    ta_far;
+
+  always_ff @(posedge clk_i) begin
+    ta_age_q <= now_i - ta_q;
+  end
+
+  assign ta_far = (ta_age_q >> REACH_W) != '0;
+
   // Stage 8: dead time. The pulse decided in the last cycle, if accepted, is the new t_a.
   coarse_t       since;
   logic          in_dead;
   logic          accept;
   logic    [1:0] pass;
   logic          dead_drop;
+  logic          armed_d;
 
   assign since = state_q.accepted ? s7_since_prev_q : s7_since_ta_q;
-  assign in_dead = state_q.accepted_once && (since[COARSE_W-1:DEAD_TIME_W] == '0)
+  assign in_dead = state_q.armed && (since[COARSE_W-1:DEAD_TIME_W] == '0)
                  && (since[DEAD_TIME_W-1:0] < dead_time_i);
   assign accept = s7_rise_q && !in_dead;
+
+  // Disarm once now is 128 ticks past t_a, so that the modular compare cannot match again after
+  // a rollover. A pulse that starts less than 63 ticks after t_a is decided within DECIDE_MAX
+  // ticks of its start, long before the flag clears. The age read in the cycle after an accept
+  // still belongs to the old t_a and is ignored.
+  assign armed_d = accept || (state_q.armed && (state_q.accepted || !ta_far));
 
   always_comb begin
     fall_pass_d = state_q.fall_pass;
@@ -495,13 +525,16 @@ module rbt_capture_slice
   end
 
   assign state_d = '{
-          level: s1_valid_q ? end_level : state_q.level,
+          level: s1_valid_q ? level_next : state_q.level,
           pulse: pulse_d,
           accepted: accept,
-          accepted_once: state_q.accepted_once || accept,
+          armed: armed_d,
           fall_pass: fall_pass_d
       };
 
+  // Keep t_a in one register. An upset in it can misjudge pulses only until the armed flag
+  // clears 128 ticks later, like an upset in any stage register, and three copies would add
+  // about 7% to the group.
   always_ff @(posedge clk_i) begin
     if (accept) begin
       ta_q <= s7_rise_coarse_q;
@@ -568,6 +601,10 @@ module rbt_capture_slice
   `RBT_ASSERT(OneRisePerCycle,
               !(s6_valid_q[0] && s6_edge_q[0].rising && s6_valid_q[1] && s6_edge_q[1].rising),
               clk_i, rst_ni)
+  // Every pulse is decided early enough for the armed flag to cover its dead time
+  `RBT_ASSERT(DecidedWithinReach,
+              s7_rise_q |-> coarse_t'(now_i - s7_rise_coarse_q) <= coarse_t'(DECIDE_MAX), clk_i,
+              rst_ni)
   `RBT_ASSERT(OutputsCompact, edge_valid_o[1] |-> edge_valid_o[0], clk_i, rst_ni)
   `RBT_ASSERT(OutputsAlternate, &edge_valid_o |-> edge_o[0].rising != edge_o[1].rising, clk_i,
               rst_ni)

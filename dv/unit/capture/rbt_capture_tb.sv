@@ -8,7 +8,8 @@ module rbt_capture_tb;
 
   localparam int unsigned CH = GROUP_CHANNELS;
   localparam int unsigned HALF_FAST = 800;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned WATCHDOG_CYCLES = 600000;
+  localparam longint ROLLOVER = 65536;
   localparam longint START_TICK = 3 * 65536 - 2500;
 
   // Stimulus kinds
@@ -17,13 +18,15 @@ module rbt_capture_tb;
     STIM_SWEEP_ONE,
     STIM_SWEEP_TWO,
     STIM_PULSES,
-    STIM_DR3
+    STIM_DR3,
+    STIM_LAST_BIN,
+    STIM_BUBBLES
   } stim_e;
 
   typedef struct {
-    bit      rising;
-    longint  tick;
-    int      pos;
+    bit     rising;
+    longint tick;
+    int     pos;
   } edge_rec_t;
 
   typedef struct {
@@ -31,6 +34,9 @@ module rbt_capture_tb;
     longint    period;
     snapshot_t taps;
     bit        in_period;
+    bit        last_only;
+    bit        bubbles_only;
+    logic      start_level;
   } snap_rec_t;
 
   // Clocks and reset
@@ -89,51 +95,55 @@ module rbt_capture_tb;
   );
 
   // Phase settings
-  stim_e      stim;
-  int         delay_min[CH];
-  int         delay_max[CH];
-  int         bubble_pct;
-  int         snap_pct;
-  bit         generate_on;
-  int         gap_min[CH];
-  int         gap_max[CH];
-  int         width_min[CH];
-  int         width_max[CH];
-  int         sweep_index[CH];
-  bit         delay_sweep;
-  int         delay_step[CH];
+  stim_e     stim;
+  int        delay_min         [CH];
+  int        delay_max         [CH];
+  int        bubble_pct;
+  int        snap_pct;
+  bit        generate_on;
+  int        gap_min           [CH];
+  int        gap_max           [CH];
+  int        width_min         [CH];
+  int        width_max         [CH];
+  int        sweep_index       [CH];
+  bit        delay_sweep;
+  int        delay_step        [CH];
 
   // Macro model state
-  logic       level_in[CH];
-  longint     transitions[CH][$];
-  snap_rec_t  in_flight[CH][$];
-  longint     last_deliver[CH];
+  logic      level_in          [CH];
+  longint    transitions       [CH] [$];
+  snap_rec_t in_flight         [CH] [$];
+  longint    last_deliver      [CH];
 
   // Reference model state
-  logic       ref_level[CH];
-  bit         ref_muted[CH];
-  bit         ref_pending[CH];
-  edge_rec_t  ref_rise[CH];
-  bit         ref_accepted_once[CH];
-  longint     ref_ta[CH];
-  int         ref_glitches[CH];
-  int         ref_dead_drops[CH];
-  edge_rec_t  expected[CH][$];
-  int         seen_glitches[CH];
-  int         seen_dead_drops[CH];
-  edge_rec_t  delivered[CH][$];
-  int         max_latency;
-  longint     edges_checked;
-  int         errors;
+  logic      ref_level         [CH];
+  bit        ref_muted         [CH];
+  bit        ref_pending       [CH];
+  edge_rec_t ref_rise          [CH];
+  bit        ref_accepted_once [CH];
+  longint    ref_ta            [CH];
+  int        ref_glitches      [CH];
+  int        ref_dead_drops    [CH];
+  edge_rec_t expected          [CH] [$];
+  int        seen_glitches     [CH];
+  int        seen_dead_drops   [CH];
+  edge_rec_t delivered         [CH] [$];
+  int        max_latency;
+  longint    edges_checked;
+  int        last_only_seen;
+  int        bubbles_only_seen;
+  int        errors;
 
-  // Decode one snapshot by the port rules
+  // Decode one snapshot by the port rules, giving the edges and the new tracked level
   function automatic void decode(input snapshot_t taps, input logic level, output int count,
-                                 output bit rising[2], output int pos[2], output logic end_level);
+                                 output bit rising[2], output int pos[2], output logic next_level);
     int ones;
     int first;
     int last;
     bit differ[TAPS];
+    logic end_level;
     end_level = (taps[29] + taps[30] + taps[31]) >= 2;
+    next_level = end_level;
     count = 0;
     if (end_level != level) begin
       ones = 0;
@@ -145,7 +155,7 @@ module rbt_capture_tb;
     end
     for (int i = 0; i < TAPS; i++) differ[i] = taps[i] != level;
     first = -1;
-    last = -1;
+    last  = -1;
     for (int i = 0; i <= 30; i++) begin
       if (differ[i] && differ[i+1]) begin
         if (first < 0) first = i;
@@ -160,6 +170,12 @@ module rbt_capture_tb;
       rising[0] = !level;
       pos[1] = last + 1;
       rising[1] = level;
+    end else if (differ[TAPS-1]) begin
+      // Change in the last bin
+      count = 1;
+      pos[0] = TAPS - 1;
+      rising[0] = !level;
+      next_level = !level;
     end
   endfunction
 
@@ -192,8 +208,10 @@ module rbt_capture_tb;
       ref_glitches[c]++;
       return;
     end
+    // The dead-time compare reaches 128 ticks of elapsed time
     dead = int'(chan_cfg[c].dead_time);
-    if (ref_accepted_once[c] && ((ref_rise[c].tick - ref_ta[c]) & 16'hFFFF) < dead) begin
+    if (ref_accepted_once[c] && ref_rise[c].tick - ref_ta[c] < 128
+        && ((ref_rise[c].tick - ref_ta[c]) & 16'hFFFF) < dead) begin
       ref_dead_drops[c]++;
       return;
     end
@@ -203,25 +221,59 @@ module rbt_capture_tb;
     expected[c].push_back(e);
   endfunction
 
-  function automatic void ref_snapshot(int c, longint period, snapshot_t taps, bit in_period);
+  function automatic void ref_snapshot(int c, snap_rec_t s);
     int count;
     bit rising[2];
     int pos[2];
-    logic end_level;
+    logic next_level;
     edge_rec_t e;
-    decode(taps, ref_level[c], count, rising, pos, end_level);
-    if (stim == STIM_DR3 && in_period && count != 2) begin
+    decode(s.taps, ref_level[c], count, rising, pos, next_level);
+    if (stim == STIM_DR3 && s.in_period && count != 2) begin
       $error("DR-3: in-period pulse on channel %0d decoded as %0d edges (taps %h)", c, count,
-             taps);
+             s.taps);
       errors++;
     end
-    ref_level[c] = end_level;
+
+    // Check the stimulus against its intent, where the tracked level follows the input
+    if (s.last_only && ref_level[c] == s.start_level) begin
+      last_only_seen++;
+      if (count != 1 || pos[0] != TAPS - 1) begin
+        $error("channel %0d: lone change of tap 31 decoded as %0d edges (taps %h)", c, count,
+               s.taps);
+        errors++;
+      end
+    end
+    if (s.bubbles_only) begin
+      bubbles_only_seen++;
+      if (count != 0 || next_level != ref_level[c]) begin
+        $error("channel %0d: bubble-only snapshot decoded as %0d edges (taps %h)", c, count,
+               s.taps);
+        errors++;
+      end
+    end
+
+    ref_level[c] = next_level;
     for (int k = 0; k < count; k++) begin
       e.rising = rising[k];
-      e.tick = period;
+      e.tick = s.period;
       e.pos = pos[k];
       ref_edge(c, e);
     end
+  endfunction
+
+  // Flip one to three isolated taps among 0 to 30 of a steady level
+  function automatic snapshot_t bubbles_only(logic level);
+    snapshot_t out;
+    int i;
+    out = {TAPS{level}};
+    out[$urandom_range(30)] = ~level;
+    repeat ($urandom_range(
+        2
+    )) begin
+      i = $urandom_range(30);
+      if ((i == 0 || out[i-1] == level) && out[i+1] == level) out[i] = ~level;
+    end
+    return out;
   endfunction
 
   // Add isolated bubbles to a snapshot
@@ -250,7 +302,7 @@ module rbt_capture_tb;
     int p1;
     int p2;
     last = transitions[c].size() > 0 ? transitions[c][$] : (tick + 4) * 32;
-    idx = sweep_index[c]++;
+    idx  = sweep_index[c]++;
     case (stim)
       STIM_SWEEP_ONE: begin
         base = (last / 32 + 3) * 32;
@@ -258,8 +310,8 @@ module rbt_capture_tb;
         transitions[c].push_back(base + 64 + ((idx / 32 + c) % 32));
       end
       STIM_SWEEP_TWO: begin
-        p1 = (idx / 2 + c * 7) % 31;
-        p2 = p1 + 1 + ((idx / 62 + c) % (31 - p1));
+        p1   = (idx / 2 + c * 7) % 31;
+        p2   = p1 + 1 + ((idx / 62 + c) % (31 - p1));
         base = (last / 32 + 3) * 32;
         if (idx % 2 == 0) begin
           transitions[c].push_back(base + p1);
@@ -282,6 +334,31 @@ module rbt_capture_tb;
           transitions[c].push_back(base + 96 + 20);
           transitions[c].push_back(base + 192 + $urandom_range(30));
         end
+      end
+      STIM_LAST_BIN: begin
+        base = (last / 32 + 3) * 32;
+        case (idx % 5)
+          0: begin
+            transitions[c].push_back(base + 31);
+            transitions[c].push_back(base + 64 + 31);
+          end
+          1: begin
+            transitions[c].push_back(base + 31);
+            transitions[c].push_back(base + 32 + $urandom_range(30));
+          end
+          2: begin
+            transitions[c].push_back(base + $urandom_range(30));
+            transitions[c].push_back(base + 64 + 31);
+          end
+          3: begin
+            transitions[c].push_back(base + 31);
+            transitions[c].push_back(base + 32 + 31);
+          end
+          default: begin
+            transitions[c].push_back(base + 31);
+            transitions[c].push_back(base + 32);
+          end
+        endcase
       end
       default: begin
         base = last + $urandom_range(gap_min[c], gap_max[c]);
@@ -315,6 +392,8 @@ module rbt_capture_tb;
     period = tick;
     for (int c = 0; c < CH; c++) begin
       changed = 0;
+      s.last_only = 0;
+      s.bubbles_only = 0;
       if (stim == STIM_RANDOM) begin
         if (generate_on && $urandom_range(99) < snap_pct) begin
           taps = {$urandom(), $urandom()};
@@ -324,13 +403,27 @@ module rbt_capture_tb;
         end
       end else begin
         if (generate_on && transitions[c].size() < 2) next_pulse(c);
+        s.start_level = level_in[c];
         changed = sample_period(c, period, taps);
         s.in_period = taps[0] == taps[TAPS-1] && taps != '0 && taps != '1;
-        taps = add_bubbles(taps);
+        s.last_only = taps[TAPS-1] != s.start_level
+                    && taps[TAPS-2:0] == {(TAPS - 1){s.start_level}};
+        begin
+          snapshot_t clean;
+          clean = taps;
+          taps  = add_bubbles(taps);
+          // A bubble in tap 29 turns the vote, and the rules then read one edge at 30
+          if (taps[TAPS-3] != clean[TAPS-3]) s.last_only = 0;
+        end
+        if (stim == STIM_BUBBLES && !changed && generate_on && $urandom_range(99) < 10) begin
+          taps = bubbles_only(level_in[c]);
+          s.bubbles_only = 1;
+          changed = 1;
+        end
       end
       if (changed) begin
         s.period = period;
-        s.taps = taps;
+        s.taps   = taps;
         if (delay_sweep) begin
           // Delays fall from 8 to 1 and rise again, bunching deliveries together
           s.deliver = period + 1 + (delay_step[c] < 8 ? 7 - delay_step[c] : delay_step[c] - 8);
@@ -348,7 +441,7 @@ module rbt_capture_tb;
         tap_valid[c] <= 1'b1;
         tap_snapshot[c] <= s.taps;
         tap_cycle[c] <= tap_cycle_t'(s.period);
-        ref_snapshot(c, s.period, s.taps, s.in_period);
+        ref_snapshot(c, s);
       end else begin
         tap_valid[c] <= 1'b0;
         tap_snapshot[c] <= {$urandom(), $urandom()};
@@ -414,8 +507,8 @@ module rbt_capture_tb;
           edges_checked++;
           if (e.rising != x.rising || e.tick != x.tick || e.pos != x.pos) begin
             $error("channel %0d: got %s at %0d.%0d, expected %s at %0d.%0d", c,
-                   e.rising ? "rise" : "fall", e.tick, e.pos, x.rising ? "rise" : "fall",
-                   x.tick, x.pos);
+                   e.rising ? "rise" : "fall", e.tick, e.pos, x.rising ? "rise" : "fall", x.tick,
+                   x.pos);
             errors++;
           end
         end
@@ -428,7 +521,8 @@ module rbt_capture_tb;
 
   for (genvar c = 0; c < CH; c++) begin : gen_fill
     always @(posedge clk_fast) begin
-      if (rst_fast_n && int'(dut.gen_channel[c].fill) > max_fill) max_fill = int'(dut.gen_channel[c].fill);
+      if (rst_fast_n && int'(dut.gen_channel[c].fill) > max_fill)
+        max_fill = int'(dut.gen_channel[c].fill);
     end
   end
 
@@ -456,15 +550,15 @@ module rbt_capture_tb;
   endtask
 
   task automatic set_pulses(int c, int gmin, int gmax, int wmin, int wmax);
-    gap_min[c] = gmin;
-    gap_max[c] = gmax;
+    gap_min[c]   = gmin;
+    gap_max[c]   = gmax;
     width_min[c] = wmin;
     width_max[c] = wmax;
   endtask
 
-  // Stop new pulses and bring every channel low, in the model too. A transition at tap 31 is
-  // taken for a bubble by the majority vote, so the tracked level can lag the input until the
-  // next change; a short pulse or a falling edge clear of tap 31 settles both.
+  // Stop new pulses and bring every channel low, in the model too. Two changes late in one
+  // period can leave the tracked level apart from the input until the next change, so a short
+  // pulse or a falling edge clear of tap 31 settles both.
   task automatic finish_phase(string name);
     bit busy;
     generate_on = 0;
@@ -495,16 +589,57 @@ module rbt_capture_tb;
         errors++;
       end
       if (seen_glitches[c] != ref_glitches[c] || seen_dead_drops[c] != ref_dead_drops[c]) begin
-        $error("%s: channel %0d glitches %0d/%0d, dead-time drops %0d/%0d (seen/expected)",
-               name, c, seen_glitches[c], ref_glitches[c], seen_dead_drops[c],
-               ref_dead_drops[c]);
+        $error("%s: channel %0d glitches %0d/%0d, dead-time drops %0d/%0d (seen/expected)", name,
+               c, seen_glitches[c], ref_glitches[c], seen_dead_drops[c], ref_dead_drops[c]);
         errors++;
       end
       expected[c].delete();
       delivered[c].delete();
     end
-    $display("[%0t] %s done: %0d edges checked so far, worst latency %0d ticks, %0d errors",
-             $time, name, edges_checked, max_latency, errors);
+    $display("[%0t] %s done: %0d edges checked so far, worst latency %0d ticks, %0d errors", $time,
+             name, edges_checked, max_latency, errors);
+  endtask
+
+  // Append one pulse of 40 bins starting in the given period
+  function automatic void push_pulse(int c, longint period);
+    longint rise;
+    rise = period * 32 + $urandom_range(31);
+    transitions[c].push_back(rise);
+    transitions[c].push_back(rise + 40);
+  endfunction
+
+  // Dead time 63: pulses 127 and 128 ticks after t_a, then one after a quiet spell of
+  // 65,536 * k + d ticks with d below the dead time, then one d ticks after that
+  task automatic dead_time_reach();
+    string  name;
+    longint start;
+    longint rise;
+    int     drops_before[CH];
+    name = "dead-time reach across rollovers";
+    $display("[%0t] %s", $time, name);
+    set_all(1, MODE_PAIRED, 63, 0, 1, 8);
+    stim = STIM_PULSES;
+    generate_on = 0;
+    start = tick + 4;
+    for (int c = 0; c < CH; c++) begin
+      drops_before[c] = ref_dead_drops[c];
+      rise = start;
+      push_pulse(c, rise);
+      rise = rise + 127 + c % 2;
+      push_pulse(c, rise);
+      rise = rise + ROLLOVER * (1 + c % 2) + (c * 4) % 63;
+      push_pulse(c, rise);
+      rise = rise + 3 + (c * 5) % 60;
+      push_pulse(c, rise);
+    end
+    finish_phase(name);
+    for (int c = 0; c < CH; c++) begin
+      if (ref_dead_drops[c] - drops_before[c] != 1) begin
+        $error("%s: model dropped %0d pulses on channel %0d, one intended", name,
+               ref_dead_drops[c] - drops_before[c], c);
+        errors++;
+      end
+    end
   endtask
 
   task automatic run_phase(string name, stim_e kind, int periods);
@@ -519,6 +654,8 @@ module rbt_capture_tb;
   initial begin
     errors = 0;
     edges_checked = 0;
+    last_only_seen = 0;
+    bubbles_only_seen = 0;
     max_latency = 0;
     bubble_pct = 30;
     snap_pct = 30;
@@ -635,7 +772,34 @@ module rbt_capture_tb;
     bubble_pct = 60;
     set_all(1, MODE_PAIRED, 2, 0, 1, 8);
     run_phase("DR-3 in-period pulses and gaps", STIM_DR3, 3000);
+
+    // Edges in the last bin, alone or beside an edge elsewhere, with bubbles
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) begin
+      delay_min[c] = c % 8 + 1;
+      delay_max[c] = c % 8 + 1;
+    end
+    run_phase("edges in the last bin at every delay", STIM_LAST_BIN, 3000);
+    set_all(1, MODE_PAIRED, 2, 2, 1, 8);
+    run_phase("edges in the last bin, glitch width 2, random delays", STIM_LAST_BIN, 3000);
     bubble_pct = 30;
+    if (last_only_seen == 0) begin
+      $error("no snapshot with a lone change of tap 31 was sent");
+      errors++;
+    end
+
+    // Snapshots of a steady level with isolated bubbles, between wide pulses
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 40, 200, 40, 200);
+    run_phase("bubble-only snapshots", STIM_BUBBLES, 3000);
+    $display("  %0d lone tap-31 changes and %0d bubble-only snapshots decoded", last_only_seen,
+             bubbles_only_seen);
+    if (bubbles_only_seen == 0) begin
+      $error("no bubble-only snapshot was sent");
+      errors++;
+    end
+
+    dead_time_reach();
 
     // Core reset: pulses during the reset are dropped, tracked levels stay right
     set_all(1, MODE_PAIRED, 2, 0, 1, 8);
@@ -649,8 +813,9 @@ module rbt_capture_tb;
     run_phase("pulses after the core reset", STIM_PULSES, 1000);
 
     if (errors != 0) $fatal(1, "capture test FAILED with %0d errors", errors);
-    $display("capture test PASSED: %0d edges checked, worst latency %0d ticks (bound %0d), deepest queue %0d",
-             edges_checked, max_latency, CAPTURE_BOUND, max_fill);
+    $display(
+        "capture test PASSED: %0d edges checked, worst latency %0d ticks (bound %0d), deepest queue %0d",
+        edges_checked, max_latency, CAPTURE_BOUND, max_fill);
     $finish;
   end
 
