@@ -350,9 +350,10 @@ APB4, 32-bit data, byte addresses, every register 32 bits wide and word aligned.
 complete with ``pready_o`` high in the access phase (no wait states). ``pprot_i`` is ignored.
 A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, and the checks
 below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an unmapped
-address, on a write to a read-only register, on a write of a value outside the range given
-below, and on a ``CTRL.APPLY`` while a spill is open. Reserved bits read as 0 and ignore
-writes.
+address, on an address that is not word aligned, on a write to a read-only register, on a
+write of a value outside the range given below, and on a ``CTRL.APPLY`` while a spill is
+open. Reserved bits read as 0 and ignore writes. A read returns the register's value in the
+cycle of the setup phase.
 
 Configuration has a shadow copy, which software writes, and an active copy, which the
 units use. The shadow is copied to the active copy at every begin-of-spill, or at once by
@@ -383,14 +384,15 @@ Address     Name               Access Reset          Fields
 0x200+4n    counter n          RO     0              32-bit, saturating, below
 0x400+4c    CHAN_CFG[c]        RW     0x00000014     0 enable, 2:1 mode, 8:3 dead time,
                                                      15:9 glitch width
-0x500+4c    CHAN_CFG active    RO                    active value of CHAN_CFG[c]
 0x600+4c    CHAN_HITS[c]       RO     0              hits of channel c in the last full gate
 0x800+4c    CHAN_LOSSES[c]     RO     0              hits of channel c lost, saturating
+0xA00+4c    CHAN_CFG active    RO                    active value of CHAN_CFG[c]
 =========== ================== ====== ============== ==========================================
 
 ``CHAN_CFG`` fields: ``enable`` (reset 0); ``mode`` 0 LEADING, 1 TRAILING, 2 PAIRED (reset),
 3 OFF; ``dead time`` 2 to 63 ticks (reset 2); ``glitch width`` 0 to 64 bins (reset 0).
-``shadow_pending`` is set by any write of shadow configuration and cleared when the shadow is
+``CTRL.CLEAR_COUNTERS`` clears the counters and ``CHAN_LOSSES``. A write of ``RATE_GATE``
+restarts the gate. ``shadow_pending`` is set by any write of shadow configuration and cleared when the shadow is
 copied to the active set. ``time_valid`` is low after a fast-domain reset until the next
 begin-of-spill.
 
@@ -426,7 +428,8 @@ Sticky bits (``STICKY`` and ``IRQ_MASK``): 0 ``malformed``, 1 ``number_jump``,
 10 ``truncated``, 11 ``time_invalid``, 12 ``status_error``. Each is set by the event that
 increments the counter of the same name (``hit_lost`` by queue and ring losses,
 ``time_invalid`` by a fast-domain reset). ``irq_o`` is high while any sticky bit is set whose
-mask bit is set.
+mask bit is set, one core cycle after the sticky bit. ``time_invalid`` cannot be cleared
+while the fast domain is in reset.
 
 The glitch and dead-time counters take at most one drop per channel per core cycle and
 carry up to seven more, so a sustained storm of more than one dropped pulse per channel per

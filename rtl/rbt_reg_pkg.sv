@@ -60,6 +60,7 @@ package rbt_reg_pkg;
 
   // per-channel registers, 4 bytes a channel
   localparam apb_addr_t ADDR_CHAN_CFG = 12'h400;
+  localparam apb_addr_t ADDR_CHAN_CFG_ACTIVE = 12'hA00;
   localparam apb_addr_t ADDR_CHAN_HITS = 12'h600;
   localparam apb_addr_t ADDR_CHAN_LOSSES = 12'h800;
 

@@ -1,0 +1,793 @@
+// Register block testbench
+
+module tb_rbt_regs;
+
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned RANDOM_TRANSFERS = 1500;
+
+  // Addresses and reset values as the interface specification gives them
+  localparam logic [11:0] CHAN_ACTIVE_BASE = 12'hA00;
+  localparam logic [31:0] SHADOW_RESET[8] = '{
+      32'd7963,
+      32'd62,
+      32'd2047,
+      32'd249,
+      32'd0,
+      (32'd24 << 16) | 32'd8,
+      (32'd48 << 16) | 32'd16,
+      (32'd192 << 16) | 32'd64
+  };
+  localparam logic [31:0] SHADOW_FIELDS[8] = '{
+      32'h0000_3FFF,
+      32'h0000_07FF,
+      32'h0000_07FF,
+      32'h0000_03FF,
+      32'h0000_FFFF,
+      32'h03FF_03FF,
+      32'h03FF_03FF,
+      32'h03FF_03FF
+  };
+  localparam int unsigned BUSY_DEPTH[8] = '{0, 0, 0, 0, 0, 32, 64, 256};
+  localparam logic [31:0] CHAN_RESET = 32'h0000_0014;
+  localparam logic [31:0] RATE_RESET = 32'd311_040;
+  localparam int unsigned STICKY_W = 13;
+
+  logic clk;
+  logic rst_n;
+  logic psel, penable, pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic pready, pslverr;
+  logic bos, spill_open, time_valid, fast_in_reset, busy;
+  logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse;
+  logic [NUM_CHANNELS-1:0] chan_hit, chan_queue_loss, chan_ring_loss;
+  global_cfg_t                        global_cfg;
+  chan_cfg_t       [NUM_CHANNELS-1:0] chan_cfg;
+  logic                               irq;
+
+  int unsigned                        cycle;
+  int unsigned                        errors;
+
+  // Reference model of the register contents
+  logic            [            31:0] m_shadow     [           8];
+  logic            [            31:0] m_active     [           8];
+  logic            [            31:0] m_chan       [NUM_CHANNELS];
+  logic            [            31:0] m_chan_active[NUM_CHANNELS];
+  logic            [            31:0] m_irq_mask;
+  logic            [            31:0] m_rate_gate;
+  logic            [            31:0] m_sticky;
+  logic                               m_pending;
+  longint unsigned                    m_count      [NUM_COUNTERS];
+  longint unsigned                    m_losses     [NUM_CHANNELS];
+
+  rbt_regs dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pprot_i          (pprot),
+      .prdata_o         (prdata),
+      .pready_o         (pready),
+      .pslverr_o        (pslverr),
+      .bos_i            (bos),
+      .spill_open_i     (spill_open),
+      .time_valid_i     (time_valid),
+      .fast_in_reset_i  (fast_in_reset),
+      .busy_i           (busy),
+      .cnt_pulse_i      (cnt_pulse),
+      .chan_hit_i       (chan_hit),
+      .chan_queue_loss_i(chan_queue_loss),
+      .chan_ring_loss_i (chan_ring_loss),
+      .global_cfg_o     (global_cfg),
+      .chan_cfg_o       (chan_cfg),
+      .irq_o            (irq)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+    end
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  // Wait for a number of clock edges, then step past the edge
+  task automatic cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // APB host: inputs change 1 ns after an edge, outputs are sampled in mid-cycle
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : $urandom;
+    pstrb = write ? strb : 4'b0000;
+    pprot = 3'($urandom);
+    cycles(1);
+    penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      @(posedge clk);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    cycles(1);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic write_check(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                             logic expect_err);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b1, addr, data, strb, rdata, err);
+    if (err !== expect_err) begin
+      fail($sformatf(
+           "write 0x%03h = 0x%08h strobe %b: pslverr %b, expected %b",
+           addr,
+           data,
+           strb,
+           err,
+           expect_err
+           ));
+    end
+  endtask
+
+  task automatic read_check(logic [11:0] addr, logic [31:0] expected, logic expect_err);
+    logic [31:0] rdata;
+    logic err;
+    apb(1'b0, addr, '0, '0, rdata, err);
+    if (err !== expect_err) begin
+      fail($sformatf("read 0x%03h: pslverr %b, expected %b", addr, err, expect_err));
+    end else if (!expect_err && rdata !== expected) begin
+      fail($sformatf("read 0x%03h: 0x%08h, expected 0x%08h", addr, rdata, expected));
+    end
+  endtask
+
+  // Model: merged value of a strobed write
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    for (int lane = 0; lane < 4; lane++) begin
+      value[lane*8+:8] = strb[lane] ? data[lane*8+:8] : old[lane*8+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic bit shadow_legal(int index, logic [31:0] value);
+    int unsigned low, high;
+    case (index)
+      0: return value >= 16 && value <= 15926;
+      1: return value >= 1 && value <= 1991;
+      3: return value >= 1;
+      5, 6, 7: begin
+        low  = value[9:0];
+        high = value[25:16];
+        return low <= high && high <= BUSY_DEPTH[index];
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit chan_legal(logic [31:0] value);
+    return value[8:3] >= 2 && value[15:9] <= 64;
+  endfunction
+
+  // Model: write; returns the expected pslverr
+  function automatic logic model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    int index;
+    if (addr[1:0] != 0) return 1'b1;
+    if (addr >= 12'h020 && addr <= 12'h03C) begin
+      index = (addr - 12'h020) / 4;
+      value = merge(m_shadow[index], data, strb) & SHADOW_FIELDS[index];
+      if (!shadow_legal(index, value)) return 1'b1;
+      m_shadow[index] = value;
+      m_pending = 1'b1;
+      return 1'b0;
+    end
+    if (addr >= 12'h400 && addr <= 12'h5FC) begin
+      index = (addr - 12'h400) / 4;
+      value = merge(m_chan[index], data, strb) & 32'hFFFF;
+      if (!chan_legal(value)) return 1'b1;
+      m_chan[index] = value;
+      m_pending = 1'b1;
+      return 1'b0;
+    end
+    case (addr)
+      12'h008: begin
+        if (strb[0] && data[0] && spill_open) return 1'b1;
+        if (strb[0] && data[0]) model_copy();
+        if (strb[0] && data[1]) model_clear();
+        return 1'b0;
+      end
+      12'h010: begin
+        m_sticky &= ~(data & merge('0, '1, strb));
+        return 1'b0;
+      end
+      12'h014: begin
+        m_irq_mask = merge(m_irq_mask, data, strb) & 32'h1FFF;
+        return 1'b0;
+      end
+      12'h018: begin
+        value = merge(m_rate_gate, data, strb);
+        if (value == 0) return 1'b1;
+        m_rate_gate = value;
+        return 1'b0;
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic void model_copy();
+    m_active = m_shadow;
+    m_chan_active = m_chan;
+    m_pending = 1'b0;
+  endfunction
+
+  function automatic void model_clear();
+    foreach (m_count[n]) m_count[n] = 0;
+    foreach (m_losses[c]) m_losses[c] = 0;
+  endfunction
+
+  // Model: read; mapped reports whether the address exists
+  function automatic logic [31:0] model_read(logic [11:0] addr, output bit mapped);
+    mapped = 1'b1;
+    if (addr[1:0] != 0) begin
+      mapped = 1'b0;
+      return '0;
+    end
+    if (addr >= 12'h020 && addr <= 12'h03C) return m_shadow[(addr-12'h020)/4];
+    if (addr >= 12'h120 && addr <= 12'h13C) return m_active[(addr-12'h120)/4];
+    if (addr >= 12'h200 && addr < 12'h200 + 4 * NUM_COUNTERS) begin
+      return m_count[(addr-12'h200)/4] > 32'hFFFF_FFFF ? 32'hFFFF_FFFF :
+          32'(m_count[(addr-12'h200)/4]);
+    end
+    if (addr >= 12'h400 && addr <= 12'h5FC) return m_chan[(addr-12'h400)/4];
+    if (addr >= CHAN_ACTIVE_BASE && addr <= CHAN_ACTIVE_BASE + 12'h1FC) begin
+      return m_chan_active[(addr-CHAN_ACTIVE_BASE)/4];
+    end
+    if (addr >= 12'h800 && addr <= 12'h9FC) begin
+      return m_losses[(addr-12'h800)/4] > 32'hFFFF_FFFF ? 32'hFFFF_FFFF :
+          32'(m_losses[(addr-12'h800)/4]);
+    end
+    if (addr >= 12'h600 && addr <= 12'h7FC) return 'x;
+    case (addr)
+      12'h000: return 32'h5254_4443;
+      12'h004: return 32'h0001_0000;
+      12'h008: return '0;
+      12'h00C: return {27'd0, |(m_sticky & m_irq_mask), m_pending, busy, time_valid, spill_open};
+      12'h010: return m_sticky;
+      12'h014: return m_irq_mask;
+      12'h018: return m_rate_gate;
+      default: begin
+        mapped = 1'b0;
+        return '0;
+      end
+    endcase
+  endfunction
+
+  task automatic model_reset();
+    for (int i = 0; i < 8; i++) begin
+      m_shadow[i] = SHADOW_RESET[i];
+      m_active[i] = SHADOW_RESET[i];
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      m_chan[c] = CHAN_RESET;
+      m_chan_active[c] = CHAN_RESET;
+      m_losses[c] = 0;
+    end
+    foreach (m_count[n]) m_count[n] = 0;
+    m_irq_mask = '0;
+    m_rate_gate = RATE_RESET;
+    m_sticky = '0;
+    m_pending = 1'b0;
+  endtask
+
+  // Read one address and compare with the model
+  task automatic check_addr(logic [11:0] addr);
+    logic [31:0] expected;
+    bit mapped;
+    expected = model_read(addr, mapped);
+    if ($isunknown(expected) && mapped) begin
+      logic [31:0] rdata;
+      logic err;
+      apb(1'b0, addr, '0, '0, rdata, err);
+      if (err) fail($sformatf("read 0x%03h: pslverr", addr));
+    end else begin
+      read_check(addr, expected, !mapped);
+    end
+  endtask
+
+  // Compare the active outputs with the model
+  task automatic check_outputs();
+    logic [31:0] word;
+    word = 32'(global_cfg.latency);
+    if (word !== m_active[0])
+      fail($sformatf("active latency %0d, expected %0d", word, m_active[0]));
+    word = 32'(global_cfg.window);
+    if (word !== m_active[1]) fail($sformatf("active window %0d, expected %0d", word, m_active[1]));
+    word = 32'(global_cfg.hit_limit);
+    if (word !== m_active[2]) fail("active hit limit");
+    word = 32'(global_cfg.orphan_timeout);
+    if (word !== m_active[3]) fail("active orphan timeout");
+    word = 32'(global_cfg.resync_offset);
+    if (word !== m_active[4]) fail("active resync offset");
+    if ({global_cfg.busy_trigger.high, global_cfg.busy_trigger.low} !==
+        {m_active[5][25:16], m_active[5][9:0]})
+      fail("active busy trigger");
+    if ({global_cfg.busy_fragment.high, global_cfg.busy_fragment.low} !==
+        {m_active[6][25:16], m_active[6][9:0]})
+      fail("active busy fragment");
+    if ({global_cfg.busy_readout.high, global_cfg.busy_readout.low} !==
+        {m_active[7][25:16], m_active[7][9:0]})
+      fail("active busy readout");
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      word = {
+        16'd0, chan_cfg[c].glitch, chan_cfg[c].dead_time, chan_cfg[c].mode, chan_cfg[c].enable
+      };
+      if (word !== m_chan_active[c]) begin
+        fail($sformatf("active channel %0d: 0x%04h, expected 0x%04h", c, word, m_chan_active[c]));
+      end
+    end
+  endtask
+
+  // Read every register
+  task automatic check_all();
+    for (int a = 0; a <= 12'h03C; a += 4) check_addr(12'(a));
+    for (int a = 12'h120; a <= 12'h13C; a += 4) check_addr(12'(a));
+    for (int n = 0; n < NUM_COUNTERS; n++) check_addr(12'(12'h200 + 4 * n));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check_addr(12'(12'h400 + 4 * c));
+      check_addr(12'(CHAN_ACTIVE_BASE + 4 * c));
+      check_addr(12'(12'h800 + 4 * c));
+    end
+    check_outputs();
+  endtask
+
+  // Write through the model and the host
+  task automatic write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic expect_err;
+    expect_err = model_write(addr, data, strb);
+    write_check(addr, data, strb, expect_err);
+  endtask
+
+  // Random address, mostly mapped ones
+  function automatic logic [11:0] random_addr();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 12'($urandom);
+      1: return 12'h000 + 12'(4 * $urandom_range(0, 6));
+      2, 3: return 12'h020 + 12'(4 * $urandom_range(0, 7));
+      4: return 12'h120 + 12'(4 * $urandom_range(0, 7));
+      5: return 12'h200 + 12'(4 * $urandom_range(0, 31));
+      6, 7: return 12'h400 + 12'(4 * $urandom_range(0, 127));
+      8: return CHAN_ACTIVE_BASE + 12'(4 * $urandom_range(0, 127));
+      default: return 12'h800 + 12'(4 * $urandom_range(0, 127));
+    endcase
+  endfunction
+
+  // Values near the limits of every field
+  function automatic logic [31:0] random_data(logic [11:0] addr);
+    logic [31:0] value;
+    value = $urandom;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return value;
+      1: return value & 32'h0000_FFFF;
+      default: begin
+        if (addr >= 12'h400 && addr <= 12'h5FC) begin
+          value = $urandom & 32'h7;
+          value[8:3] = 6'($urandom_range(0, 4)) ^ ($urandom_range(0, 1) ? 6'd63 : 6'd0);
+          value[15:9] = 7'($urandom_range(62, 66)) ^ ($urandom_range(0, 1) ? 7'd0 : 7'd64);
+          return value;
+        end
+        case (addr)
+          12'h020:
+          return $urandom_range(0, 1) ? $urandom_range(14, 17) : $urandom_range(15924, 15928);
+          12'h024: return $urandom_range(0, 1) ? $urandom_range(0, 2) : $urandom_range(1989, 1993);
+          12'h02C: return $urandom_range(0, 2) | ($urandom_range(0, 1) ? 32'h3FE : 32'h0);
+          12'h034: return ($urandom_range(30, 34) << 16) | $urandom_range(28, 34);
+          12'h038: return ($urandom_range(60, 66) << 16) | $urandom_range(60, 66);
+          12'h03C: return ($urandom_range(250, 258) << 16) | $urandom_range(250, 258);
+          12'h018: return $urandom_range(0, 3);
+          default: return value;
+        endcase
+      end
+    endcase
+  endfunction
+
+  // Pulse counter rows and model the counts
+  task automatic pulse_counters(int unsigned n, int unsigned bits, int unsigned times);
+    for (int unsigned t = 0; t < times; t++) begin
+      cnt_pulse[n] = '0;
+      for (int unsigned b = 0; b < bits; b++) cnt_pulse[n][(b*37+t)%NUM_CHANNELS] = 1'b1;
+      m_count[n] += (n == CNT_TMR_DISAGREE) ? 1 : bits;
+      m_sticky |= sticky_of(n);
+      cycles(1);
+    end
+    cnt_pulse[n] = '0;
+  endtask
+
+  function automatic logic [31:0] sticky_of(int unsigned n);
+    case (n)
+      CNT_MALFORMED: return 32'h1 << 0;
+      CNT_NUMBER_JUMPS: return 32'h1 << 1;
+      CNT_RESYNC_ERRORS: return 32'h1 << 2;
+      CNT_LOST_TRIGGERS: return 32'h1 << 3;
+      CNT_DROPPED_EVENTS: return 32'h1 << 4;
+      CNT_QUEUE_LOSSES, CNT_RING_LOSSES: return 32'h1 << 5;
+      CNT_ECC_CORRECTED: return 32'h1 << 6;
+      CNT_ECC_UNCORRECTABLE: return 32'h1 << 7;
+      CNT_TMR_DISAGREE: return 32'h1 << 8;
+      CNT_EXPIRED: return 32'h1 << 9;
+      CNT_TRUNCATED: return 32'h1 << 10;
+      CNT_STATUS_ERRORS: return 32'h1 << 12;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Assert the core reset and release it right after an edge
+  task automatic core_reset(int unsigned length);
+    #1;
+    rst_n = 1'b0;
+    model_reset();
+    cycles(length);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic check_reset_state();
+    logic [31:0] rdata;
+    logic err;
+    read_check(12'h000, 32'h5254_4443, 1'b0);
+    read_check(12'h004, 32'h0001_0000, 1'b0);
+    check_all();
+    for (int c = 0; c < NUM_CHANNELS; c++) read_check(12'(12'h600 + 4 * c), 32'd0, 1'b0);
+  endtask
+
+  initial begin
+    logic [31:0] rdata;
+    logic err;
+    apb_data_t [NUM_COUNTERS-1:0] counts;
+    apb_data_t [NUM_CHANNELS-1:0] losses;
+    errors = 0;
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    bos = 1'b0;
+    spill_open = 1'b0;
+    time_valid = 1'b1;
+    fast_in_reset = 1'b0;
+    busy = 1'b0;
+    cnt_pulse = '0;
+    chan_hit = '0;
+    chan_queue_loss = '0;
+    chan_ring_loss = '0;
+    model_reset();
+
+    // Hold a transfer while in reset: pready stays low and nothing is written
+    $display("tb_rbt_regs: transfer during reset");
+    cycles(2);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h014;
+    pwdata = 32'h0000_0155;
+    pstrb  = 4'hF;
+    cycles(1);
+    penable = 1'b1;
+    repeat (5) begin
+      @(negedge clk);
+      if (pready !== 1'b0) fail("pready high during reset");
+    end
+    rst_n = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+    end
+    if (pslverr) fail("pslverr on the held write");
+    cycles(1);
+    psel = 1'b0;
+    penable = 1'b0;
+    void'(model_write(12'h014, 32'h0000_0155, 4'hF));
+    read_check(12'h014, 32'h0000_0155, 1'b0);
+
+    // Access in the first cycle after a reset ends
+    $display("tb_rbt_regs: access in the first cycle after reset");
+    core_reset(3);
+    apb(1'b0, 12'h000, '0, '0, rdata, err);
+    if (err || rdata !== 32'h5254_4443) fail($sformatf("first read after reset: 0x%08h", rdata));
+    core_reset(4);
+    write(12'h024, 32'd100);
+    read_check(12'h024, 32'd100, 1'b0);
+    core_reset(2);
+
+    // Reset values
+    $display("tb_rbt_regs: reset values");
+    check_reset_state();
+
+    // Read-only registers refuse writes and keep their values
+    $display("tb_rbt_regs: access rights");
+    foreach (SHADOW_RESET[i]) write(12'(12'h120 + 4 * i), $urandom);
+    write(12'h000, '1);
+    write(12'h004, '1);
+    write(12'h00C, '1);
+    write(12'h200, '1);
+    write(12'h600, '1);
+    write(12'h800, '1);
+    write(CHAN_ACTIVE_BASE + 12'h10, 32'h1);
+    write(12'h01C, 32'h1);
+    write(12'h021, 32'h20);
+    write(12'h040, 32'h1);
+    write(12'h200 + 12'(4 * NUM_COUNTERS), 32'h1);
+    write(12'hC00, 32'h1);
+    read_check(12'h01C, 0, 1'b1);
+    read_check(12'h026, 0, 1'b1);
+    read_check(12'hFFC, 0, 1'b1);
+    check_all();
+
+    // Strobes and field limits
+    $display("tb_rbt_regs: strobes and ranges");
+    write(12'h020, 32'hFFFF_0010, 4'b0001);
+    write(12'h020, 32'h0000_3E00, 4'b0010);
+    write(12'h020, 32'h0000_0000, 4'b0011);
+    write(12'h020, 32'd15926);
+    write(12'h020, 32'd15927);
+    write(12'h020, 32'd15);
+    write(12'h024, 32'd0);
+    write(12'h024, 32'd1991);
+    write(12'h024, 32'd1992);
+    write(12'h02C, 32'd0);
+    write(12'h02C, 32'd1023);
+    write(12'h034, (32'd33 << 16) | 32'd1);
+    write(12'h034, (32'd32 << 16) | 32'd32);
+    write(12'h034, (32'd10 << 16) | 32'd11);
+    write(12'h03C, (32'd256 << 16) | 32'd0);
+    write(12'h03C, 32'hFFFF_FFFF, 4'b0100);
+    write(12'h400, 32'h0000_0008);
+    write(12'h400, 32'h0000_0010 | (32'd64 << 9));
+    write(12'h400, 32'h0000_0010 | (32'd65 << 9));
+    write(12'h404, 32'h0000_01F8 | (32'd3 << 1) | 32'h1);
+    write(12'h404, 32'hFFFF_FF00, 4'b0010);
+    write(12'h018, 32'd0);
+    write(12'h018, 32'h0000_0000, 4'b0001);
+    write(12'h018, 32'h0000_0000, 4'b1111);
+    write(12'h018, 32'd5);
+    check_all();
+
+    // Random transfers against the model
+    $display("tb_rbt_regs: %0d random transfers", RANDOM_TRANSFERS);
+    for (int t = 0; t < RANDOM_TRANSFERS; t++) begin
+      logic [11:0] addr;
+      addr = random_addr();
+      if ($urandom_range(0, 2) == 0) begin
+        check_addr(addr);
+      end else begin
+        write(addr, random_data(addr), 4'($urandom));
+      end
+      if (t % 500 == 499) check_all();
+    end
+    check_all();
+
+    // Copy by APPLY and at begin-of-spill
+    $display("tb_rbt_regs: shadow and active copies");
+    write(12'h020, 32'd1000);
+    write(12'h440, 32'h0000_0105);
+    check_addr(12'h00C);
+    check_outputs();
+    write(12'h008, 32'h1);
+    check_addr(12'h00C);
+    check_outputs();
+    write(12'h024, 32'd500);
+    spill_open = 1'b1;
+    write(12'h008, 32'h1);
+    write(12'h008, 32'h3);
+    check_addr(12'h00C);
+    check_outputs();
+    write(12'h008, 32'h1, 4'b0010);
+    #1 bos = 1'b1;
+    model_copy();
+    cycles(1);
+    bos = 1'b0;
+    check_addr(12'h00C);
+    check_all();
+
+    // A shadow write that meets a copy: the copy takes the old shadow, the write stays pending
+    $display("tb_rbt_regs: write meets begin-of-spill");
+    write(12'h028, 32'd77);
+    model_copy();
+    fork
+      write(12'h028, 32'd88);
+      begin
+        cycles(1);
+        bos = 1'b1;
+        cycles(1);
+        bos = 1'b0;
+      end
+    join
+    check_addr(12'h00C);
+    check_addr(12'h128);
+    check_addr(12'h028);
+    spill_open = 1'b0;
+    write(12'h008, 32'h1);
+    check_all();
+
+    // Sticky bits, W1C and irq masking
+    $display("tb_rbt_regs: sticky bits and irq");
+    for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
+      pulse_counters(n, 1 + n % 5, 1 + n % 3);
+    end
+    cycles(4);
+    check_addr(12'h010);
+    write(12'h014, 32'h0);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq with an empty mask");
+    write(12'h014, 32'h0000_0040);
+    cycles(2);
+    if (irq !== 1'b1) fail("no irq for a masked sticky bit");
+    write(12'h010, 32'h0000_0040, 4'b0010);
+    cycles(2);
+    if (irq !== 1'b1) fail("irq dropped by a clear without strobe");
+    write(12'h010, 32'h0000_0040);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq stays after the clear");
+    check_addr(12'h00C);
+    // A set during the clear wins
+    fork
+      pulse_counters(CNT_EXPIRED, 1, 12);
+      begin
+        cycles(3);
+        write(12'h010, 32'h0000_0200);
+      end
+    join
+    m_sticky |= 32'h200;
+    cycles(4);
+    check_addr(12'h010);
+    // A set that lands in the clearing cycle itself
+    write(12'h010, 32'h0000_1FFF);
+    fork
+      write(12'h010, 32'h0000_0200);
+      pulse_counters(CNT_EXPIRED, 1, 1);
+    join
+    m_sticky |= 32'h200;
+    cycles(4);
+    check_addr(12'h010);
+    write(12'h010, 32'h0000_1FFF);
+    fast_in_reset = 1'b1;
+    cycles(3);
+    fast_in_reset = 1'b0;
+    m_sticky |= 32'h800;
+    time_valid = 1'b0;
+    busy = 1'b1;
+    cycles(4);
+    check_addr(12'h010);
+    check_addr(12'h00C);
+    time_valid = 1'b1;
+    busy = 1'b0;
+
+    // Counters: several sources in one cycle add, a clear zeroes them, saturation holds
+    $display("tb_rbt_regs: counters");
+    write(12'h008, 32'h2);
+    pulse_counters(CNT_GLITCHES, 128, 3);
+    pulse_counters(CNT_ORPHANS, 17, 5);
+    pulse_counters(CNT_TMR_DISAGREE, 9, 4);
+    cycles(4);
+    check_all();
+    counts = dut.u_counters.count_q;
+    counts[CNT_EVENTS] = 32'hFFFF_FF80;
+    force dut.u_counters.count_q = counts;
+    #1 release dut.u_counters.count_q;
+    m_count[CNT_EVENTS] = 64'hFFFF_FF80;
+    pulse_counters(CNT_EVENTS, 100, 2);
+    cycles(4);
+    check_addr(12'h200 + 4 * CNT_EVENTS);
+    pulse_counters(CNT_EVENTS, 1, 1);
+    cycles(4);
+    check_addr(12'h200 + 4 * CNT_EVENTS);
+    write(12'h008, 32'h2);
+    check_all();
+
+    // A triplicated copy upset is corrected and counted
+    $display("tb_rbt_regs: upset of a triplicated copy");
+    write(12'h008, 32'h2);
+    dut.u_shadow.upset(1, 5);
+    dut.gen_chan[9].u_active.upset(2, 0);
+    cycles(4);
+    m_count[CNT_TMR_DISAGREE] = 1;
+    m_sticky |= sticky_of(CNT_TMR_DISAGREE);
+    check_all();
+
+    // Per-channel monitors
+    $display("tb_rbt_regs: per-channel monitors");
+    // Hits before the new gate starts are dropped with the open gate
+    chan_hit[5] = 1'b1;
+    cycles(10);
+    chan_hit = '0;
+    write(12'h018, 32'd300);
+    cycles(10);
+    for (int t = 0; t < 40; t++) begin
+      chan_hit = '0;
+      chan_hit[5] = 1'b1;
+      if (t < 7) chan_hit[100] = 1'b1;
+      if (t % 2 == 0) chan_hit[127] = 1'b1;
+      chan_queue_loss = '0;
+      chan_ring_loss = '0;
+      chan_queue_loss[3] = 1'b1;
+      if (t < 10) chan_ring_loss[3] = 1'b1;
+      chan_ring_loss[64] = 1'b1;
+      cycles(1);
+    end
+    chan_hit = '0;
+    chan_queue_loss = '0;
+    chan_ring_loss = '0;
+    m_losses[3] += 50;
+    m_losses[64] += 40;
+    cycles(300);
+    read_check(12'h600 + 4 * 5, 32'd40, 1'b0);
+    read_check(12'h600 + 4 * 100, 32'd7, 1'b0);
+    read_check(12'h600 + 4 * 127, 32'd20, 1'b0);
+    read_check(12'h600 + 4 * 6, 32'd0, 1'b0);
+    check_addr(12'h800 + 4 * 3);
+    check_addr(12'h800 + 4 * 64);
+    cycles(300);
+    read_check(12'h600 + 4 * 5, 32'd0, 1'b0);
+    losses = dut.u_monitor.losses_q;
+    losses[64] = 32'hFFFF_FFFE;
+    force dut.u_monitor.losses_q = losses;
+    #1 release dut.u_monitor.losses_q;
+    chan_queue_loss[64] = 1'b1;
+    chan_ring_loss[64]  = 1'b1;
+    cycles(2);
+    chan_queue_loss = '0;
+    chan_ring_loss = '0;
+    m_losses[64] = 64'hFFFF_FFFF;
+    cycles(3);
+    check_addr(12'h800 + 4 * 64);
+    write(12'h008, 32'h2);
+    check_all();
+
+    // A core reset returns everything to reset values
+    $display("tb_rbt_regs: core reset");
+    core_reset(5);
+    check_reset_state();
+
+    cycles(5);
+    if (errors != 0) $fatal(1, "tb_rbt_regs: %0d errors", errors);
+    $display("tb_rbt_regs: PASS");
+    $finish;
+  end
+
+endmodule

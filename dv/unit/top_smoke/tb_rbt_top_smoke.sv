@@ -1,0 +1,392 @@
+// Top-level smoke testbench
+
+module tb_rbt_top_smoke;
+
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+
+  localparam int unsigned FAST_HALF = 5;
+  localparam int unsigned FAST_PERIOD = 2 * FAST_HALF;
+  localparam int unsigned CORE_PERIOD = 2 * FAST_PERIOD;
+  localparam int unsigned WATCHDOG_CYCLES = 20_000;
+  localparam int unsigned LATENCY = 200;
+  localparam int unsigned WINDOW = 100;
+  localparam int unsigned HITS = 4;
+  localparam int unsigned HIT_CHANNEL[HITS] = '{3, 17, 40, 127};
+  localparam int unsigned HIT_POS[HITS] = '{5, 30, 0, 17};
+  // Channel word: enabled, leading edges, dead time 2, no glitch filter
+  localparam logic [31:0] CHAN_LEADING = 32'h0000_0011;
+
+  logic clk_fast, clk_core;
+  logic rst_fast_n, rst_core_n;
+  logic [NUM_CHANNELS-1:0] tap_valid;
+  snapshot_t [NUM_CHANNELS-1:0] tap_snapshot;
+  tap_cycle_t [NUM_CHANNELS-1:0] tap_cycle;
+  tap_cycle_t coarse_tag;
+  logic timing_valid;
+  logic [DATA_W-1:0] timing_msg;
+  logic busy;
+  logic [DATA_W-1:0] tdata;
+  logic tvalid, tready, tlast;
+  logic psel, penable, pwrite;
+  apb_addr_t paddr;
+  apb_data_t pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready, pslverr;
+  logic irq;
+
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned bos_cycle;
+  logic [DATA_W-1:0] words[$];
+  logic lasts[$];
+
+  rbt_top dut (
+      .clk_fast_i     (clk_fast),
+      .rst_fast_ni    (rst_fast_n),
+      .clk_core_i     (clk_core),
+      .rst_core_ni    (rst_core_n),
+      .tap_valid_i    (tap_valid),
+      .tap_snapshot_i (tap_snapshot),
+      .tap_cycle_i    (tap_cycle),
+      .coarse_tag_o   (coarse_tag),
+      .timing_valid_i (timing_valid),
+      .timing_msg_i   (timing_msg),
+      .busy_o         (busy),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(tready),
+      .m_axis_tlast_o (tlast),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .irq_o          (irq)
+  );
+
+  // Edge-aligned clocks, core at half the fast rate
+  initial begin
+    clk_fast = 1'b1;
+    forever #(FAST_HALF) clk_fast = ~clk_fast;
+  end
+
+  initial begin
+    clk_core = 1'b1;
+    forever #(FAST_PERIOD) clk_core = ~clk_core;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk_core);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+    end
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  task automatic core_cycles(int unsigned n);
+    repeat (n) @(posedge clk_core);
+    #1;
+  endtask
+
+  // APB host
+  task automatic apb(input bit write, input apb_addr_t addr, input apb_data_t data,
+                     output apb_data_t rdata, output logic err);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? 4'hF : 4'h0;
+    core_cycles(1);
+    penable = 1'b1;
+    forever begin
+      @(negedge clk_core);
+      if (pready) break;
+      @(posedge clk_core);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    core_cycles(1);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic write(apb_addr_t addr, apb_data_t data);
+    apb_data_t rdata;
+    logic err;
+    apb(1'b1, addr, data, rdata, err);
+    if (err) fail($sformatf("APB write 0x%03h refused", addr));
+  endtask
+
+  task automatic read(apb_addr_t addr, output apb_data_t data);
+    logic err;
+    apb(1'b0, addr, '0, data, err);
+    if (err) fail($sformatf("APB read 0x%03h refused", addr));
+  endtask
+
+  // Timing receiver: one message, sampled at the next core edge
+  task automatic send_message(logic [2:0] kind, event_num_t number);
+    timing_msg_t msg;
+    int unsigned spill_time;
+    spill_time = 2 * (cycle + 1 - bos_cycle);
+    msg = '{
+        kind: kind,
+        event_type: 5'd3,
+        event_num: number,
+        spill_num: 16'd7,
+        ref_tick: kind == MSG_BOS ? '0 : ref_tick_t'(spill_time >> REF_TICK_SHIFT)
+    };
+    timing_msg = msg;
+    timing_valid = 1'b1;
+    core_cycles(1);
+    timing_valid = 1'b0;
+    timing_msg   = $urandom;
+  endtask
+
+  // Tap-latch macro: a rising edge at a position, delivered a few fast cycles after its period
+  task automatic send_edge(int unsigned channel, int unsigned pos, bit rising, int unsigned delay);
+    tap_cycle_t tag;
+    snapshot_t  taps;
+    @(posedge clk_fast);
+    #1;
+    tag = coarse_tag;
+    for (int t = 0; t < TAPS; t++) taps[t] = (t >= pos) ? rising : !rising;
+    repeat (delay) @(posedge clk_fast);
+    #1;
+    tap_valid[channel] = 1'b1;
+    tap_snapshot[channel] = taps;
+    tap_cycle[channel] = tag;
+    @(posedge clk_fast);
+    #1;
+    tap_valid[channel] = 1'b0;
+    tap_snapshot[channel] = $urandom;
+  endtask
+
+  // AXI4-Stream sink with random backpressure
+  always @(posedge clk_core) begin
+    if (tvalid && tready) begin
+      words.push_back(tdata);
+      lasts.push_back(tlast);
+    end
+    #1 tready <= ($urandom_range(0, 3) != 0);
+  end
+
+  // Program the window and a few channels, then apply
+  task automatic configure();
+    apb_data_t rdata;
+    write(ADDR_LATENCY, LATENCY);
+    write(ADDR_WINDOW, WINDOW);
+    foreach (HIT_CHANNEL[h]) write(ADDR_CHAN_CFG + apb_addr_t'(4 * HIT_CHANNEL[h]), CHAN_LEADING);
+    write(ADDR_CTRL, 32'h1 << CTRL_APPLY);
+    read(ADDR_LATENCY + ACTIVE_OFFSET, rdata);
+    if (rdata !== LATENCY) fail($sformatf("active latency %0d", rdata));
+  endtask
+
+  // Open a spill and check that time is valid
+  task automatic begin_spill();
+    apb_data_t rdata;
+    bos_cycle = cycle + 1;
+    send_message(MSG_BOS, '0);
+    core_cycles(5);
+    read(ADDR_STATUS, rdata);
+    if (rdata[1:0] !== 2'b11) begin
+      fail($sformatf("STATUS 0x%08h: spill not open or time invalid", rdata));
+    end
+  endtask
+
+  // Send a pulse on each hit channel, then a trigger whose window holds their leading edges
+  task automatic hits_and_trigger(event_num_t number);
+    core_cycles(20);
+    for (int h = 0; h < HITS; h++) begin
+      automatic int unsigned channel = HIT_CHANNEL[h];
+      automatic int unsigned pos = HIT_POS[h];
+      automatic int unsigned delay = 1 + h * 2;
+      fork
+        begin
+          send_edge(channel, pos, 1'b1, delay);
+          repeat (6) @(posedge clk_fast);
+          send_edge(channel, 10, 1'b0, delay);
+        end
+      join_none
+    end
+    wait fork;
+    core_cycles((LATENCY - WINDOW / 2) / 2);
+    send_message(MSG_TRIGGER, number);
+  endtask
+
+  // Wait for one event and check its structure
+  task automatic check_event(event_num_t number, int unsigned hits, bit time_invalid);
+    header0_word_t header0;
+    header1_word_t header1;
+    hit_word_t hit;
+    trailer_word_t trailer;
+    int unsigned seen[NUM_CHANNELS];
+    while (lasts.size() == 0 || !lasts[$]) core_cycles(1);
+    core_cycles(50);
+    $display("tb_rbt_top_smoke: event %0d, %0d words", number, words.size());
+    if (words.size() != hits + 3)
+      fail($sformatf("%0d words, expected %0d", words.size(), hits + 3));
+    if (words.size() >= 3) begin
+      header0 = header0_word_t'(words[0]);
+      header1 = header1_word_t'(words[1]);
+      trailer = trailer_word_t'(words[$]);
+      if (header0.tag !== TAG_HEADER0) fail("first word is not header 0");
+      if (header0.event_num !== number || header0.event_type !== 5'd3 ||
+          header0.spill_num !== 16'd7) begin
+        fail("header 0 identity");
+      end
+      if (header0.window_len !== window_t'(WINDOW)) fail("header 0 window");
+      if (header1.tag !== TAG_HEADER1) fail("second word is not header 1");
+      if (header1.flags.lost || header1.flags.time_invalid !== time_invalid ||
+          header1.flags.no_spill) begin
+        fail($sformatf("header 1 flags %b", header1.flags));
+      end
+      if (trailer.tag !== TAG_TRAILER) fail("last word is not a trailer");
+      if (trailer.word_count !== word_count_t'(words.size())) begin
+        fail($sformatf("trailer word count %0d", trailer.word_count));
+      end
+      foreach (seen[c]) seen[c] = 0;
+      for (int w = 2; w < words.size() - 1; w++) begin
+        hit = hit_word_t'(words[w]);
+        if (hit.tag !== TAG_HIT) fail($sformatf("word %0d is not a hit", w));
+        if (hit.kind !== KIND_LEADING) fail($sformatf("word %0d kind %0d", w, hit.kind));
+        if (hit.rel_coarse >= window_t'(WINDOW)) fail($sformatf("word %0d outside the window", w));
+        seen[hit.channel]++;
+      end
+      if (hits != 0) begin
+        if (trailer.loss_mask !== '0) fail("trailer loss mask");
+        foreach (HIT_CHANNEL[h]) begin
+          if (seen[HIT_CHANNEL[h]] != 1) begin
+            fail($sformatf("channel %0d: %0d hits", HIT_CHANNEL[h], seen[HIT_CHANNEL[h]]));
+          end
+        end
+      end
+    end
+    foreach (lasts[w]) begin
+      if (lasts[w] !== (w == lasts.size() - 1))
+        fail($sformatf("tlast %b on word %0d", lasts[w], w));
+    end
+    words.delete();
+    lasts.delete();
+  endtask
+
+  task automatic check_counter(counter_e index, apb_data_t expected);
+    apb_data_t rdata;
+    read(ADDR_COUNTERS + apb_addr_t'(4 * index), rdata);
+    if (rdata !== expected)
+      fail($sformatf("%s counter %0d, expected %0d", index.name(), rdata, expected));
+  endtask
+
+  // A fast-domain reset alone: the core keeps running, time turns invalid until begin-of-spill
+  task automatic fast_reset_alone();
+    apb_data_t rdata;
+    $display("tb_rbt_top_smoke: fast-domain reset alone");
+    #3 rst_fast_n = 1'b0;
+    core_cycles(10);
+    read(ADDR_ID, rdata);
+    if (rdata !== ID_VALUE) fail("APB read during a fast reset");
+    if (coarse_tag !== '0) fail("coarse tag not 0 during a fast reset");
+    #3 rst_fast_n = 1'b1;
+    core_cycles(10);
+    read(ADDR_STATUS, rdata);
+    if (rdata[1] !== 1'b0) fail("time still valid after a fast reset");
+    read(ADDR_STICKY, rdata);
+    if (rdata[11] !== 1'b1) fail("sticky time_invalid not set by a fast reset");
+    hits_and_trigger(24'd2);
+    check_event(24'd2, 0, 1'b1);
+    begin_spill();
+    hits_and_trigger(24'd3);
+    check_event(24'd3, HITS, 1'b0);
+  endtask
+
+  // A core-domain reset alone: no transfer is taken, configuration returns to reset values
+  task automatic core_reset_alone();
+    apb_data_t rdata;
+    logic err;
+    $display("tb_rbt_top_smoke: core-domain reset alone");
+    #3 rst_core_n = 1'b0;
+    core_cycles(10);
+    if (pready !== 1'b0 || tvalid !== 1'b0) fail("pready or tvalid high during a core reset");
+    fork
+      apb(1'b0, ADDR_LATENCY, '0, rdata, err);
+      begin
+        core_cycles(10);
+        if (pready !== 1'b0) fail("pready high during a core reset");
+        #3 rst_core_n = 1'b1;
+      end
+    join
+    if (err || rdata !== apb_data_t'(LATENCY_RESET))
+      fail($sformatf("LATENCY 0x%08h after a core reset", rdata));
+    read(ADDR_CHAN_CFG + 4 * HIT_CHANNEL[0], rdata);
+    if (rdata !== 32'h14) fail($sformatf("CHAN_CFG 0x%08h after a core reset", rdata));
+    configure();
+    begin_spill();
+    hits_and_trigger(24'd10);
+    check_event(24'd10, HITS, 1'b0);
+    check_counter(CNT_EVENTS, 1);
+  endtask
+
+  initial begin
+    apb_data_t rdata;
+    errors = 0;
+    bos_cycle = 0;
+    rst_fast_n = 1'b0;
+    rst_core_n = 1'b0;
+    tap_valid = '0;
+    tap_snapshot = '0;
+    tap_cycle = '0;
+    timing_valid = 1'b0;
+    timing_msg = '0;
+    tready = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+
+    // Reset both domains
+    $display("tb_rbt_top_smoke: reset");
+    core_cycles(10);
+    rst_fast_n = 1'b1;
+    rst_core_n = 1'b1;
+    core_cycles(10);
+    read(ADDR_ID, rdata);
+    if (rdata !== ID_VALUE) fail($sformatf("ID 0x%08h", rdata));
+
+    $display("tb_rbt_top_smoke: programming and begin-of-spill");
+    configure();
+    begin_spill();
+
+    $display("tb_rbt_top_smoke: hits and trigger");
+    hits_and_trigger(24'd1);
+    check_event(24'd1, HITS, 1'b0);
+    check_counter(CNT_EVENTS, 1);
+    check_counter(CNT_TRIGGERS, 1);
+
+    if ($test$plusargs("resets")) begin
+      fast_reset_alone();
+      core_reset_alone();
+    end
+
+    if (errors != 0) $fatal(1, "tb_rbt_top_smoke: %0d errors", errors);
+    $display("tb_rbt_top_smoke: PASS");
+    $finish;
+  end
+
+endmodule

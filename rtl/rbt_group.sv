@@ -1,0 +1,246 @@
+// Rabat-TDC channel group
+
+module rbt_group
+  import rbt_pkg::*;
+#(
+    parameter group_t GROUP = '0
+) (
+    // fast domain
+    input  logic                            clk_fast_i,
+    input  logic                            rst_fast_ni,
+    input  logic                            core_in_reset_i,
+    input  logic                            core_toggle_i,
+    input  coarse_t                         now_fast_i,
+    input  logic       [GROUP_CHANNELS-1:0] tap_valid_i,
+    input  snapshot_t  [GROUP_CHANNELS-1:0] tap_snapshot_i,
+    input  tap_cycle_t [GROUP_CHANNELS-1:0] tap_cycle_i,
+    // core domain
+    input  logic                            clk_core_i,
+    input  logic                            rst_core_ni,
+    input  logic                            fast_in_reset_i,
+    input  coarse_t                         now_i,
+    input  chan_cfg_t  [GROUP_CHANNELS-1:0] chan_cfg_i,
+    input  orphan_t                         orphan_timeout_i,
+    input  latency_t                        latency_i,
+    // requests
+    input  logic                            req_valid_i,
+    input  request_t                        req_i,
+    output logic                            req_pop_o,
+    // status and fragments to the event builder
+    output logic                            status_valid_o,
+    output status_t                         status_o,
+    input  logic                            status_pop_i,
+    output logic                            frag_valid_o,
+    output fragment_t                       frag_o,
+    input  logic                            frag_pop_i,
+    output fill_t                           frag_fill_o,
+    // monitor pulses, one bit per slice
+    output logic       [GROUP_CHANNELS-1:0] chan_hit_o,
+    output logic       [GROUP_CHANNELS-1:0] glitch_o,
+    output logic       [GROUP_CHANNELS-1:0] dead_drop_o,
+    output logic       [GROUP_CHANNELS-1:0] orphan_o,
+    output logic       [GROUP_CHANNELS-1:0] unpaired_trailing_o,
+    output logic       [GROUP_CHANNELS-1:0] queue_loss_o,
+    output logic       [GROUP_CHANNELS-1:0] ring_loss_o,
+    output logic       [               1:0] ecc_corrected_o,
+    output logic       [               1:0] ecc_uncorrectable_o,
+    output logic                            tmr_error_o
+);
+
+  `include "rbt_assert.svh"
+
+  // Capture, fast domain
+  edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_fast;
+  logic [GROUP_CHANNELS-1:0] glitch_fast, dead_drop_fast;
+  logic capture_tmr_error;
+
+  rbt_capture_group u_capture (
+      .clk_fast_i     (clk_fast_i),
+      .rst_fast_ni    (rst_fast_ni),
+      .core_toggle_i  (core_toggle_i),
+      .core_in_reset_i(core_in_reset_i),
+      .tap_valid_i    (tap_valid_i),
+      .tap_snapshot_i (tap_snapshot_i),
+      .tap_cycle_i    (tap_cycle_i),
+      .now_fast_i     (now_fast_i),
+      .chan_cfg_i     (chan_cfg_i),
+      .lanes_o        (lanes_fast),
+      .glitch_o       (glitch_fast),
+      .dead_drop_o    (dead_drop_fast),
+      .tmr_error_o    (capture_tmr_error)
+  );
+
+  // Block the fast outputs on the core side while the fast domain is in reset
+  edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes;
+  logic capture_tmr_seen;
+
+  assign lanes = fast_in_reset_i ? '0 : lanes_fast;
+  assign glitch_o = fast_in_reset_i ? '0 : glitch_fast;
+  assign dead_drop_o = fast_in_reset_i ? '0 : dead_drop_fast;
+  assign capture_tmr_seen = !fast_in_reset_i && capture_tmr_error;
+
+  // Pairing and merge
+  logic raw_hit_valid, raw_loss_valid;
+  raw_hit_t raw_hit;
+  coarse_t raw_watermark;
+  logic derandomizer_tmr_error;
+
+  rbt_derandomizer u_derandomizer (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_ni),
+      .flush_i            (fast_in_reset_i),
+      .lanes_i            (lanes),
+      .cfg_i              (chan_cfg_i),
+      .orphan_timeout_i   (orphan_timeout_i),
+      .now_i              (now_i),
+      .hit_valid_o        (raw_hit_valid),
+      .loss_valid_o       (raw_loss_valid),
+      .hit_o              (raw_hit),
+      .watermark_o        (raw_watermark),
+      .orphan_o           (orphan_o),
+      .unpaired_trailing_o(unpaired_trailing_o),
+      .queue_loss_o       (queue_loss_o),
+      .tmr_error_o        (derandomizer_tmr_error)
+  );
+
+  // Fine time; the lookup port waits for the calibration table, so the stage answers from
+  // its own uncalibrated table
+  logic   lookup_valid;
+  slice_t lookup_slice;
+  pos_t lookup_lead_pos, lookup_trail_pos;
+  group_stream_t stream;
+
+  rbt_fine_time #(
+      .CONSTANT_TABLE(1'b1)
+  ) u_fine_time (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_ni),
+      .flush_i            (fast_in_reset_i),
+      .hit_valid_i        (raw_hit_valid),
+      .loss_valid_i       (raw_loss_valid),
+      .hit_i              (raw_hit),
+      .watermark_i        (raw_watermark),
+      .lookup_valid_o     (lookup_valid),
+      .lookup_slice_o     (lookup_slice),
+      .lookup_lead_pos_o  (lookup_lead_pos),
+      .lookup_trail_pos_o (lookup_trail_pos),
+      .lookup_lead_fine_i ('0),
+      .lookup_trail_fine_i('0),
+      .stream_o           (stream)
+  );
+
+  logic unused_lookup;
+  assign unused_lookup = ^{lookup_valid, lookup_slice, lookup_lead_pos, lookup_trail_pos};
+
+  // Count the hits that enter the level-1 buffer
+  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      chan_hit_o <= '0;
+    end else begin
+      for (int s = 0; s < GROUP_CHANNELS; s++) begin
+        chan_hit_o[s] <= stream.hit_valid && !fast_in_reset_i && stream.hit.slice == slice_t'(s);
+      end
+    end
+  end
+
+  // Level-1 buffer and matching engine
+  logic hold_valid;
+  coarse_t hold_start;
+  logic ring_rd_req, ring_rd_gnt, ring_rd_valid, ring_rd_error;
+  logic [RING_ADDR_W:0] ring_rd_ptr;
+  hit_t ring_rd_hit;
+  logic index_rd_req, index_rd_gnt, index_rd_valid, index_rd_error;
+  bucket_t index_rd_bucket;
+  logic [RING_ADDR_W:0] index_rd_ptr;
+  bucket_t loss_bucket;
+  logic loss_bit;
+  logic started;
+  coarse_t ring_wm;
+  bucket_t fill_bucket, freed_bucket;
+  logic [RING_ADDR_W:0] head, tail;
+  logic l1_tmr_error, engine_tmr_error;
+
+  rbt_l1_buffer u_l1_buffer (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_ni),
+      .flush_i            (fast_in_reset_i),
+      .now_i              (now_i),
+      .latency_i          (latency_i),
+      .stream_i           (stream),
+      .hold_valid_i       (hold_valid),
+      .hold_start_i       (hold_start),
+      .ring_rd_req_i      (ring_rd_req),
+      .ring_rd_ptr_i      (ring_rd_ptr),
+      .ring_rd_gnt_o      (ring_rd_gnt),
+      .ring_rd_valid_o    (ring_rd_valid),
+      .ring_rd_hit_o      (ring_rd_hit),
+      .ring_rd_error_o    (ring_rd_error),
+      .index_rd_req_i     (index_rd_req),
+      .index_rd_bucket_i  (index_rd_bucket),
+      .index_rd_gnt_o     (index_rd_gnt),
+      .index_rd_valid_o   (index_rd_valid),
+      .index_rd_ptr_o     (index_rd_ptr),
+      .index_rd_error_o   (index_rd_error),
+      .loss_bucket_i      (loss_bucket),
+      .loss_bit_o         (loss_bit),
+      .started_o          (started),
+      .ring_wm_o          (ring_wm),
+      .fill_bucket_o      (fill_bucket),
+      .freed_bucket_o     (freed_bucket),
+      .head_o             (head),
+      .tail_o             (tail),
+      .ecc_corrected_o    (ecc_corrected_o),
+      .ecc_uncorrectable_o(ecc_uncorrectable_o),
+      .ring_loss_o        (ring_loss_o),
+      .tmr_error_o        (l1_tmr_error)
+  );
+
+  rbt_match_engine #(
+      .GROUP(GROUP)
+  ) u_match_engine (
+      .clk_i            (clk_core_i),
+      .rst_ni           (rst_core_ni),
+      .flush_i          (fast_in_reset_i),
+      .req_valid_i      (req_valid_i),
+      .req_i            (req_i),
+      .req_pop_o        (req_pop_o),
+      .hold_valid_o     (hold_valid),
+      .hold_start_o     (hold_start),
+      .ring_rd_req_o    (ring_rd_req),
+      .ring_rd_ptr_o    (ring_rd_ptr),
+      .ring_rd_gnt_i    (ring_rd_gnt),
+      .ring_rd_valid_i  (ring_rd_valid),
+      .ring_rd_hit_i    (ring_rd_hit),
+      .ring_rd_error_i  (ring_rd_error),
+      .index_rd_req_o   (index_rd_req),
+      .index_rd_bucket_o(index_rd_bucket),
+      .index_rd_gnt_i   (index_rd_gnt),
+      .index_rd_valid_i (index_rd_valid),
+      .index_rd_ptr_i   (index_rd_ptr),
+      .index_rd_error_i (index_rd_error),
+      .loss_bucket_o    (loss_bucket),
+      .loss_bit_i       (loss_bit),
+      .started_i        (started),
+      .ring_wm_i        (ring_wm),
+      .fill_bucket_i    (fill_bucket),
+      .freed_bucket_i   (freed_bucket),
+      .head_i           (head),
+      .tail_i           (tail),
+      .status_valid_o   (status_valid_o),
+      .status_o         (status_o),
+      .status_pop_i     (status_pop_i),
+      .frag_valid_o     (frag_valid_o),
+      .frag_o           (frag_o),
+      .frag_pop_i       (frag_pop_i),
+      .frag_fill_o      (frag_fill_o),
+      .tmr_error_o      (engine_tmr_error)
+  );
+
+  assign tmr_error_o = capture_tmr_seen || derandomizer_tmr_error || l1_tmr_error ||
+      engine_tmr_error;
+
+  `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
+  `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)
+  `RBT_COVER(HitEntersRing, |chan_hit_o, clk_core_i, rst_core_ni)
+
+endmodule

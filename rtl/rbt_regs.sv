@@ -1,0 +1,498 @@
+// Rabat-TDC register block
+
+module rbt_regs
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+(
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // APB4 slave
+    input  logic                                             psel_i,
+    input  logic                                             penable_i,
+    input  logic                                             pwrite_i,
+    input  apb_addr_t                                        paddr_i,
+    input  apb_data_t                                        pwdata_i,
+    input  logic        [             3:0]                   pstrb_i,
+    input  logic        [             2:0]                   pprot_i,
+    output apb_data_t                                        prdata_o,
+    output logic                                             pready_o,
+    output logic                                             pslverr_o,
+    // spill and time state
+    input  logic                                             bos_i,
+    input  logic                                             spill_open_i,
+    input  logic                                             time_valid_i,
+    input  logic                                             fast_in_reset_i,
+    input  logic                                             busy_i,
+    // counter pulses, one row per counter_e
+    input  logic        [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse_i,
+    input  logic        [NUM_CHANNELS-1:0]                   chan_hit_i,
+    input  logic        [NUM_CHANNELS-1:0]                   chan_queue_loss_i,
+    input  logic        [NUM_CHANNELS-1:0]                   chan_ring_loss_i,
+    // active configuration
+    output global_cfg_t                                      global_cfg_o,
+    output chan_cfg_t   [NUM_CHANNELS-1:0]                   chan_cfg_o,
+    output logic                                             irq_o
+);
+
+  `include "rbt_assert.svh"
+
+
+  localparam apb_addr_t ADDR_ACTIVE_BASE = ADDR_LATENCY + ACTIVE_OFFSET;
+  localparam int unsigned STICKY_BITS = 13;
+
+  localparam global_cfg_t GLOBAL_CFG_RESET = '{
+      latency: LATENCY_RESET,
+      window: WINDOW_RESET,
+      hit_limit: HIT_LIMIT_RESET,
+      orphan_timeout: ORPHAN_TIMEOUT_RESET,
+      resync_offset: RESYNC_OFFSET_RESET,
+      busy_trigger: '{
+          reserved_high: '0,
+          high: BUSY_TRIGGER_HIGH_RESET,
+          reserved_low: '0,
+          low: BUSY_TRIGGER_LOW_RESET
+      },
+      busy_fragment: '{
+          reserved_high: '0,
+          high: BUSY_FRAGMENT_HIGH_RESET,
+          reserved_low: '0,
+          low: BUSY_FRAGMENT_LOW_RESET
+      },
+      busy_readout: '{
+          reserved_high: '0,
+          high: BUSY_READOUT_HIGH_RESET,
+          reserved_low: '0,
+          low: BUSY_READOUT_LOW_RESET
+      }
+  };
+
+  localparam chan_cfg_t CHAN_RESET = '{
+      enable: CHAN_CFG_RESET.enable,
+      mode: CHAN_CFG_RESET.mode,
+      dead_time: CHAN_CFG_RESET.dead_time,
+      glitch: CHAN_CFG_RESET.glitch
+  };
+
+  // Register word of a global configuration field
+  function automatic apb_data_t global_word(global_cfg_t cfg, logic [2:0] index);
+    case (index)
+      3'd0: return apb_data_t'(cfg.latency);
+      3'd1: return apb_data_t'(cfg.window);
+      3'd2: return apb_data_t'(cfg.hit_limit);
+      3'd3: return apb_data_t'(cfg.orphan_timeout);
+      3'd4: return apb_data_t'(cfg.resync_offset);
+      3'd5: return apb_data_t'(cfg.busy_trigger);
+      3'd6: return apb_data_t'(cfg.busy_fragment);
+      default: return apb_data_t'(cfg.busy_readout);
+    endcase
+  endfunction
+
+  // Busy thresholds without their reserved bits
+  function automatic busy_reg_t busy_fields(apb_data_t word);
+    busy_reg_t value;
+    value = busy_reg_t'(word);
+    value.reserved_high = '0;
+    value.reserved_low = '0;
+    return value;
+  endfunction
+
+  function automatic logic busy_ok(fill_t low, fill_t high, fill_t depth);
+    return low <= high && high <= depth;
+  endfunction
+
+  function automatic apb_data_t chan_word(chan_cfg_t cfg);
+    chan_cfg_reg_t word;
+    word = '{
+        reserved: '0,
+        glitch: cfg.glitch,
+        dead_time: cfg.dead_time,
+        mode: cfg.mode,
+        enable: cfg.enable
+    };
+    return apb_data_t'(word);
+  endfunction
+
+  // Reserved bits of the word are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chan_cfg_t chan_fields(apb_data_t word);
+    chan_cfg_reg_t value;
+    value = chan_cfg_reg_t'(word);
+    return
+    '{enable: value.enable, mode: value.mode, dead_time: value.dead_time, glitch: value.glitch}
+    ;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Configuration and command state
+  global_cfg_t shadow_d, shadow_q, active_d, active_q;
+  chan_cfg_t [NUM_CHANNELS-1:0] chan_shadow_d, chan_shadow_q, chan_active_d, chan_active_q;
+  logic [STICKY_BITS-1:0] irq_mask_d, irq_mask_q;
+  apb_data_t rate_gate_d, rate_gate_q;
+  logic [NUM_CHANNELS-1:0] chan_shadow_mismatch, chan_active_mismatch;
+  logic shadow_mismatch, active_mismatch, irq_mask_mismatch, rate_gate_mismatch;
+  logic tmr_mismatch;
+
+  // Status and APB state
+  logic ready_q;
+  logic gate_restart_q;
+  apb_data_t rdata_d, rdata_q;
+  logic [STICKY_BITS-1:0] sticky_d, sticky_q, sticky_set;
+  logic shadow_pending_q;
+  logic irq_q;
+
+  // Decoded access
+  logic access, write_ok;
+  logic aligned;
+  logic sel_id, sel_version, sel_ctrl, sel_status, sel_sticky, sel_irq_mask, sel_rate_gate;
+  logic sel_shadow, sel_active, sel_counter, sel_chan_cfg, sel_chan_active;
+  logic sel_chan_hits, sel_chan_losses;
+  logic mapped, read_only, range_error, apply_refused, error;
+  logic early_error, early_error_q;
+  logic [2:0] global_index;
+  logic [6:0] chan_index;
+  logic [5:0] counter_index;
+  apb_data_t strobe_mask, old_word, merged;
+  logic apply, clear_counters, copy;
+  global_cfg_t shadow_written;
+  chan_cfg_t chan_written;
+
+  // Counters and monitors
+  logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] pulse;
+  apb_data_t [NUM_COUNTERS-1:0] count;
+  apb_data_t [63:0] count_table;
+  // Counters without a sticky bit leave their events unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_COUNTERS-1:0] count_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  apb_data_t [NUM_CHANNELS-1:0] chan_hits, chan_losses;
+
+  // pprot_i carries no meaning for this slave
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+  // Decode the address
+  assign aligned = paddr_i[1:0] == 2'b00;
+  assign sel_id = paddr_i == ADDR_ID;
+  assign sel_version = paddr_i == ADDR_VERSION;
+  assign sel_ctrl = paddr_i == ADDR_CTRL;
+  assign sel_status = paddr_i == ADDR_STATUS;
+  assign sel_sticky = paddr_i == ADDR_STICKY;
+  assign sel_irq_mask = paddr_i == ADDR_IRQ_MASK;
+  assign sel_rate_gate = paddr_i == ADDR_RATE_GATE;
+  assign sel_shadow = aligned && paddr_i[11:5] == ADDR_LATENCY[11:5];
+  assign sel_active = aligned && paddr_i[11:5] == ADDR_ACTIVE_BASE[11:5];
+  assign sel_counter = aligned && paddr_i[11:8] == ADDR_COUNTERS[11:8] &&
+      paddr_i[7:2] < 6'(NUM_COUNTERS);
+  assign sel_chan_cfg = aligned && paddr_i[11:9] == ADDR_CHAN_CFG[11:9];
+  assign sel_chan_active = aligned && paddr_i[11:9] == ADDR_CHAN_CFG_ACTIVE[11:9];
+  assign sel_chan_hits = aligned && paddr_i[11:9] == ADDR_CHAN_HITS[11:9];
+  assign sel_chan_losses = aligned && paddr_i[11:9] == ADDR_CHAN_LOSSES[11:9];
+  assign global_index = paddr_i[4:2];
+  assign chan_index = paddr_i[8:2];
+  assign counter_index = paddr_i[7:2];
+
+  assign mapped = sel_id || sel_version || sel_ctrl || sel_status || sel_sticky ||
+      sel_irq_mask || sel_rate_gate || sel_shadow || sel_active || sel_counter ||
+      sel_chan_cfg || sel_chan_active || sel_chan_hits || sel_chan_losses;
+  assign read_only = sel_id || sel_version || sel_status || sel_active || sel_counter ||
+      sel_chan_active || sel_chan_hits || sel_chan_losses;
+
+  // Merge the strobed lanes into the old value
+  always_comb begin
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      strobe_mask[lane*8+:8] = {8{pstrb_i[lane]}};
+    end
+  end
+
+  always_comb begin
+    old_word = '0;
+    if (sel_shadow) old_word = global_word(shadow_q, global_index);
+    if (sel_chan_cfg) old_word = chan_word(chan_shadow_q[chan_index]);
+    if (sel_irq_mask) old_word = apb_data_t'(irq_mask_q);
+    if (sel_rate_gate) old_word = rate_gate_q;
+  end
+
+  assign merged = (old_word & ~strobe_mask) | (pwdata_i & strobe_mask);
+
+  // Build the new shadow value and check its range
+  always_comb begin
+    shadow_written = shadow_q;
+    chan_written = chan_fields(merged);
+    range_error = 1'b0;
+    case (global_index)
+      3'd0: begin
+        shadow_written.latency = latency_t'(merged);
+        range_error = shadow_written.latency < latency_t'(LATENCY_MIN) ||
+            shadow_written.latency > latency_t'(LATENCY_MAX);
+      end
+      3'd1: begin
+        shadow_written.window = window_t'(merged);
+        range_error = shadow_written.window < window_t'(WINDOW_MIN) ||
+            shadow_written.window > window_t'(WINDOW_MAX);
+      end
+      3'd2: shadow_written.hit_limit = hit_limit_t'(merged);
+      3'd3: begin
+        shadow_written.orphan_timeout = orphan_t'(merged);
+        range_error = shadow_written.orphan_timeout < orphan_t'(ORPHAN_MIN);
+      end
+      3'd4: shadow_written.resync_offset = ref_tick_t'(merged);
+      3'd5: begin
+        shadow_written.busy_trigger = busy_fields(merged);
+        range_error = !busy_ok(
+          shadow_written.busy_trigger.low,
+          shadow_written.busy_trigger.high,
+          fill_t'(TRIG_FIFO_DEPTH)
+        );
+      end
+      3'd6: begin
+        shadow_written.busy_fragment = busy_fields(merged);
+        range_error = !busy_ok(
+          shadow_written.busy_fragment.low,
+          shadow_written.busy_fragment.high,
+          fill_t'(FRAG_FIFO_DEPTH)
+        );
+      end
+      default: begin
+        shadow_written.busy_readout = busy_fields(merged);
+        range_error = !busy_ok(
+          shadow_written.busy_readout.low,
+          shadow_written.busy_readout.high,
+          fill_t'(READOUT_FIFO_DEPTH)
+        );
+      end
+    endcase
+    if (!sel_shadow) range_error = 1'b0;
+    if (sel_chan_cfg) begin
+      range_error = chan_written.dead_time < dead_time_t'(DEAD_TIME_MIN) ||
+          chan_written.glitch > glitch_t'(GLITCH_MAX_BINS);
+    end
+    if (sel_rate_gate) range_error = merged == '0;
+  end
+
+  // Refuse the access or carry it out
+  assign apply_refused = sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] && spill_open_i;
+  assign early_error = !mapped || (pwrite_i && (read_only || range_error));
+  assign error = early_error_q || (pwrite_i && apply_refused);
+  assign access = psel_i && penable_i && ready_q;
+  assign write_ok = access && pwrite_i && !error;
+  assign apply = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY];
+  assign clear_counters = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_CLEAR_COUNTERS];
+  assign copy = bos_i || apply;
+
+  // Update shadow and active configuration; a copy takes the shadow before a same-cycle write
+  always_comb begin
+    shadow_d = (write_ok && sel_shadow) ? shadow_written : shadow_q;
+    active_d = copy ? shadow_q : active_q;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      chan_shadow_d[c] = (write_ok && sel_chan_cfg && chan_index == 7'(c)) ? chan_written :
+          chan_shadow_q[c];
+      chan_active_d[c] = copy ? chan_shadow_q[c] : chan_active_q[c];
+    end
+    irq_mask_d  = (write_ok && sel_irq_mask) ? merged[STICKY_BITS-1:0] : irq_mask_q;
+    rate_gate_d = (write_ok && sel_rate_gate) ? merged : rate_gate_q;
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(global_cfg_t)),
+      .RESET_VALUE(GLOBAL_CFG_RESET)
+  ) u_shadow (
+      .clk_i,
+      .rst_ni,
+      .d_i       (shadow_d),
+      .q_o       (shadow_q),
+      .mismatch_o(shadow_mismatch)
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(global_cfg_t)),
+      .RESET_VALUE(GLOBAL_CFG_RESET)
+  ) u_active (
+      .clk_i,
+      .rst_ni,
+      .d_i       (active_d),
+      .q_o       (active_q),
+      .mismatch_o(active_mismatch)
+  );
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_chan
+    rbt_tmr_reg #(
+        .WIDTH($bits(chan_cfg_t)),
+        .RESET_VALUE(CHAN_RESET)
+    ) u_shadow (
+        .clk_i,
+        .rst_ni,
+        .d_i       (chan_shadow_d[c]),
+        .q_o       (chan_shadow_q[c]),
+        .mismatch_o(chan_shadow_mismatch[c])
+    );
+
+    rbt_tmr_reg #(
+        .WIDTH($bits(chan_cfg_t)),
+        .RESET_VALUE(CHAN_RESET)
+    ) u_active (
+        .clk_i,
+        .rst_ni,
+        .d_i       (chan_active_d[c]),
+        .q_o       (chan_active_q[c]),
+        .mismatch_o(chan_active_mismatch[c])
+    );
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH(STICKY_BITS),
+      .RESET_VALUE('0)
+  ) u_irq_mask (
+      .clk_i,
+      .rst_ni,
+      .d_i       (irq_mask_d),
+      .q_o       (irq_mask_q),
+      .mismatch_o(irq_mask_mismatch)
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH(APB_DATA_W),
+      .RESET_VALUE(RATE_GATE_RESET)
+  ) u_rate_gate (
+      .clk_i,
+      .rst_ni,
+      .d_i       (rate_gate_d),
+      .q_o       (rate_gate_q),
+      .mismatch_o(rate_gate_mismatch)
+  );
+
+  assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
+      rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch);
+
+  // Count; a disagreement anywhere counts once per cycle
+  always_comb begin
+    pulse = cnt_pulse_i;
+    pulse[CNT_TMR_DISAGREE] = {
+      {(NUM_CHANNELS - 1) {1'b0}}, |cnt_pulse_i[CNT_TMR_DISAGREE] || tmr_mismatch
+    };
+  end
+
+  rbt_regs_counters u_counters (
+      .clk_i,
+      .rst_ni,
+      .pulse_i(pulse),
+      .clear_i(clear_counters),
+      .count_o(count),
+      .event_o(count_event)
+  );
+
+  rbt_monitor u_monitor (
+      .clk_i,
+      .rst_ni,
+      .rate_gate_i(rate_gate_q),
+      .restart_i  (gate_restart_q),
+      .chan_hit_i,
+      .chan_queue_loss_i,
+      .chan_ring_loss_i,
+      .clear_i    (clear_counters),
+      .hits_o     (chan_hits),
+      .losses_o   (chan_losses)
+  );
+
+  // Pad the counters to the index range, so no read leaves the table
+  assign count_table = {{(64 - NUM_COUNTERS) {32'd0}}, count};
+
+  // Set sticky bits from the counter events; a set wins over a clear in the same cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  sticky_reg_t set;  // reserved bits unused
+  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    set = '0;
+    set.malformed = count_event[CNT_MALFORMED];
+    set.number_jump = count_event[CNT_NUMBER_JUMPS];
+    set.resync_error = count_event[CNT_RESYNC_ERRORS];
+    set.trigger_lost = count_event[CNT_LOST_TRIGGERS];
+    set.event_dropped = count_event[CNT_DROPPED_EVENTS];
+    set.hit_lost = count_event[CNT_QUEUE_LOSSES] || count_event[CNT_RING_LOSSES];
+    set.ecc_corrected = count_event[CNT_ECC_CORRECTED];
+    set.ecc_uncorrectable = count_event[CNT_ECC_UNCORRECTABLE];
+    set.tmr_disagree = count_event[CNT_TMR_DISAGREE];
+    set.expired = count_event[CNT_EXPIRED];
+    set.truncated = count_event[CNT_TRUNCATED];
+    set.time_invalid = fast_in_reset_i;
+    set.status_error = count_event[CNT_STATUS_ERRORS];
+    sticky_set = set[STICKY_BITS-1:0];
+    sticky_d = sticky_q;
+    if (write_ok && sel_sticky) begin
+      sticky_d = sticky_q & ~(pwdata_i[STICKY_BITS-1:0] & strobe_mask[STICKY_BITS-1:0]);
+    end
+    sticky_d = sticky_d | sticky_set;
+  end
+
+  // Fetch read data and check the access one cycle ahead, in the setup phase, so the access
+  // phase has no wait state and pslverr_o leaves from a flop. Only APB writes change what the
+  // check reads, so it still holds in the access phase; spill_open_i is taken late.
+  always_comb begin
+    status_reg_t status;
+    status = '{
+        reserved: '0,
+        irq: irq_q,
+        shadow_pending: shadow_pending_q,
+        busy: busy_i,
+        time_valid: time_valid_i,
+        spill_open: spill_open_i
+    };
+    rdata_d = '0;
+    if (sel_id) rdata_d = ID_VALUE;
+    if (sel_version) rdata_d = VERSION_VALUE;
+    if (sel_status) rdata_d = apb_data_t'(status);
+    if (sel_sticky) rdata_d = apb_data_t'(sticky_q);
+    if (sel_irq_mask) rdata_d = apb_data_t'(irq_mask_q);
+    if (sel_rate_gate) rdata_d = rate_gate_q;
+    if (sel_shadow) rdata_d = global_word(shadow_q, global_index);
+    if (sel_active) rdata_d = global_word(active_q, global_index);
+    if (sel_counter) rdata_d = count_table[counter_index];
+    if (sel_chan_cfg) rdata_d = chan_word(chan_shadow_q[chan_index]);
+    if (sel_chan_active) rdata_d = chan_word(chan_active_q[chan_index]);
+    if (sel_chan_hits) rdata_d = chan_hits[chan_index];
+    if (sel_chan_losses) rdata_d = chan_losses[chan_index];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q          <= 1'b0;
+      gate_restart_q   <= 1'b0;
+      rdata_q          <= '0;
+      early_error_q    <= 1'b0;
+      sticky_q         <= '0;
+      shadow_pending_q <= 1'b0;
+      irq_q            <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      gate_restart_q <= write_ok && sel_rate_gate;
+      if (psel_i) begin
+        rdata_q       <= rdata_d;
+        early_error_q <= early_error;
+      end
+      sticky_q <= sticky_d;
+      if (write_ok && (sel_shadow || sel_chan_cfg)) begin
+        shadow_pending_q <= 1'b1;
+      end else if (copy) begin
+        shadow_pending_q <= 1'b0;
+      end
+      irq_q <= |(sticky_q & irq_mask_q);
+    end
+  end
+
+  assign prdata_o = rdata_q;
+  assign pready_o = ready_q;
+  assign pslverr_o = access && error;
+  assign global_cfg_o = active_q;
+  assign chan_cfg_o = chan_active_q;
+  assign irq_o = irq_q;
+
+  // APB4 protocol
+  `RBT_ASSERT(EnableAfterSetup, $rose(penable_i) |-> $past(psel_i) && psel_i, clk_i, rst_ni)
+  `RBT_ASSERT(AddressStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i), clk_i,
+              rst_ni)
+  `RBT_ASSERT(NoErrorOutsideAccess, pslverr_o |-> psel_i && penable_i && pready_o, clk_i, rst_ni)
+  `RBT_ASSERT(ActiveHoldsInSpill, spill_open_i && !bos_i |=> $stable(active_q), clk_i, rst_ni)
+  `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
+  `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)
+  `RBT_COVER(WriteMeetsCopy, write_ok && sel_shadow && bos_i, clk_i, rst_ni)
+
+endmodule
