@@ -17,10 +17,10 @@ lint: lint-verilator lint-slang
 
 # Lint every shipped build, waivers with reasons in rtl/lint.vlt
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -F $(FILELIST)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -F $(FILELIST) -F dv/models/models.f
 
 lint-slang:
-	slang --top $(TOP) -F $(FILELIST)
+	slang --top $(TOP) -F $(FILELIST) -F dv/models/models.f
 
 # Run the unit and top-level tests from dv/lists
 test:
