@@ -11,7 +11,7 @@ mkdir -p "$out"
 
 # Collect the macro port declarations the RAM wrapper instantiates
 ours=()
-for model in dv/models/fakeram*.sv; do
+for model in dv/models/*.sv; do
   [ -e "$model" ] && ours+=(--ours "$model")
 done
 
