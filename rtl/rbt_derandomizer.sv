@@ -23,6 +23,9 @@ module rbt_derandomizer
 );
 
   localparam int unsigned KEY_W = $bits(key_t);
+  localparam int unsigned SPAN_W = ORPHAN_W + POS_W;
+
+  typedef logic [SPAN_W-1:0] span_t;
 
   typedef struct packed {
     logic     mark;
@@ -91,10 +94,21 @@ module rbt_derandomizer
     logic                                      push;
     entry_t                                    push_entry;
     logic                                      hit_lost;
+    logic                                      cycle_loss;
+    raw_hit_t                                  cycle_first;
+    coarse_t                                   cycle_last;
+    logic     [                           1:0] cycle_count;
     logic                                      loss_valid_d;
     logic                                      loss_valid_q;
     raw_hit_t                                  loss_hit_d;
     raw_hit_t                                  loss_hit_q;
+    coarse_t                                   loss_last_d;
+    coarse_t                                   loss_last_q;
+    coarse_t                                   loss_span;
+    raw_hit_t                                  mark_hit;
+    logic     [                           2:0] loss_total;
+    logic     [                           1:0] loss_carry_d;
+    logic     [                           1:0] loss_carry_q;
     logic                                      queue_loss_q;
     key_t                                      floor_key;
     key_t                                      now_key;
@@ -122,36 +136,72 @@ module rbt_derandomizer
     );
 
     // A lost hit leaves a loss mark that waits here, behind the queue, until the
-    // queue has room. Hits lost while it waits are counted and share the mark,
-    // which keeps the key of the first of them.
-    assign mark_push  = loss_valid_q && !full;
-    assign hit_push   = hit_valid && !loss_valid_q && !full;
-    assign push       = mark_push || hit_push;
-    assign push_entry = mark_push ? '{mark: 1'b1, hit: loss_hit_q} : '{mark: 1'b0, hit: hit};
-    assign hit_lost   = hit_valid && !hit_push;
+    // queue has room. Hits lost while it waits join the mark, which keeps the key
+    // of the first of them and the coarse time of the last. A hit lost in the
+    // cycle the mark enters the queue starts the next mark.
+    assign mark_push   = loss_valid_q && !full;
+    assign hit_push    = hit_valid && !loss_valid_q && !full;
+    assign push        = mark_push || hit_push;
+    assign push_entry  = mark_push ? '{mark: 1'b1, hit: mark_hit} : '{mark: 1'b0, hit: hit};
+    assign hit_lost    = hit_valid && !hit_push;
+
+    // Losses of this cycle, where the second hit is never queued
+    assign cycle_loss  = hit_lost || extra_valid;
+    assign cycle_first = hit_lost ? hit : extra;
+    assign cycle_last  = extra_valid ? extra.key.coarse : hit.key.coarse;
+    assign cycle_count = 2'(hit_lost) + 2'(extra_valid);
 
     always_comb begin
       loss_valid_d = loss_valid_q;
       loss_hit_d   = loss_hit_q;
+      loss_last_d  = loss_last_q;
       if (mark_push || !loss_valid_q) begin
-        loss_valid_d = hit_lost || extra_valid;
-        loss_hit_d   = hit_lost ? hit : extra;
+        loss_valid_d = cycle_loss;
+        loss_hit_d   = cycle_first;
+        loss_last_d  = cycle_last;
+      end else if (cycle_loss) begin
+        loss_last_d = cycle_last;
       end
+    end
+
+    // The mark carries the low bits of its last coarse time in the ToT fields, which
+    // a mark does not use, and the fine-time stage turns them into the span. A run
+    // ends within an orphan timeout and the capture bound, far inside the field.
+    assign loss_span = loss_last_q - loss_hit_q.key.coarse;
+
+    always_comb begin
+      mark_hit = loss_hit_q;
+      {mark_hit.tot_coarse, mark_hit.tot_pos} = span_t'(loss_last_q);
+    end
+
+    // Count every loss; a second loss in one cycle is carried to a later cycle
+    assign loss_total = 3'(cycle_count) + 3'(loss_carry_q);
+
+    always_comb begin
+      loss_carry_d = '0;
+      if (loss_total > 3'd4) loss_carry_d = 2'd3;
+      else if (loss_total != '0) loss_carry_d = 2'(loss_total - 3'd1);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         loss_valid_q <= 1'b0;
         loss_hit_q   <= '0;
+        loss_last_q  <= '0;
+        loss_carry_q <= '0;
         queue_loss_q <= 1'b0;
       end else if (clear) begin
         loss_valid_q <= 1'b0;
         loss_hit_q   <= '0;
+        loss_last_q  <= '0;
+        loss_carry_q <= '0;
         queue_loss_q <= 1'b0;
       end else begin
         loss_valid_q <= loss_valid_d;
         loss_hit_q   <= loss_hit_d;
-        queue_loss_q <= hit_lost || extra_valid;
+        loss_last_q  <= loss_last_d;
+        loss_carry_q <= loss_carry_d;
+        queue_loss_q <= loss_total != '0;
       end
     end
 
@@ -201,8 +251,12 @@ module rbt_derandomizer
                 loss_valid_q && open_valid |-> key_not_after(loss_hit_q.key, open_key), clk_i,
                 rst_ni)
     `RBT_ASSERT(SecondHitOnlyWithFirst, extra_valid |-> hit_valid, clk_i, rst_ni)
+    `RBT_ASSERT(MarkSpanFits, loss_valid_q |-> loss_span < coarse_t'(1 << SPAN_W), clk_i, rst_ni)
+    `RBT_ASSERT(LossCountKept, loss_total <= 3'd4, clk_i, rst_ni)
     `RBT_COVER(QueueOverflow, hit_lost, clk_i, rst_ni)
     `RBT_COVER(MarkWaitsForRoom, loss_valid_q && full, clk_i, rst_ni)
+    `RBT_COVER(LongLossRun, mark_push && (loss_span >> BUCKET_SHIFT) != '0, clk_i, rst_ni)
+    `RBT_COVER(TwoLossesOneCycle, hit_lost && extra_valid, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
     // Entries of one channel are queued in key order

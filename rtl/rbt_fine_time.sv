@@ -28,6 +28,9 @@ module rbt_fine_time
 
   localparam int unsigned STAGES = LOOKUP_LATENCY + 1;
   localparam int unsigned SIGNED_TOT_W = TOT_W + 2;
+  localparam int unsigned SPAN_W = ORPHAN_W + POS_W;
+
+  typedef logic [SPAN_W-1:0] span_t;
 
   typedef struct packed {
     logic     hit_valid;
@@ -42,6 +45,8 @@ module rbt_fine_time
   group_stream_t                    stream_d;
   group_stream_t                    stream_q;
   logic signed   [SIGNED_TOT_W-1:0] tot_wide;
+  span_t                            mark_last;
+  span_t                            mark_span;
 
   // Request both edges' fine values
   assign beat[0] = '{
@@ -113,6 +118,10 @@ module rbt_fine_time
       {{(SIGNED_TOT_W - FINE_W) {1'b0}}, lead_fine}
   );
 
+  // A loss mark brings the low bits of its last coarse time in the ToT fields
+  assign mark_last = {beat[STAGES-1].hit.tot_coarse, beat[STAGES-1].hit.tot_pos};
+  assign mark_span = mark_last - span_t'(beat[STAGES-1].hit.key.coarse);
+
   always_comb begin
     stream_d            = '0;
     stream_d.hit_valid  = beat[STAGES-1].hit_valid;
@@ -125,13 +134,22 @@ module rbt_fine_time
     if (beat[STAGES-1].hit_valid && beat[STAGES-1].hit.kind == KIND_PAIRED) begin
       stream_d.hit.tot = tot_wide[TOT_W-1:0];
     end
+    if (beat[STAGES-1].loss_valid) begin
+      stream_d.loss_span = coarse_t'(mark_span);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_q <= '0;
     end else if (flush_i) begin
-      stream_q <= '{hit_valid: 1'b0, loss_valid: 1'b0, hit: '0, watermark: stream_d.watermark};
+      stream_q <= '{
+          hit_valid: 1'b0,
+          loss_valid: 1'b0,
+          hit: '0,
+          loss_span: '0,
+          watermark: stream_d.watermark
+      };
     end else begin
       stream_q <= stream_d;
     end

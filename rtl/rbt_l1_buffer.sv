@@ -52,8 +52,11 @@ module rbt_l1_buffer
 
   localparam int unsigned PTR_W = RING_ADDR_W + 1;
   localparam int unsigned CODE_W = HIT_W + secded_check_w(HIT_W);
+  localparam int unsigned CLEAR_AHEAD = INDEX_DEPTH / 8;
 
   typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [INDEX_ADDR_W-1:0] index_t;
+  typedef logic [INDEX_DEPTH-1:0] index_mask_t;
 
   typedef struct packed {
     logic    started;
@@ -72,9 +75,38 @@ module rbt_l1_buffer
     return time_before({a, BUCKET_SHIFT'(0)}, {b, BUCKET_SHIFT'(0)});
   endfunction
 
+  // Index entries at or after first, built one address bit at a time
+  function automatic index_mask_t at_or_after(index_t first);
+    index_mask_t mask;
+    mask    = '0;
+    mask[0] = 1'b1;
+    for (int k = 0; k < INDEX_ADDR_W; k++) begin
+      for (int i = 0; i < (1 << k); i++) begin
+        mask[i+(1<<k)] = !first[k] || mask[i];
+        mask[i]        = !first[k] && mask[i];
+      end
+    end
+    return mask;
+  endfunction
+
+  // Index entries at or before last
+  function automatic index_mask_t at_or_before(index_t last);
+    index_mask_t mask;
+    mask    = '0;
+    mask[0] = 1'b1;
+    for (int k = 0; k < INDEX_ADDR_W; k++) begin
+      for (int i = 0; i < (1 << k); i++) begin
+        mask[i+(1<<k)] = last[k] && mask[i];
+        mask[i]        = last[k] || mask[i];
+      end
+    end
+    return mask;
+  endfunction
+
   logic                           beat_hit_valid_q;
   logic                           beat_loss_valid_q;
   key_t                           beat_key_q;
+  coarse_t                        beat_last_q;
   slice_t                         beat_slice_q;
   coarse_t                        beat_wm_q;
   logic        [      CODE_W-1:0] beat_code;
@@ -99,6 +131,15 @@ module rbt_l1_buffer
 
   logic        [ INDEX_DEPTH-1:0] loss_q;
   logic                           loss_set;
+  /* verilator lint_off UNUSEDSIGNAL */
+  bucket_t                        last_bucket;
+  /* verilator lint_on UNUSEDSIGNAL */
+  index_t                         loss_first;
+  index_t                         loss_last;
+  index_mask_t                    range_after;
+  index_mask_t                    range_before;
+  logic                           range_wraps;
+  index_mask_t                    loss_range;
   logic                           clear_valid;
   logic        [INDEX_ADDR_W-1:0] clear_index;
 
@@ -150,6 +191,7 @@ module rbt_l1_buffer
 
   always_ff @(posedge clk_i) begin
     beat_key_q <= stream_i.hit.key;
+    beat_last_q <= stream_i.hit.key.coarse + (stream_i.loss_valid ? stream_i.loss_span : '0);
     beat_slice_q <= stream_i.hit.slice;
     beat_wm_q <= stream_i.watermark;
     beat_code_q <= beat_code;
@@ -210,7 +252,9 @@ module rbt_l1_buffer
   );
 
   // Time index
-  rbt_l1_index u_index (
+  rbt_l1_index #(
+      .CLEAR_AHEAD(CLEAR_AHEAD)
+  ) u_index (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .flush_i            (flush_i),
@@ -263,8 +307,17 @@ module rbt_l1_buffer
       .tmr_error_o   (ageout_tmr_error)
   );
 
-  // Loss bits, set by marks and drops, cleared ahead of the fill point
+  // Loss bits, set by marks and drops, cleared ahead of the fill point. A mark sets every
+  // bucket of its span in the cycle its watermark is published, so the engine never reads
+  // a bit of the span before it is set.
   assign loss_set = (beat_loss_valid_q || ring_drop) && !flush_i;
+  assign last_bucket = bucket_of(beat_last_q);
+  assign loss_first = hit_bucket[INDEX_ADDR_W-1:0];
+  assign loss_last = last_bucket[INDEX_ADDR_W-1:0];
+  assign range_after = at_or_after(loss_first);
+  assign range_before = at_or_before(loss_last);
+  assign range_wraps = loss_last < loss_first;
+  assign loss_range = range_wraps ? range_after | range_before : range_after & range_before;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,8 +325,13 @@ module rbt_l1_buffer
     end else if (flush_i) begin
       loss_q <= '0;
     end else begin
-      if (clear_valid) loss_q[clear_index] <= 1'b0;
-      if (loss_set) loss_q[hit_bucket[INDEX_ADDR_W-1:0]] <= 1'b1;
+      for (int b = 0; b < INDEX_DEPTH; b++) begin
+        if (loss_set && loss_range[b]) begin
+          loss_q[b] <= 1'b1;
+        end else if (clear_valid && clear_index == index_t'(b)) begin
+          loss_q[b] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -351,6 +409,12 @@ module rbt_l1_buffer
       HitNotBeforeWatermark,
       state_q.started && !flush_i && (beat_hit_valid_q || beat_loss_valid_q) |-> !time_before(
       beat_key_q.coarse, state_q.wm), clk_i, rst_ni)
+  `RBT_ASSERT(LossSpanAheadOfClear, loss_set && state_q.started |-> bucket_before(
+                                    last_bucket, fill_bucket_o + bucket_t'(CLEAR_AHEAD)), clk_i,
+              rst_ni)
+  `RBT_ASSERT(LossSpanForward, loss_set |-> !time_before(beat_last_q, beat_key_q.coarse), clk_i,
+              rst_ni)
+  `RBT_COVER(LossSpanCrossesBucket, beat_loss_valid_q && last_bucket != hit_bucket, clk_i, rst_ni)
   `RBT_ASSERT(FreedNotPastWatermark, state_q.started |-> !bucket_before(bucket_of(state_q.wm),
                                                                         state_q.freed), clk_i,
               rst_ni)

@@ -5,7 +5,9 @@
 module rbt_l1_index
   import rbt_pkg::*;
 #(
-    parameter int unsigned SEGMENT_DEPTH = 32
+    parameter int unsigned SEGMENT_DEPTH = 32,
+    // buckets cleared this far ahead of the fill point have left the index long ago
+    parameter int unsigned CLEAR_AHEAD   = INDEX_DEPTH / 8
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -39,9 +41,6 @@ module rbt_l1_index
   localparam int unsigned PTR_W = RING_ADDR_W + 1;
   localparam int unsigned CODE_W = PTR_W + secded_check_w(PTR_W);
   localparam int unsigned SEGMENT_W = BUCKET_W + PTR_W;
-
-  // Buckets cleared this far ahead of the fill point have left the index long ago.
-  localparam int unsigned CLEAR_AHEAD = INDEX_DEPTH / 8;
 
   typedef struct packed {
     bucket_t          last;

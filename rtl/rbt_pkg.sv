@@ -197,11 +197,13 @@ package rbt_pkg;
 
   localparam int unsigned HIT_W = $bits(hit_t);
 
-  // group stream into the ring: a hit or a loss mark, with the in-band watermark
+  // group stream into the ring: a hit or a loss mark, with the in-band watermark.
+  // A loss mark covers the lost hits from hit.key to hit.key.coarse + loss_span.
   typedef struct packed {
     logic    hit_valid;
     logic    loss_valid;
     hit_t    hit;
+    coarse_t loss_span;
     coarse_t watermark;
   } group_stream_t;
 

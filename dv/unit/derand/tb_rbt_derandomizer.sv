@@ -52,6 +52,8 @@ module tb_rbt_derandomizer;
   int                                next_edge        [CHANNELS];
   expect_t                           expected         [longint];
   longint                            marks            [longint];
+  longint                            mark_spans       [longint];
+  int                                min_crossings;
   int                                model_orphans    [CHANNELS];
   int                                model_unpaired   [CHANNELS];
   int                                seen_orphans     [CHANNELS];
@@ -285,6 +287,32 @@ module tb_rbt_derandomizer;
     end
   endtask
 
+  // Scenario: a paired channel holds the merge at its open edge for many buckets
+  // while the other channels fire at the highest rate, so each of their queues
+  // stays full and loses hits across several bucket boundaries in one run
+  task automatic build_lossrun();
+    longint hold;
+    timeout_ticks = 1000;
+    allow_loss = 1'b1;
+    min_crossings = 4;
+    hold = start_tick + 6;
+    set_channel(0, MODE_PAIRED);
+    add_edge(0, hold * 32 + 11, 1'b1);
+    add_edge(0, (hold + 8 * BUCKET_TICKS) * 32 + 3, 1'b0, LATEST);
+    for (int c = 1; c < CHANNELS - 1; c++) begin
+      set_channel(c, (c % 3 == 0) ? MODE_TRAILING : MODE_LEADING);
+      void'(add_train(c, start_tick, 300, 0, 1, 1, 24));
+    end
+    // The last channel shows two leading edges in a row and delivers the second
+    // pulse whole in one cycle, so a full queue loses two hits in that cycle.
+    set_channel(CHANNELS - 1, MODE_PAIRED);
+    for (longint tick = start_tick; tick < start_tick + 600; tick += 6) begin
+      add_edge(CHANNELS - 1, tick * 32 + $urandom_range(0, 31), 1'b1, 2);
+      add_edge(CHANNELS - 1, (tick + 2) * 32 + $urandom_range(0, 15), 1'b1, 5);
+      add_edge(CHANNELS - 1, (tick + 3) * 32 + $urandom_range(16, 31), 1'b0, 4);
+    end
+  endtask
+
   // Scenario: a paired channel holds the watermark at its open edge while a
   // sixteen-channel burst is in the merge, then its trailing edge arrives late
   task automatic build_dr1();
@@ -426,9 +454,11 @@ module tb_rbt_derandomizer;
           burst_last = cycle;
           burst_hits++;
         end
+        if (stream.loss_span != '0) fail($sformatf("hit key %0d with a loss span", stamp));
       end else begin
         if (!allow_loss) fail($sformatf("loss mark slice %0d key %0d", stream.hit.slice, stamp));
         marks[id] = stamp;
+        mark_spans[id] = longint'(stream.loss_span);
         expected.delete(id);
         marks_seen++;
       end
@@ -475,6 +505,76 @@ module tb_rbt_derandomizer;
     if (!allow_loss && lost != 0) fail($sformatf("%0d hits missing", lost));
     if (allow_loss && lost == 0) fail("overflow scenario lost no hit");
     $display("losses: %0d hits lost, %0d loss marks", lost, marks_seen);
+    check_spans();
+  endfunction
+
+  // Spans: every lost hit lies inside the span of a mark of its channel, from the
+  // mark's key to its key's tick plus the span, and every span ends on a lost hit
+  function automatic void check_spans();
+    longint lost_ids       [CHANNELS][$];
+    longint mark_ids       [CHANNELS][$];
+    longint first;
+    longint last;
+    longint lost_tick;
+    longint crossings;
+    longint most_crossings;
+    int     longest;
+    int     runs_crossing;
+    bit     covered;
+    bit     ends_on_loss;
+    foreach (expected[id]) lost_ids[int'(id%CHANNELS)].push_back(id / CHANNELS);
+    foreach (marks[id]) begin
+      lost_ids[int'(id%CHANNELS)].push_back(id / CHANNELS);
+      mark_ids[int'(id%CHANNELS)].push_back(id);
+    end
+    most_crossings = 0;
+    longest        = 0;
+    runs_crossing  = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int k = 0; k < lost_ids[c].size(); k++) begin
+        lost_tick = lost_ids[c][k] / 32;
+        covered   = 1'b0;
+        for (int m = 0; m < mark_ids[c].size(); m++) begin
+          first = marks[mark_ids[c][m]];
+          last  = first / 32 + mark_spans[mark_ids[c][m]];
+          if (first <= lost_ids[c][k] && lost_tick <= last) covered = 1'b1;
+        end
+        if (!covered) begin
+          fail($sformatf(
+               "channel %0d: lost hit key %0d (bucket %0d) is in no mark's span",
+               c,
+               lost_ids[c][k],
+               lost_tick / BUCKET_TICKS
+               ));
+        end
+      end
+      for (int m = 0; m < mark_ids[c].size(); m++) begin
+        first        = marks[mark_ids[c][m]];
+        last         = first / 32 + mark_spans[mark_ids[c][m]];
+        ends_on_loss = 1'b0;
+        for (int k = 0; k < lost_ids[c].size(); k++) begin
+          if (lost_ids[c][k] >= first && lost_ids[c][k] / 32 == last) ends_on_loss = 1'b1;
+        end
+        if (!ends_on_loss) begin
+          fail($sformatf(
+               "channel %0d: mark key %0d span %0d ends on no lost hit",
+               c,
+               first,
+               mark_spans[mark_ids[c][m]]
+               ));
+        end
+        crossings = last / BUCKET_TICKS - first / 32 / BUCKET_TICKS;
+        if (crossings > 0) runs_crossing++;
+        if (crossings > most_crossings) most_crossings = crossings;
+        if (mark_spans[mark_ids[c][m]] > longest) longest = int'(mark_spans[mark_ids[c][m]]);
+      end
+    end
+    $display("spans: %0d marks cross a bucket boundary, longest %0d ticks across %0d boundaries",
+             runs_crossing, longest, most_crossings);
+    if (most_crossings < min_crossings) begin
+      fail($sformatf(
+           "no loss run crossed %0d bucket boundaries (most %0d)", min_crossings, most_crossings));
+    end
   endfunction
 
   // Count the counter pulses
@@ -523,6 +623,7 @@ module tb_rbt_derandomizer;
     if (!$value$plusargs("TIMEOUT=%d", timeout_ticks)) timeout_ticks = 100;
     errors          = 0;
     allow_loss      = 1'b0;
+    min_crossings   = 0;
     last_item       = -1;
     watermark_seen  = 1'b0;
     burst_hits      = 0;
@@ -552,6 +653,7 @@ module tb_rbt_derandomizer;
       "overflow":   build_overflow();
       "dr1":        build_dr1();
       "coincident": build_coincident();
+      "lossrun":    build_lossrun();
       default:      $fatal(1, "unknown scenario %s", scenario);
     endcase
     timeout = orphan_t'(timeout_ticks);

@@ -16,6 +16,12 @@ module tb_rbt_l1_buffer;
     ptr_t ptr;
   } stored_t;
 
+  // a bucket of a loss span, due once the ring watermark passes the deadline
+  typedef struct {
+    bucket_t bucket;
+    coarse_t deadline;
+  } loss_due_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic flush;
@@ -92,6 +98,11 @@ module tb_rbt_l1_buffer;
   int unsigned model_drops[GROUP_CHANNELS];
   int unsigned seen_drops[GROUP_CHANNELS];
   bit model_loss[int];
+  loss_due_t loss_due[$];
+  int unsigned max_span;
+  int unsigned spans_sent;
+  int unsigned span_buckets_checked;
+  int unsigned long_spans;
   bit model_full_hold;
   bit wm_held;
   coarse_t last_key_coarse;
@@ -144,6 +155,7 @@ module tb_rbt_l1_buffer;
     model.delete();
     model_head = '0;
     model_loss.delete();
+    loss_due.delete();
     for (int s = 0; s < GROUP_CHANNELS; s++) begin
       model_drops[s] = 0;
       seen_drops[s]  = 0;
@@ -166,14 +178,33 @@ module tb_rbt_l1_buffer;
     repeat (2) @(posedge clk);
   endtask
 
+  // Mark every bucket from the key to key + span; a bucket is due when the watermark
+  // passes the first tick of the span inside it
+  function automatic void add_loss(coarse_t key, coarse_t span);
+    bucket_t first = bucket_of(key);
+    bucket_t last = bucket_of(key + span);
+    bucket_t b = first;
+    if (last - first >= bucket_t'(4)) long_spans++;
+    forever begin
+      model_loss[int'(b)] = 1'b1;
+      loss_due.push_back('{bucket: b, deadline: (b == first) ? key : {b, BUCKET_SHIFT'(0)}});
+      if (b == last) break;
+      b++;
+    end
+  endfunction
+
   // Drive one beat; the model stores or drops a hit as the specification says
   task automatic beat(bit want_hit, bit want_loss, bit hold_wm, coarse_t held_wm);
     hit_t h;
     coarse_t lo;
     coarse_t key;
+    coarse_t span;
+    coarse_t room;
     @(negedge clk);
     stream.hit_valid  = 1'b0;
     stream.loss_valid = 1'b0;
+    // only a mark's span counts, so hits and idle beats carry noise
+    if (max_span != 0) stream.loss_span = coarse_t'($urandom);
     if (!hold_wm && is_before(gen_wm, now - coarse_t'(CAPTURE_BOUND))) begin
       gen_wm = now - coarse_t'(CAPTURE_BOUND);
     end else if (hold_wm) begin
@@ -198,14 +229,23 @@ module tb_rbt_l1_buffer;
         stream.hit_valid = 1'b1;
         if (model_full_hold && model.size() == RING_DEPTH) begin
           model_drops[h.slice]++;
-          model_loss[int'(bucket_of(key))] = 1'b1;
+          add_loss(key, '0);
         end else begin
           model.push_back('{hit: h, ptr: model_head});
           model_head++;
         end
       end else begin
         stream.loss_valid = 1'b1;
-        model_loss[int'(bucket_of(key))] = 1'b1;
+        span = '0;
+        if (max_span != 0) begin
+          // the run's last lost hit is no later than now
+          room = now - key;
+          if (room > coarse_t'(max_span)) room = coarse_t'(max_span);
+          span = coarse_t'($urandom_range(0, room));
+          spans_sent++;
+        end
+        stream.loss_span = span;
+        add_loss(key, span);
       end
     end
     stream.watermark = gen_wm;
@@ -241,6 +281,27 @@ module tb_rbt_l1_buffer;
       fail("age-out freed a bucket of the pending request");
     if ((head - tail) > ptr_t'(RING_DEPTH)) fail("occupancy above the ring depth");
     if (head != head_seen2) fail($sformatf("head %0d, expected %0d", head, head_seen2));
+  endtask
+
+  // The ring watermark never passes a bucket of a span whose loss bit is not yet set
+  task automatic check_loss_due();
+    bit due[bucket_t];
+    if (!started) return;
+    for (int i = loss_due.size() - 1; i >= 0; i--) begin
+      if (is_before(loss_due[i].deadline, ring_wm)) begin
+        due[loss_due[i].bucket] = 1'b1;
+        loss_due.delete(i);
+        span_buckets_checked++;
+      end
+    end
+    foreach (due[b]) begin
+      loss_bucket = b;
+      #1;
+      if (loss_bit !== 1'b1) begin
+        fail($sformatf(
+             "ring watermark %0d passed bucket %0d before its loss bit was set", ring_wm, b));
+      end
+    end
   endtask
 
   // Read one ring entry through the read port
@@ -346,6 +407,7 @@ module tb_rbt_l1_buffer;
       beat($urandom_range(0, 999) < hit_permille, $urandom_range(0, 999) < loss_permille, 1'b0, '0);
       check_invariants(hold_stable);
       check_tail();
+      check_loss_due();
     end
   endtask
 
@@ -392,6 +454,7 @@ module tb_rbt_l1_buffer;
     ptr_t p;
     coarse_t held;
     bit dr4_only;
+    bit span_only;
     int unsigned before_count;
 
     cycle = 0;
@@ -411,6 +474,10 @@ module tb_rbt_l1_buffer;
     loss_bucket = '0;
     model_full_hold = 1'b0;
     wm_held = 1'b0;
+    max_span = 0;
+    spans_sent = 0;
+    span_buckets_checked = 0;
+    long_spans = 0;
     reset_model();
     stream.watermark = gen_wm;
     // a falling edge resets every flop before the first clock edge
@@ -420,6 +487,46 @@ module tb_rbt_l1_buffer;
 
     // +DR4_ONLY runs the design-review case alone
     dr4_only = $test$plusargs("DR4_ONLY");
+    span_only = $test$plusargs("LOSS_SPAN_ONLY");
+
+    // +LOSS_SPAN_ONLY runs loss marks with spans alone
+    if (span_only) begin
+      $display("[l1] loss marks with spans, free-running watermark");
+      do_flush();
+      latency  = 14'd3000;
+      max_span = 1400;
+      while (is_before(now, 16'hff00)) run_traffic(1, 300, 80, 1'b0);
+
+      // hold the watermark as a waiting mark does, then let it jump past the spans;
+      // the first round straddles the end of the index and the coarse rollover
+      $display("[l1] loss marks with spans behind a held watermark");
+      for (int round = 0; round < 8; round++) begin
+        held = gen_wm;
+        wm_held = 1'b1;
+        for (int c = 0; c < 200 + 100 * (round % 4); c++) begin
+          beat($urandom_range(0, 2) == 0, $urandom_range(0, 4) == 0, 1'b1, held);
+          check_invariants(1'b0);
+          check_tail();
+          check_loss_due();
+        end
+        wm_held = 1'b0;
+        run_traffic(60, 300, 0, 1'b0);
+        if (round % 2 == 1) check_contents();
+      end
+      max_span = 0;
+      settle(40);
+      check_loss_due();
+      if (loss_due.size() != 0) fail($sformatf("%0d span buckets never checked", loss_due.size()));
+      $display("[l1] %0d spans sent, %0d of them over four buckets, %0d span buckets checked",
+               spans_sent, long_spans, span_buckets_checked);
+      if (long_spans < 50) fail("spans too short to test");
+      check_contents();
+      check_drops("loss spans");
+      if (errors != 0) $fatal(1, "[l1] FAILED with %0d errors", errors);
+      $display("[l1] PASSED after %0d cycles", cycle);
+      $finish;
+    end
+
     if (!dr4_only) begin
       // Random hits and loss marks across a rollover, no request pending
       $display("[l1] random traffic across rollover, latency %0d", latency);
