@@ -489,17 +489,23 @@ Resets
 
 Each domain has its own asynchronous active-low reset. Assertion reaches the logic within
 a few cycles of its own clock, after the other domain has stopped taking signals from it,
-and release is synchronous. Both clocks must run during a reset. No port accepts a transfer
-while the logic behind it is in reset: ``pready_o`` and ``m_axis_tvalid_o`` are low during a
-core reset, ``timing_valid_i`` is ignored during a core reset, and ``tap_valid_i`` is ignored
-during a fast reset.
+and release is synchronous, a few cycles after the pin rises. Both clocks must run during a
+reset. No port accepts a transfer while the logic behind it is in reset: ``pready_o`` and
+``m_axis_tvalid_o`` are low during a core reset, ``timing_valid_i`` is ignored during a core
+reset, and ``tap_valid_i`` is ignored during a fast reset.
+
+``pready_o`` is high whenever the core domain is out of reset, so it shows when a core reset
+ends: the core domain takes APB transfers and timing messages from the first core edge at
+which ``pready_o`` is high. Likewise the fast domain takes snapshots again from the first
+fast cycle in which ``coarse_tag_o`` advances after a fast reset; ``C`` is 0 in the period
+before that advance.
 
 Core-domain reset alone. Configuration returns to its reset values, and every queue and ring
 is emptied: pending requests, hits and events are dropped, and an event in progress on
 AXI4-Stream is cut off without ``tlast``. A sink must discard a partial event when the next
 word is header word 0. Capture keeps decoding, so tracked levels stay correct, but it
 delivers nothing until the reset ends. The first APB access and the first timing message
-after the reset ends are taken normally.
+after the reset ends (``pready_o`` high) are taken normally.
 
 Fast-domain reset alone. The coarse counter and the tracked levels restart at zero, and
 ``coarse_tag_o`` shows 0 during the reset. The core marks time as invalid and sets the
