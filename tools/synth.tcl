@@ -35,7 +35,7 @@ link_design $top
 read_sdc $sdc
 
 set_thread_count 8
-synthesize
+synthesize -removed $out/removed.txt
 write_netlist $out/$top.v
 report_design_area
 report_worst_slack -max
