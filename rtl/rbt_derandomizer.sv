@@ -22,7 +22,6 @@ module rbt_derandomizer
     output logic                                 tmr_error_o
 );
 
-  localparam int unsigned KEY_W = $bits(key_t);
   localparam int unsigned SPAN_W = ORPHAN_W + POS_W;
 
   typedef logic [SPAN_W-1:0] span_t;
@@ -46,13 +45,6 @@ module rbt_derandomizer
   logic     [GROUP_CHANNELS-1:0] queue_tmr_error;
   logic                          merge_tmr_error;
   logic                          tmr_error_q;
-
-  // Modular key order: a not after b
-  function automatic logic key_not_after(key_t a, key_t b);
-    key_t diff;
-    diff = b - a;
-    return !diff[KEY_W-1];
-  endfunction
 
   // Treat the two cycles after reset as a flush, so that every bound starts
   // from a registered now - CAPTURE_BOUND and not from its reset value.

@@ -79,6 +79,45 @@ module rbt_group
   assign dead_drop_o = fast_in_reset_i ? '0 : dead_drop_fast;
   assign capture_tmr_seen = !fast_in_reset_i && capture_tmr_error;
 
+  // Flush the hit path while the fast domain is blocked and for FLUSH_TAIL core cycles after
+  // the block or a core reset ends. Core now is stale until the cycle after the block falls.
+  // The restart bound then takes a cycle each in the derandomizer and the merge and
+  // LOOKUP_LATENCY + 1 in the fine-time stage before the level-1 buffer can start from it, and
+  // one cycle is kept spare.
+  localparam int unsigned LOOKUP_LATENCY = 1;
+  localparam int unsigned FLUSH_TAIL = 3 + LOOKUP_LATENCY + 1 + 1;
+  localparam int unsigned TAIL_W = $clog2(FLUSH_TAIL + 1);
+
+  typedef logic [TAIL_W-1:0] tail_t;
+
+  tail_t tail_d;
+  tail_t tail_q;
+  logic  tail_mismatch;
+  logic  flush;
+
+  always_comb begin
+    if (fast_in_reset_i) begin
+      tail_d = tail_t'(FLUSH_TAIL);
+    end else if (tail_q != '0) begin
+      tail_d = tail_q - tail_t'(1);
+    end else begin
+      tail_d = '0;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH      (TAIL_W),
+      .RESET_VALUE(tail_t'(FLUSH_TAIL))
+  ) u_flush_tail (
+      .clk_i     (clk_core_i),
+      .rst_ni    (rst_core_ni),
+      .d_i       (tail_d),
+      .q_o       (tail_q),
+      .mismatch_o(tail_mismatch)
+  );
+
+  assign flush = fast_in_reset_i || (tail_q != '0);
+
   // Pairing and merge
   logic raw_hit_valid, raw_loss_valid;
   raw_hit_t raw_hit;
@@ -88,7 +127,7 @@ module rbt_group
   rbt_derandomizer u_derandomizer (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (fast_in_reset_i),
+      .flush_i            (flush),
       .lanes_i            (lanes),
       .cfg_i              (chan_cfg_i),
       .orphan_timeout_i   (orphan_timeout_i),
@@ -111,11 +150,12 @@ module rbt_group
   group_stream_t stream;
 
   rbt_fine_time #(
+      .LOOKUP_LATENCY(LOOKUP_LATENCY),
       .CONSTANT_TABLE(1'b1)
   ) u_fine_time (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (fast_in_reset_i),
+      .flush_i            (flush),
       .hit_valid_i        (raw_hit_valid),
       .loss_valid_i       (raw_loss_valid),
       .hit_i              (raw_hit),
@@ -138,7 +178,7 @@ module rbt_group
       chan_hit_o <= '0;
     end else begin
       for (int s = 0; s < GROUP_CHANNELS; s++) begin
-        chan_hit_o[s] <= stream.hit_valid && !fast_in_reset_i && stream.hit.slice == slice_t'(s);
+        chan_hit_o[s] <= stream.hit_valid && !flush && stream.hit.slice == slice_t'(s);
       end
     end
   end
@@ -163,7 +203,7 @@ module rbt_group
   rbt_l1_buffer u_l1_buffer (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (fast_in_reset_i),
+      .flush_i            (flush),
       .now_i              (now_i),
       .latency_i          (latency_i),
       .stream_i           (stream),
@@ -200,7 +240,7 @@ module rbt_group
   ) u_match_engine (
       .clk_i            (clk_core_i),
       .rst_ni           (rst_core_ni),
-      .flush_i          (fast_in_reset_i),
+      .flush_i          (flush),
       .req_valid_i      (req_valid_i),
       .req_i            (req_i),
       .req_pop_o        (req_pop_o),
@@ -236,8 +276,8 @@ module rbt_group
       .tmr_error_o      (engine_tmr_error)
   );
 
-  assign tmr_error_o = capture_tmr_seen || derandomizer_tmr_error || l1_tmr_error ||
-      engine_tmr_error;
+  assign tmr_error_o = capture_tmr_seen || tail_mismatch || derandomizer_tmr_error ||
+      l1_tmr_error || engine_tmr_error;
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)

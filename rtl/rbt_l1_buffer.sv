@@ -105,6 +105,7 @@ module rbt_l1_buffer
 
   logic                           beat_hit_valid_q;
   logic                           beat_loss_valid_q;
+  logic                           beat_flushed_q;
   key_t                           beat_key_q;
   coarse_t                        beat_last_q;
   slice_t                         beat_slice_q;
@@ -179,13 +180,17 @@ module rbt_l1_buffer
       .code_o(beat_code)
   );
 
+  // A beat taken during a flush or at reset is marked, so the ring never starts from its
+  // watermark, which may still hold the value from before the restart.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_hit_valid_q  <= 1'b0;
       beat_loss_valid_q <= 1'b0;
+      beat_flushed_q    <= 1'b1;
     end else begin
       beat_hit_valid_q  <= stream_i.hit_valid && !flush_i;
       beat_loss_valid_q <= stream_i.loss_valid && !flush_i;
+      beat_flushed_q    <= flush_i;
     end
   end
 
@@ -200,7 +205,7 @@ module rbt_l1_buffer
   // Write side
   assign occupancy = state_q.head - state_q.tail;
   assign ring_full = occupancy[RING_ADDR_W];
-  assign first_beat = !state_q.started && !flush_i;
+  assign first_beat = !state_q.started && !flush_i && !beat_flushed_q;
   assign ring_write = beat_hit_valid_q && !ring_full && !flush_i;
   assign ring_drop = beat_hit_valid_q && ring_full && !flush_i;
   assign hit_bucket = bucket_of(beat_key_q.coarse);
@@ -230,7 +235,7 @@ module rbt_l1_buffer
         state_d.started = 1'b1;
         state_d.freed   = bucket_of(beat_wm_q);
       end
-      state_d.wm      = beat_wm_q;
+      if (state_q.started || first_beat) state_d.wm = beat_wm_q;
       state_d.claimed = segment_push ? segment_end : claimed_now;
       if (ring_write) state_d.head = state_q.head + ptr_t'(1);
       if (apply_ahead) begin
@@ -403,6 +408,7 @@ module rbt_l1_buffer
                         || state_q.head == $past(state_q.head) + ptr_t'(1), clk_i, rst_ni)
   `RBT_ASSERT(TailForward, !flush_i && !$past(flush_i) |-> (state_q.tail - $past(state_q.tail)
                            ) <= $past(occupancy), clk_i, rst_ni)
+  `RBT_ASSERT(WriteOnlyStarted, ring_write |-> state_q.started || first_beat, clk_i, rst_ni)
   `RBT_ASSERT(WatermarkMonotonic, state_q.started && !flush_i |-> !time_before(
                                   beat_wm_q, state_q.wm), clk_i, rst_ni)
   `RBT_ASSERT(

@@ -29,7 +29,6 @@ module rbt_merge
   localparam int unsigned LEAVES = GROUP_CHANNELS;
   localparam int unsigned STREAMS = 2 * LEAVES;
   localparam int unsigned NODE_DEPTH = 2;
-  localparam int unsigned KEY_W = $bits(key_t);
 
   typedef struct packed {
     logic     mark;
@@ -48,13 +47,6 @@ module rbt_merge
   item_t [ LEAVES-1:1] win_item;
   key_t  [ LEAVES-1:1] win_key;
   logic  [ LEAVES-1:2] node_tmr_error;
-
-  // Modular key order: a not after b
-  function automatic logic key_not_after(key_t a, key_t b);
-    key_t diff;
-    diff = b - a;
-    return !diff[KEY_W-1];
-  endfunction
 
   // Present the queues as leaf streams
   for (genvar c = 0; c < LEAVES; c++) begin : g_leaf

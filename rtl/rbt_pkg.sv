@@ -342,4 +342,11 @@ package rbt_pkg;
     return (diff != '0) && !diff[COARSE_W-1];
   endfunction
 
+  // modular key order: a is not after b
+  function automatic logic key_not_after(key_t a, key_t b);
+    logic signed [$bits(key_t)-1:0] diff;
+    diff = b - a;
+    return diff >= 0;
+  endfunction
+
 endpackage

@@ -173,6 +173,8 @@ module rbt_time_base
               rst_core_ni)
   `RBT_ASSERT(NowAdvances, time_valid_o && $past(time_valid_o) |-> now_o == $past(now_o)
                            + coarse_t'(2), clk_core_i, rst_core_ni)
+  `RBT_ASSERT(NowHeldWhileBlocked, $past(rst_core_ni) && $past(fast_in_reset_i) |-> $stable(now_o),
+              clk_core_i, rst_core_ni)
   `RBT_ASSERT(ValidOnlyAfterBos, $rose(time_valid_o) |-> $past(bos), clk_core_i, rst_core_ni)
 
 endmodule

@@ -27,15 +27,15 @@ module rbt_time_base_tb;
     forever #(2 * HALF_FAST) clk_core = ~clk_core;
   end
 
-  logic                     timing_valid = 1'b0;
-  timing_msg_t              timing_msg = '0;
-  tap_cycle_t               coarse_tag;
-  coarse_t [NUM_GROUPS-1:0] now_fast;
-  logic                     core_toggle;
-  coarse_t                  now;
-  spill_time_t              spill_time;
-  logic                     time_valid;
-  logic                     tmr_error;
+  logic                         timing_valid = 1'b0;
+  timing_msg_t                  timing_msg = '0;
+  tap_cycle_t                   coarse_tag;
+  coarse_t     [NUM_GROUPS-1:0] now_fast;
+  logic                         core_toggle;
+  coarse_t                      now;
+  spill_time_t                  spill_time;
+  logic                         time_valid;
+  logic                         tmr_error;
 
   rbt_time_base dut (
       .clk_fast_i     (clk_fast),
@@ -54,14 +54,15 @@ module rbt_time_base_tb;
       .tmr_error_o    (tmr_error)
   );
 
-  int     errors = 0;
-  int     tmr_errors_seen = 0;
-  bit     count_known = 0;
+  int      errors = 0;
+  int      tmr_errors_seen = 0;
+  bit      count_known = 0;
   coarse_t count_model;
-  bit     spill_known = 0;
-  longint spill_model;
-  bit     bos_pending = 0;
-  bit     valid_model = 0;
+  bit      spill_known = 0;
+  longint  spill_model;
+  bit      bos_pending = 0;
+  bit      valid_model = 0;
+  coarse_t now_before = '0;
 
   task automatic fail(string what);
     $error("%s", what);
@@ -84,8 +85,8 @@ module rbt_time_base_tb;
         fail($sformatf("coarse_tag_o %0d, C %0d", coarse_tag, count_model));
       end
       for (int g = 1; g < NUM_GROUPS; g++) begin
-        if (now_fast[g] != count_model) fail($sformatf("group %0d copy %0d, C %0d", g, now_fast[g],
-                                                       count_model));
+        if (now_fast[g] != count_model)
+          fail($sformatf("group %0d copy %0d, C %0d", g, now_fast[g], count_model));
       end
     end
   end
@@ -113,13 +114,19 @@ module rbt_time_base_tb;
       if (spill_known && spill_time != spill_time_t'(spill_model)) begin
         fail($sformatf("spill time %0d, expected %0d", spill_time, spill_model));
       end
-      if (time_valid != valid_model) fail($sformatf("time_valid %0b, expected %0b", time_valid,
-                                                   valid_model));
+      if (time_valid != valid_model)
+        fail($sformatf("time_valid %0b, expected %0b", time_valid, valid_model));
       if (rst_fast_n && !fast_reset_now && now != now_fast[0]) begin
         fail($sformatf("core now %0d, C of the period from this core edge %0d", now, now_fast[0]));
       end
+      // While the fast domain is blocked, now holds and nothing is taken from that domain
+      if (fast_reset_now && now != now_before) begin
+        fail($sformatf(
+             "core now moved from %0d to %0d while the fast domain was blocked", now_before, now));
+      end
       if (tmr_error) tmr_errors_seen++;
     end
+    now_before = now;
   end
 
   initial begin
@@ -134,8 +141,13 @@ module rbt_time_base_tb;
   task automatic send(logic [2:0] kind);
     @(posedge clk_core);
     timing_valid <= 1'b1;
-    timing_msg <= '{kind: kind, event_type: 5'($urandom()), event_num: 24'($urandom()),
-                    spill_num: 16'($urandom()), ref_tick: 16'($urandom())};
+    timing_msg <= '{
+        kind: kind,
+        event_type: 5'($urandom()),
+        event_num: 24'($urandom()),
+        spill_num: 16'($urandom()),
+        ref_tick: 16'($urandom())
+    };
     @(posedge clk_core);
     timing_valid <= 1'b0;
   endtask

@@ -150,6 +150,18 @@ module tb_rbt_l1_buffer;
     end
   end
 
+  // The ring watermark never moves back while the ring runs
+  coarse_t wm_seen;
+  bit wm_seen_valid;
+
+  always @(negedge clk) begin
+    if (rst_n && started && wm_seen_valid && is_before(ring_wm, wm_seen)) begin
+      fail($sformatf("ring watermark moved back from %0d to %0d", wm_seen, ring_wm));
+    end
+    wm_seen_valid = rst_n && started;
+    wm_seen = ring_wm;
+  end
+
   // Start from an empty ring
   task automatic reset_model();
     model.delete();
@@ -448,22 +460,65 @@ module tb_rbt_l1_buffer;
     end
   endtask
 
+  // The ring starts from the first beat after a flush, never from one shown during it
+  task automatic check_start(coarse_t start_wm, string phase);
+    if (!started) fail($sformatf("%s: ring not started", phase));
+    if (ring_wm != start_wm) begin
+      fail($sformatf("%s: ring watermark %0d, expected %0d", phase, ring_wm, start_wm));
+    end
+    if (freed_bucket != bucket_of(start_wm)) begin
+      fail($sformatf("%s: freed bucket %0d, expected %0d", phase, freed_bucket, bucket_of(start_wm)
+           ));
+    end
+    if (head != '0 || tail != '0) fail($sformatf("%s: ring not empty", phase));
+  endtask
+
+  // End the flush; the beat after it shows a watermark behind the one shown during it
+  task automatic end_flush(string phase, coarse_t shown);
+    coarse_t start_wm;
+    @(negedge clk);
+    flush = 1'b0;
+    reset_model();
+    start_wm = gen_wm;
+    if (!is_before(start_wm, shown))
+      fail($sformatf("%s: restart not behind the flush beat", phase));
+    stream.watermark = start_wm;
+    repeat (2) @(posedge clk);
+    #1;
+    check_start(start_wm, phase);
+  endtask
+
+  task automatic finish_run(string phase);
+    run_traffic(600, 300, 20, 1'b0);
+    check_freed(phase);
+    check_contents();
+    check_drops(phase);
+    if (errors != 0) $fatal(1, "[l1] FAILED with %0d errors", errors);
+    $display("[l1] PASSED after %0d cycles", cycle);
+    $finish;
+  endtask
+
   initial begin
     hit_t h;
     logic err;
     ptr_t p;
     coarse_t held;
+    coarse_t stale;
     bit dr4_only;
     bit span_only;
+    bit reset_start;
+    bit flush_restart;
     int unsigned before_count;
 
+    reset_start = $test$plusargs("RESET_START_ONLY");
+    flush_restart = $test$plusargs("FLUSH_RESTART_ONLY");
     cycle = 0;
     errors = 0;
     corrected_seen = 0;
     uncorrectable_seen = 0;
-    now = 16'hf000;
+    now = reset_start ? '0 : flush_restart ? 16'd100 : 16'hf000;
     latency = 14'd200;
-    flush = 1'b0;
+    flush = reset_start;
     stream = '0;
     hold_valid = 1'b0;
     hold_start = '0;
@@ -479,14 +534,43 @@ module tb_rbt_l1_buffer;
     span_buckets_checked = 0;
     long_spans = 0;
     reset_model();
-    stream.watermark = gen_wm;
+    stream.watermark = reset_start ? '0 : gen_wm;
     // a falling edge resets every flop before the first clock edge
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
+    // +RESET_START_ONLY: the flush outlasts the reset while the stream still shows a reset
+    // beat (watermark 0), and the first watermark after it lies behind that beat
+    if (reset_start) begin
+      $display("[l1] reset beats during a flush that outlasts the reset");
+      repeat (4) @(posedge clk);
+      end_flush("reset start", '0);
+      finish_run("reset start");
+    end
+
+    // +FLUSH_RESTART_ONLY: a flush during which the stream keeps its last watermark, while
+    // time restarts far behind it
+    if (flush_restart) begin
+      $display("[l1] flush with a watermark that restarts far behind");
+      do_flush();
+      run_traffic(300, 300, 20, 1'b0);
+      check_contents();
+      @(negedge clk);
+      stream.hit_valid = 1'b0;
+      stream.loss_valid = 1'b0;
+      stale = stream.watermark;
+      flush = 1'b1;
+      repeat (6) @(negedge clk);
+      now = 16'd11;
+      repeat (3) @(negedge clk);
+      $display("[l1] watermark %0d during the flush, time restarted at %0d", stale, now);
+      end_flush("flush restart", stale);
+      finish_run("flush restart");
+    end
+
     // +DR4_ONLY runs the design-review case alone
-    dr4_only = $test$plusargs("DR4_ONLY");
+    dr4_only  = $test$plusargs("DR4_ONLY");
     span_only = $test$plusargs("LOSS_SPAN_ONLY");
 
     // +LOSS_SPAN_ONLY runs loss marks with spans alone
