@@ -27,7 +27,7 @@ First review
      - silent data loss
      - The watermark travels in-band with the hits, and only the value past the ring's
        write port drives the index, age-out and matching.
-     - TBD
+     - ``derand_dr1`` (unit); ``top_dr1_short_latency`` (top level)
    * - DR-2
      - Glitch width 8 bins. A leading edge held by the glitch filter, or delayed eight cycles
        by the macro, lands below a watermark computed from now minus a fixed capture
@@ -36,7 +36,7 @@ First review
      - Each channel contributes the smallest of its open leading edge, its oldest queued key
        and now - CAPTURE_BOUND, which covers the macro delay, the largest glitch width and
        the pipeline. The glitch width register is bounded to 64 bins.
-     - TBD
+     - ``capture_group`` (largest glitch width with delay 8) and its delivery-bound assertion
    * - DR-3
      - A 0.5 ns glitch sets taps 10 to 19 of a low channel. Counting taps at the old level
        reports one edge and flips the tracked level, so every later edge on the channel
@@ -45,14 +45,14 @@ First review
      - The end level comes from a majority vote on the last three taps. A snapshot that
        ends at its start level but is not uniform holds two edges, found by pair encoders
        on each side.
-     - TBD
+     - ``capture_group`` (in-period pulses and gaps with bubbles); ``top_dr3_short_pulses``
    * - DR-4
      - A paired channel holds the watermark at tick 1000 with no trigger pending. At now =
        1080, age-out targets a bucket whose index entry is not yet written, so the tail loads
        a stale address and the ring reads as full.
      - spurious loss, corrupt tail
      - The age-out bound is also limited by the ring watermark.
-     - TBD
+     - ``l1_dr4_orphan_hold``
    * - DR-5
      - Streaming with 1,000-tick frames at latency 16. A frame requested at its start is
        duplicated across a begin-of-spill inside it, and one requested at its end has lost
@@ -69,7 +69,7 @@ First review
      - Every request carries its arrival time, and a sweep sets a sticky expired bit long
        before the counter range turns. Expired requests are skipped, status writes never
        wait, and age-out never holds data older than now - EXPIRY_TICKS.
-     - TBD
+     - ``match_expiry``, ``trigger_unit`` (expiry across a rollover); ``top_long_stall``
    * - DR-7
      - With the trigger FIFO full, a run of lost triggers of spill 7 is pending when
        begin-of-spill 8 arrives, and the run record has no spill number. A number jump
@@ -77,7 +77,7 @@ First review
      - misnumbered events
      - The run record latches spill number and event type and closes at begin-of-spill and
        at any number jump. Closed runs wait in order in a run queue.
-     - TBD
+     - ``trigger_unit`` (overflow burst across begin-of-spill and a number jump); ``top_trigger_overflow``
    * - DR-8
      - An upset flips bit 0 of group 3's read position in the trigger FIFO, so group 3 skips
        a request and every later event carries group 3's hits from the next trigger, with a
@@ -86,7 +86,7 @@ First review
      - Every pointer and counter that sequences events or addresses a ring or FIFO is
        triplicated. Status entries carry low event-number bits, and the builder flags a
        mismatch.
-     - TBD
+     - ``trigger_unit`` (upset of an engine's read position), ``match_upset``, ``event_builder`` (status mismatch); ``top_upset_tmr``
    * - DR-9
      - Streaming at 2 MHz per channel with 64-tick frames needs 37.3 output cycles per
        32-cycle frame, so the rings overflow at the rated rate.
@@ -122,7 +122,7 @@ Second review
      - loss of a whole spill
      - A run also closes as soon as the FIFO has room for its entry and no earlier run
        waits. Later triggers enter the FIFO behind it.
-     - TBD
+     - ``trigger_unit`` (2 MHz triggers into a slow builder); ``top_lost_run_close``
    * - SR-2
      - One domain's reset alone clears its crossing flops at an arbitrary moment, so the
        other domain, not in reset, samples a changing value and can go metastable or take a
@@ -130,25 +130,25 @@ Second review
      - state corruption
      - The reset control first blocks the crossing signals in the receiving domain, then
        asserts the internal reset from a flop on the resetting domain's clock.
-     - TBD
+     - ``reset_ctrl``, ``reset_ctrl_s2``, ``unit_top_resets``; ``top_reset_core``, ``top_reset_fast``
    * - SR-3
      - Synthesis can merge the three copies of a triplicated register, since they have the
        same inputs, and every planned check would still pass.
      - upsets uncorrected
      - The copies carry keep attributes, synthesis is told to preserve them, and the
        synthesized netlist is checked for three copies.
-     - TBD
+     - ``make synth`` counts the copies of every triplicated register in the synthesized netlist and fails on a merged one. The upset check in the routed netlist is not done, because layout is not run yet.
    * - SR-4
      - The coarse counters were outside the triplicated set. An upset in bit 12 stamps every
        later hit 4,096 ticks wrong until a reset.
      - persistent data corruption
      - The time base's coarse, now and spill counters are triplicated and voted, and each
        group's copy of the coarse count is reloaded every cycle from the voted count.
-     - TBD
+     - ``time_base`` (upset of one copy of each counter); ``top_upset_coarse``
    * - SR-5
      - An uncorrectable status entry leaves the builder without a fragment length, so a
        group's hits shift into the wrong events from then on.
      - silent data corruption
      - Every fragment word carries the low event-number bits of its request. The builder
        finds fragment ends from them, discards stale hits and flags only the affected event.
-     - TBD
+     - ``event_builder`` (corrupt status entry with stale hits); ``top_status_error``
