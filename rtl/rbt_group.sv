@@ -26,6 +26,8 @@ module rbt_group
     input  logic                            req_valid_i,
     input  request_t                        req_i,
     output logic                            req_pop_o,
+    input  logic                            oldest_valid_i,
+    input  coarse_t                         oldest_start_i,
     // status and fragments to the event builder
     output logic                            status_valid_o,
     output status_t                         status_o,
@@ -209,6 +211,8 @@ module rbt_group
       .stream_i           (stream),
       .hold_valid_i       (hold_valid),
       .hold_start_i       (hold_start),
+      .oldest_valid_i     (oldest_valid_i),
+      .oldest_start_i     (oldest_start_i),
       .ring_rd_req_i      (ring_rd_req),
       .ring_rd_ptr_i      (ring_rd_ptr),
       .ring_rd_gnt_o      (ring_rd_gnt),

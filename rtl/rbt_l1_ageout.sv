@@ -12,6 +12,8 @@ module rbt_l1_ageout
     input  latency_t latency_i,
     input  logic     hold_valid_i,
     input  coarse_t  hold_start_i,
+    input  logic     oldest_valid_i,
+    input  coarse_t  oldest_start_i,
     input  logic     started_i,
     input  coarse_t  ring_wm_i,
     input  bucket_t  fill_bucket_i,
@@ -42,41 +44,50 @@ module rbt_l1_ageout
   } age_ctrl_t;
 
   // bound pipeline, recomputed every cycle, so it needs no triplication
-  logic                       hold_valid_q;
-  coarse_t                    hold_start_q;
-  coarse_t                    now_q;
-  coarse_t                    latency_sum_q;
-  coarse_t                    latency_bound_q;
-  coarse_t                    expiry_bound_q;
-  logic                       hold_valid_2q;
-  coarse_t                    hold_start_2q;
-  coarse_t                    soft_bound_q;
-  coarse_t                    expiry_bound_2q;
-  coarse_t                    clamped_bound_q;
-  bucket_t                    ring_bound_q;
-  bucket_t                    indexed_last_q;
-  bucket_t                    target_q;
-  logic                       target_ahead_q;
-  logic      [AGE_STAGES-1:0] settled_q;
-  logic                       hold_older;
-  logic                       below_floor;
-  logic                       wm_older;
-  logic                       index_older;
+  logic                     hold_valid_q;
+  coarse_t                  hold_start_q;
+  logic                     oldest_valid_q;
+  coarse_t                  oldest_start_q;
+  logic                     engine_older;
+  coarse_t                  now_q;
+  coarse_t                  latency_sum_q;
+  coarse_t                  latency_bound_q;
+  coarse_t                  expiry_bound_q;
+  logic                     hold_valid_2q;
+  coarse_t                  hold_start_2q;
+  coarse_t                  soft_bound_q;
+  coarse_t                  expiry_bound_2q;
+  coarse_t                  clamped_bound_q;
+  bucket_t                  ring_bound_q;
+  bucket_t                  indexed_last_q;
+  bucket_t                  target_q;
+  logic                     target_ahead_q;
+  logic    [AGE_STAGES-1:0] settled_q;
+  logic                     hold_older;
+  logic                     below_floor;
+  logic                     wm_older;
+  logic                     index_older;
 
-  age_ctrl_t                  ctrl_d;
-  age_ctrl_t                  ctrl_q;
-  logic                       ctrl_mismatch;
+  function automatic logic bucket_before(coarse_t a, coarse_t b);
+    return time_before(a & ~coarse_t'(BUCKET_TICKS - 1), b & ~coarse_t'(BUCKET_TICKS - 1));
+  endfunction
+
+  age_ctrl_t ctrl_d;
+  age_ctrl_t ctrl_q;
+  logic      ctrl_mismatch;
 
   // Sample the inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q   <= 1'b0;
+      oldest_valid_q <= 1'b0;
       hold_valid_2q  <= 1'b0;
       target_ahead_q <= 1'b0;
       settled_q      <= '0;
     end else begin
       hold_valid_q <= hold_valid_i;
-      hold_valid_2q <= hold_valid_q;
+      oldest_valid_q <= oldest_valid_i;
+      hold_valid_2q <= hold_valid_q || oldest_valid_q;
       settled_q <= flush_i ? '0 : {settled_q[AGE_STAGES-2:0], started_i};
       target_ahead_q <= settled_q[AGE_STAGES-1] && !flush_i && time_before(
           {freed_bucket_i, BUCKET_SHIFT'(0)}, {target_q, BUCKET_SHIFT'(0)}
@@ -85,6 +96,7 @@ module rbt_l1_ageout
   end
 
   // One modular compare per stage
+  assign engine_older = !oldest_valid_q || time_before(hold_start_q, oldest_start_q);
   assign hold_older = hold_valid_2q && time_before(hold_start_2q, latency_bound_q);
   assign below_floor = time_before(soft_bound_q, expiry_bound_2q);
   assign wm_older = time_before(ring_wm_i, clamped_bound_q);
@@ -94,13 +106,15 @@ module rbt_l1_ageout
 
   always_ff @(posedge clk_i) begin
     hold_start_q <= hold_start_i;
+    oldest_start_q <= oldest_start_i;
     now_q <= now_i;
     latency_sum_q <= coarse_t'(latency_i) + coarse_t'(TRIGGER_MARGIN);
 
     // now - latency - margin, and the expiry floor
     latency_bound_q <= now_q - latency_sum_q;
     expiry_bound_q <= now_q - coarse_t'(EXPIRY_TICKS);
-    hold_start_2q <= hold_start_q;
+    // older of the engine's request and the oldest one it has not popped
+    hold_start_2q <= hold_valid_q && engine_older ? hold_start_q : oldest_start_q;
 
     // oldest start a pending or coming request can have
     soft_bound_q <= hold_older ? hold_start_2q : latency_bound_q;
@@ -154,6 +168,49 @@ module rbt_l1_ageout
   assign tmr_error_o    = ctrl_mismatch;
 
   // Assertions
+`ifndef SYNTHESIS
+  // Requests still pending from before a flush refer to the old time base. They are left out
+  // of the check below until the FIFO has shown this engine nothing to hold.
+  localparam int unsigned SETTLE_CYCLES = 32;
+
+  logic     fresh_q;
+  latency_t latency_q;
+  typedef logic [$clog2(SETTLE_CYCLES):0] settle_t;
+  settle_t settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b1;
+    end else if (flush_i) begin
+      fresh_q <= 1'b0;
+    end else if (!oldest_valid_i) begin
+      fresh_q <= 1'b1;
+    end
+  end
+
+  // count the cycles since the latency last changed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latency_q <= '0;
+      settle_q  <= '0;
+    end else begin
+      latency_q <= latency_i;
+      if (latency_i != latency_q) settle_q <= '0;
+      else if (settle_q != settle_t'(SETTLE_CYCLES)) settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  // A window that has not lost its first bucket keeps it while its request is pending and
+  // unexpired. A latency increase makes later windows start behind the freed point, so the
+  // check waits until the bound pipeline has seen the new latency.
+  `RBT_ASSERT(
+      PendingWindowKept,
+      apply_o && oldest_valid_i && fresh_q && !flush_i && settle_q == settle_t'(SETTLE_CYCLES) && !bucket_before(
+      oldest_start_i, {freed_bucket_i, BUCKET_SHIFT'(0)}) && !time_before(
+      oldest_start_i, now_i - coarse_t'(EXPIRY_TICKS)) |-> !bucket_before(
+      oldest_start_i, {apply_bucket_o, BUCKET_SHIFT'(0)}), clk_i, rst_ni)
+`endif
+
   `RBT_ASSERT(GrantOnlyWhenAsked, index_gnt_i |-> index_req_o, clk_i, rst_ni)
   `RBT_ASSERT(ResultOnlyWhenWaiting, index_valid_i |-> ctrl_q.state == AGE_WAIT || flush_i || $past
                                      (flush_i), clk_i, rst_ni)

@@ -14,6 +14,9 @@ module rbt_l1_buffer
     // age-out hold from the matching engine
     input  logic                               hold_valid_i,
     input  coarse_t                            hold_start_i,
+    // oldest request the engine has not popped, from the trigger FIFO
+    input  logic                               oldest_valid_i,
+    input  coarse_t                            oldest_start_i,
     // ring read port
     input  logic                               ring_rd_req_i,
     input  logic          [     RING_ADDR_W:0] ring_rd_ptr_i,
@@ -299,6 +302,8 @@ module rbt_l1_buffer
       .latency_i     (latency_i),
       .hold_valid_i  (hold_valid_i),
       .hold_start_i  (hold_start_i),
+      .oldest_valid_i(oldest_valid_i),
+      .oldest_start_i(oldest_start_i),
       .started_i     (state_q.started),
       .ring_wm_i     (state_q.wm),
       .fill_bucket_i (fill_bucket_o),

@@ -84,7 +84,9 @@ package rbt_pkg;
   localparam int unsigned CHAN_QUEUE_DEPTH = 8;
   localparam int unsigned TRIG_FIFO_DEPTH = `RBT_TRIG_FIFO_DEPTH;
   localparam int unsigned TRIG_PTR_W = $clog2(TRIG_FIFO_DEPTH);
-  localparam int unsigned STATUS_FIFO_DEPTH = TRIG_FIFO_DEPTH;
+  // The builder holds one request it has already popped, so an engine can run one
+  // request further ahead than the trigger FIFO holds.
+  localparam int unsigned STATUS_FIFO_DEPTH = TRIG_FIFO_DEPTH + 1;
   localparam int unsigned RUN_QUEUE_DEPTH = 4;
   localparam int unsigned FRAG_FIFO_DEPTH = `RBT_FRAG_FIFO_DEPTH;
   localparam int unsigned READOUT_FIFO_DEPTH = `RBT_READOUT_FIFO_DEPTH;

@@ -95,6 +95,8 @@ module rbt_top
   logic [CONSUMERS-1:0] req_valid, req_pop;
   request_t req[CONSUMERS];
   fill_t trigger_fill;
+  logic [NUM_GROUPS-1:0] oldest_valid;
+  coarse_t oldest_start[NUM_GROUPS];
   logic count_trigger, count_malformed, count_number_jump, count_resync_error;
   logic count_lost, count_dropped, count_expired;
   logic trigger_ecc_corrected, trigger_ecc_uncorrectable;
@@ -112,6 +114,8 @@ module rbt_top
       .req_valid_o              (req_valid),
       .req_o                    (req),
       .req_pop_i                (req_pop),
+      .oldest_valid_o           (oldest_valid),
+      .oldest_start_o           (oldest_start),
       .fill_o                   (trigger_fill),
       .bos_o                    (bos),
       .spill_open_o             (spill_open),
@@ -160,6 +164,8 @@ module rbt_top
         .req_valid_i        (req_valid[g]),
         .req_i              (req[g]),
         .req_pop_o          (req_pop[g]),
+        .oldest_valid_i     (oldest_valid[g]),
+        .oldest_start_i     (oldest_start[g]),
         .status_valid_o     (status_valid[g]),
         .status_o           (status[g]),
         .status_pop_i       (status_pop[g]),
@@ -302,10 +308,22 @@ module rbt_top
       .irq_o            (irq_o)
   );
 
+`ifndef SYNTHESIS
+  // A flop whose reset has been low since time zero sees no reset event in simulation and
+  // takes its reset value only at its first clock edge, so the port checks in reset start
+  // after the first core edge.
+  // The check flag starts clear before any edge, which only an initial value can express.
+  /* verilator lint_off PROCASSINIT */
+  bit core_clocked = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_core_i) core_clocked <= 1'b1;
+`endif
+
   // AXI4-Stream master: data held while not accepted
   `RBT_ASSERT(AxisHold, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
                         (m_axis_tdata_o) && $stable(m_axis_tlast_o), clk_core_i, rst_core_n)
-  `RBT_ASSERT(AxisQuietInReset, !rst_core_n |-> !m_axis_tvalid_o, clk_core_i, 1'b1)
+  `RBT_ASSERT(AxisQuietInReset, core_clocked && !rst_core_n |-> !m_axis_tvalid_o, clk_core_i, 1'b1)
   `RBT_ASSERT_KNOWN(AxisValidKnown, m_axis_tvalid_o, clk_core_i, rst_core_n)
   `RBT_ASSERT_KNOWN(AxisDataKnown, m_axis_tvalid_o ? {m_axis_tdata_o, m_axis_tlast_o} : '0,
                     clk_core_i, rst_core_n)
@@ -316,7 +334,7 @@ module rbt_top
   `RBT_ASSERT(ApbHeldInAccess, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
                                (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable
                                (pstrb_i), clk_core_i, rst_core_n)
-  `RBT_ASSERT(ApbNotReadyInReset, !rst_core_n |-> !pready_o, clk_core_i, 1'b1)
+  `RBT_ASSERT(ApbNotReadyInReset, core_clocked && !rst_core_n |-> !pready_o, clk_core_i, 1'b1)
   `RBT_ASSERT(ApbErrorInAccess, pslverr_o |-> psel_i && penable_i && pready_o, clk_core_i,
               rst_core_n)
   `RBT_ASSERT_KNOWN(ApbReadKnown, psel_i && penable_i && pready_o ? prdata_o : '0, clk_core_i,

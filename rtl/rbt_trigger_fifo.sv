@@ -8,7 +8,8 @@ module rbt_trigger_fifo
     parameter int unsigned DEPTH = TRIG_FIFO_DEPTH,
     parameter int unsigned CONSUMERS = NUM_GROUPS + 1,
     localparam int unsigned IndexW = $clog2(DEPTH),
-    localparam int unsigned ConsumerW = $clog2(CONSUMERS)
+    localparam int unsigned ConsumerW = $clog2(CONSUMERS),
+    localparam int unsigned Engines = CONSUMERS - 1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -20,6 +21,8 @@ module rbt_trigger_fifo
     output logic     [CONSUMERS-1:0] req_valid_o,
     output request_t                 req_o                    [CONSUMERS],
     input  logic     [CONSUMERS-1:0] req_pop_i,
+    output logic     [  Engines-1:0] oldest_valid_o,
+    output coarse_t                  oldest_start_o           [  Engines],
     output logic                     count_expired_o,
     output logic                     count_ecc_corrected_o,
     output logic                     count_ecc_uncorrectable_o,
@@ -39,6 +42,16 @@ module rbt_trigger_fifo
 
   localparam pointers_t POINTERS_RESET = '0;
 
+  // Cycles from a push to the export of its window start, and the ticks a trigger may spend
+  // in decode before its push, so that the export is seen before the latency bound of age-out
+  // passes the window start.
+  localparam int unsigned EXPORT_CYCLES = 2;
+  localparam int unsigned DECODE_TICKS = TRIGGER_MARGIN - 2 * EXPORT_CYCLES;
+
+  function automatic logic reads_hits(logic is_run, logic time_invalid);
+    return !is_run && !time_invalid;
+  endfunction
+
   typedef struct packed {
     logic [CONSUMERS-1:0] valid;
     logic [CONSUMERS-1:0] in_flight;
@@ -54,6 +67,10 @@ module rbt_trigger_fifo
 
   coarse_t                   window_start_q     [    DEPTH];
   logic      [    DEPTH-1:0] is_run_q;
+  logic      [  Engines-1:0] oldest_valid_d;
+  coarse_t                   oldest_start_d     [  Engines];
+  logic      [  Engines-1:0] oldest_valid_q;
+  coarse_t                   oldest_start_q     [  Engines];
   logic      [    DEPTH-1:0] expired_q;
   logic      [   IndexW-1:0] sweep_index;
   logic                      sweep_set;
@@ -281,6 +298,36 @@ module rbt_trigger_fifo
     end
   end
 
+  // Export, per engine, the window start of the entry at its read position, from the cycle
+  // after it is stored. Run, time-invalid and expired entries are exported too, because the
+  // requests queued behind them are no older and are not seen here. An expired start lies
+  // behind the expiry floor of age-out, so it holds nothing more. The slot being stored is
+  // taken from the store register, as its flop copy is written at the end of that cycle.
+  always_comb begin
+    for (int unsigned g = 0; g < Engines; g++) begin
+      logic [IndexW-1:0] slot;
+      slot = pointers_q.read[g][IndexW-1:0];
+      oldest_valid_d[g] = pointers_q.read[g] != pointers_q.write;
+      oldest_start_d[g] = store_q && slot == store_index_q ? store_entry_q.window_start :
+          window_start_q[slot];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_valid_q <= '0;
+    end else begin
+      oldest_valid_q <= oldest_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    oldest_start_q <= oldest_start_d;
+  end
+
+  assign oldest_valid_o = oldest_valid_q;
+  assign oldest_start_o = oldest_start_q;
+
   // sticky expired bits, cleared when the slot is written
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,6 +391,12 @@ module rbt_trigger_fifo
                 rst_ni)
     `RBT_ASSERT(ValidUntilPop, req_valid_o[c] && !req_pop_i[c] |=> req_valid_o[c], clk_i, rst_ni)
   end
+
+  // the age-out margin covers the decode pipeline up to the push
+  `RBT_ASSERT(PushWithinMargin,
+              push_i && reads_hits(push_entry_i.is_run, push_entry_i.flags.time_invalid
+              ) |-> coarse_t'(now_i - push_entry_i.arrival) <= coarse_t'(DECODE_TICKS), clk_i,
+              rst_ni)
 
   `RBT_COVER(FifoFull, full_o, clk_i, rst_ni)
   `RBT_COVER(EntryExpired, count_expired_o, clk_i, rst_ni)

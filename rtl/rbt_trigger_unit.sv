@@ -8,33 +8,35 @@ module rbt_trigger_unit
 #(
     localparam int unsigned Consumers = NUM_GROUPS + 1
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        timing_valid_i,
-    input  timing_msg_t                 timing_msg_i,
-    input  coarse_t                     now_i,
-    input  spill_time_t                 spill_time_i,
-    input  logic                        time_valid_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         timing_valid_i,
+    input  timing_msg_t                  timing_msg_i,
+    input  coarse_t                      now_i,
+    input  spill_time_t                  spill_time_i,
+    input  logic                         time_valid_i,
     // Only latency, window, hit limit and resync offset are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  global_cfg_t                 cfg_i,
+    input  global_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [Consumers-1:0] req_valid_o,
-    output request_t                    req_o                    [Consumers],
-    input  logic        [Consumers-1:0] req_pop_i,
-    output fill_t                       fill_o,
-    output logic                        bos_o,
-    output logic                        spill_open_o,
-    output logic                        count_trigger_o,
-    output logic                        count_malformed_o,
-    output logic                        count_number_jump_o,
-    output logic                        count_resync_error_o,
-    output logic                        count_lost_o,
-    output logic                        count_dropped_o,
-    output logic                        count_expired_o,
-    output logic                        count_ecc_corrected_o,
-    output logic                        count_ecc_uncorrectable_o,
-    output logic                        tmr_error_o
+    output logic        [ Consumers-1:0] req_valid_o,
+    output request_t                     req_o                    [ Consumers],
+    input  logic        [ Consumers-1:0] req_pop_i,
+    output logic        [NUM_GROUPS-1:0] oldest_valid_o,
+    output coarse_t                      oldest_start_o           [NUM_GROUPS],
+    output fill_t                        fill_o,
+    output logic                         bos_o,
+    output logic                         spill_open_o,
+    output logic                         count_trigger_o,
+    output logic                         count_malformed_o,
+    output logic                         count_number_jump_o,
+    output logic                         count_resync_error_o,
+    output logic                         count_lost_o,
+    output logic                         count_dropped_o,
+    output logic                         count_expired_o,
+    output logic                         count_ecc_corrected_o,
+    output logic                         count_ecc_uncorrectable_o,
+    output logic                         tmr_error_o
 );
 
   // counter pulses, registered on the way out
@@ -114,6 +116,8 @@ module rbt_trigger_unit
       .req_valid_o,
       .req_o,
       .req_pop_i,
+      .oldest_valid_o,
+      .oldest_start_o,
       .count_expired_o(counts_d.expired),
       .count_ecc_corrected_o(counts_d.ecc_corrected),
       .count_ecc_uncorrectable_o(counts_d.ecc_uncorrectable),

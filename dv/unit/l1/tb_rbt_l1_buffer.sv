@@ -66,6 +66,8 @@ module tb_rbt_l1_buffer;
       .stream_i           (stream),
       .hold_valid_i       (hold_valid),
       .hold_start_i       (hold_start),
+      .oldest_valid_i     (1'b0),
+      .oldest_start_i     ('0),
       .ring_rd_req_i      (ring_rd_req),
       .ring_rd_ptr_i      (ring_rd_ptr),
       .ring_rd_gnt_o      (ring_rd_gnt),

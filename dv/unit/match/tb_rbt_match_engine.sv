@@ -10,6 +10,8 @@ module tb_rbt_match_engine;
   localparam group_t GROUP = 3'd5;
   // hits older than this are out of reach of any request still checked
   localparam int unsigned PRUNE_TICKS = 30_000;
+  // cycles from a request's trigger time to the trigger FIFO's export of its start
+  localparam int unsigned EXPORT_DELAY = 4;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -32,6 +34,8 @@ module tb_rbt_match_engine;
   logic req_pop;
   logic hold_valid;
   coarse_t hold_start;
+  logic oldest_valid;
+  coarse_t oldest_start;
   logic ring_rd_req;
   ptr_t ring_rd_ptr;
   logic ring_rd_gnt;
@@ -76,6 +80,8 @@ module tb_rbt_match_engine;
       .stream_i           (stream),
       .hold_valid_i       (hold_valid),
       .hold_start_i       (hold_start),
+      .oldest_valid_i     (oldest_valid),
+      .oldest_start_i     (oldest_start),
       .ring_rd_req_i      (ring_rd_req),
       .ring_rd_ptr_i      (ring_rd_ptr),
       .ring_rd_gnt_o      (ring_rd_gnt),
@@ -177,6 +183,10 @@ module tb_rbt_match_engine;
   int unsigned frag_pop_permille;
   bit frag_hold;
   bit latency_stepped;
+  int unsigned refill_max;
+  int unsigned refill_wait;
+  logic [EXPORT_DELAY-1:0] export_valid;
+  coarse_t export_start[EXPORT_DELAY];
   string scenario;
 
   function automatic bucket_t bucket_of(coarse_t t);
@@ -215,6 +225,11 @@ module tb_rbt_match_engine;
       if (req_pop) begin
         if (fifo.size() == 0) fail("pop of an empty trigger FIFO");
         else issued.push_back(fifo.pop_front());
+        if (refill_max != 0) begin
+          refill_wait <= $urandom_range(3, refill_max);
+        end
+      end else if (refill_wait != 0) begin
+        refill_wait <= refill_wait - 1;
       end
       foreach (fifo[i]) begin
         if (is_before(fifo[i].req.window_start, now - coarse_t'(EXPIRY_TICKS))) begin
@@ -225,8 +240,18 @@ module tb_rbt_match_engine;
     end
   end
 
+  // Export of the request at the engine's read position, as the trigger FIFO presents it
+  always @(posedge clk) begin
+    export_valid <= {export_valid[EXPORT_DELAY-2:0], fifo.size() > 0};
+    export_start[0] <= fifo.size() > 0 ? fifo[0].req.window_start : '0;
+    for (int i = 1; i < EXPORT_DELAY; i++) export_start[i] <= export_start[i-1];
+  end
+
+  assign oldest_valid = rst_n && export_valid[EXPORT_DELAY-1];
+  assign oldest_start = export_start[EXPORT_DELAY-1];
+
   always @(negedge clk) begin
-    req_valid = fifo.size() > 0;
+    req_valid = fifo.size() > 0 && refill_wait == 0;
     req = req_valid ? fifo[0].req : '0;
     frag_pop = frag_valid && !frag_hold && $urandom_range(0, 999) < frag_pop_permille;
   end
@@ -508,6 +533,9 @@ module tb_rbt_match_engine;
     frag_pop_permille = 700;
     frag_hold = 1'b0;
     latency_stepped = 1'b0;
+    refill_max = 0;
+    refill_wait = 0;
+    export_valid = '0;
     gen_wm = now - coarse_t'(CAPTURE_BOUND);
     last_key_coarse = gen_wm;
     last_key_pos = '0;
@@ -532,6 +560,20 @@ module tb_rbt_match_engine;
         if (overlaps < 100) fail("too few overlapping windows");
         $display("[match] %0d windows overlapped the one before", overlaps);
         if (runs_seen == 0) fail("no run entry seen");
+      end
+
+      // Requests wait behind the current one and the head takes up to 24 cycles to refill
+      // after each pop, so only the trigger FIFO's export holds age-out for them.
+      "queued": begin
+        $display("[match] queued requests with slow head refill");
+        refill_max = 24;
+        for (int round = 0; round < 3; round++) begin
+          latency = 14'($urandom_range(LATENCY_MIN, 120));
+          run(15_000, 60, 300, 2047);
+          drain();
+          report($sformatf("round %0d latency %0d", round, latency));
+        end
+        if (incomplete_seen != 0) fail("windows flagged incomplete");
       end
 
       // Hit limit and truncation, with long windows and small limits
@@ -576,6 +618,11 @@ module tb_rbt_match_engine;
         latency = 14'd100;
         run(3_000, 30, 200, 2047);
         drain();
+        // let age-out catch up with the requests just served
+        repeat (64) beat();
+        if (is_before({freed_bucket, BUCKET_SHIFT'(0)},
+                      now - coarse_t'(latency) - coarse_t'(TRIGGER_MARGIN + 2 * BUCKET_TICKS)))
+          fail("age-out did not catch up after the requests drained");
         latency = 14'd1500;
         latency_stepped = 1'b1;
         for (int i = 0; i < 3; i++) begin
@@ -610,6 +657,8 @@ module tb_rbt_match_engine;
         now = '0;
         gen_wm = now - coarse_t'(CAPTURE_BOUND);
         last_key_coarse = gen_wm;
+        // the first beat after the flush already carries the restarted watermark
+        stream.watermark = gen_wm;
         flush = 1'b0;
         // triggers while time is invalid carry their flag and read nothing
         for (int i = 0; i < 200; i++) begin

@@ -17,6 +17,8 @@ module tb_trigger_unit;
   // A consumer's entry reaches its head register within this many cycles of being written
   // or of the previous pop, counting a burst of writes that keeps the RAM port busy.
   localparam int unsigned MaxWait = 3 * Depth;
+  // edges after which the age-out export shows an engine's read position
+  localparam int unsigned ExportLag = 3;
 
   // The sweep visits every entry within Depth cycles, plus its own pipeline.
   localparam int unsigned SweepLagTicks = 2 * (Depth + 4);
@@ -33,6 +35,8 @@ module tb_trigger_unit;
   logic        [Consumers-1:0] req_valid;
   request_t                    req                     [Consumers];
   logic        [Consumers-1:0] req_pop;
+  logic        [NUM_GROUPS-1:0] oldest_valid;
+  coarse_t                     oldest_start            [NUM_GROUPS];
   fill_t                       fill;
   logic                        bos;
   logic                        spill_open;
@@ -59,6 +63,8 @@ module tb_trigger_unit;
       .req_valid_o              (req_valid),
       .req_o                    (req),
       .req_pop_i                (req_pop),
+      .oldest_valid_o           (oldest_valid),
+      .oldest_start_o           (oldest_start),
       .fill_o                   (fill),
       .bos_o                    (bos),
       .spill_open_o             (spill_open),
@@ -156,6 +162,9 @@ module tb_trigger_unit;
   int unsigned last_lost_edge;
   int unsigned wait_cycles          [  Consumers];
   int unsigned worst_wait;
+  int          export_key      [NUM_GROUPS];
+  int unsigned export_age      [NUM_GROUPS];
+  int unsigned exports_checked;
   int unsigned seen_ecc;
   int unsigned seen_tmr;
   int unsigned expired_before_reset;
@@ -381,6 +390,30 @@ module tb_trigger_unit;
           if (req[c].expired) expired_seen[m_rd[c]] = 1;
         end
       end
+      // the age-out export follows each engine's read position
+      for (int c = 0; c < NUM_GROUPS; c++) begin
+        int key;
+        key = m_rd[c] < m_wr ? int'(m_rd[c]) : -1;
+        if (key == export_key[c]) export_age[c]++;
+        else begin
+          export_key[c] = key;
+          export_age[c] = 1;
+        end
+        if (export_age[c] >= ExportLag) begin
+          if (key >= 0 && (oldest_valid[c] !== 1'b1 ||
+                           oldest_start[c] !== m_fifo[m_rd[c]].entry.window_start)) begin
+            $error("edge %0d engine %0d: export %b/%0d, model entry %0d start %0d", at_edge, c,
+                   oldest_valid[c], oldest_start[c], m_rd[c], m_fifo[m_rd[c]].entry.window_start);
+            errors++;
+          end
+          if (key < 0 && oldest_valid[c] !== 1'b0) begin
+            $error("edge %0d engine %0d: export valid with nothing unread", at_edge, c);
+            errors++;
+          end
+          exports_checked++;
+        end
+      end
+
       if (fill !== fill_t'(m_wr - m_tail)) begin
         $error("edge %0d: fill %0d, model %0d", at_edge, fill, m_wr - m_tail);
         errors++;
@@ -458,6 +491,10 @@ module tb_trigger_unit;
 
   // start the model over, as a core reset does to the unit
   task automatic model_reset();
+    foreach (export_key[c]) begin
+      export_key[c] = -2;
+      export_age[c] = 0;
+    end
     expired_before_reset += expired_seen.num();
     entries_before_reset += m_wr;
     m_pending = {};
@@ -744,6 +781,11 @@ module tb_trigger_unit;
     check_count("TMR disagreements", seen_tmr, upsets);
     check_count("ECC detected", seen_ecc_double, expected_ecc);
     $display("  longest wait for a head entry: %0d cycles", worst_wait);
+    $display("  age-out export checked on %0d engine edges", exports_checked);
+    if (exports_checked == 0) begin
+      $error("age-out export never checked");
+      errors++;
+    end
     if (m_dropped == 0 || m_lost == 0 || seen_expired == 0 || m_jumps < 2) begin
       $error("a scenario did not reach its case");
       errors++;
