@@ -29,6 +29,10 @@ module rbt_throttle
   logic             any_above_low_q;
   logic             busy_d;
   logic             busy_q;
+  logic [      1:0] settle_d;
+  logic [      1:0] settle_q;
+  logic             busy_mismatch;
+  logic             settle_mismatch;
 
   // compare every fill with its thresholds
   always_comb begin
@@ -52,9 +56,22 @@ module rbt_throttle
     end
   end
 
-  // Busy is held high during a core reset, because no trigger can be taken then, and until
-  // the first comparison after it.
-  assign busy_d = busy_q ? any_above_low_q : any_high_q;
+  // Hold busy for two cycles after a core reset, while the fills are first compared
+  assign settle_d = (settle_q != '0) ? settle_q - 1'b1 : '0;
+
+  rbt_tmr_reg #(
+      .WIDTH(2),
+      .RESET_VALUE(2'd2)
+  ) u_settle (
+      .clk_i,
+      .rst_ni,
+      .d_i(settle_d),
+      .q_o(settle_q),
+      .mismatch_o(settle_mismatch)
+  );
+
+  // Busy is held high during a core reset, because no trigger can be taken then
+  assign busy_d = (settle_q != '0) || (busy_q ? any_above_low_q : any_high_q);
 
   rbt_tmr_reg #(
       .WIDTH(1),
@@ -64,12 +81,13 @@ module rbt_throttle
       .rst_ni,
       .d_i(busy_d),
       .q_o(busy_q),
-      .mismatch_o(tmr_error_o)
+      .mismatch_o(busy_mismatch)
   );
 
   assign busy_o = busy_q;
+  assign tmr_error_o = busy_mismatch || settle_mismatch;
 
   `RBT_ASSERT_KNOWN(BusyKnown, busy_o, clk_i, rst_ni)
-  `RBT_ASSERT(RiseNeedsHigh, !busy_q && busy_d |-> any_high_q, clk_i, rst_ni)
+  `RBT_ASSERT(RiseNeedsHigh, !busy_q && busy_d |-> any_high_q || settle_q != '0, clk_i, rst_ni)
 
 endmodule

@@ -67,13 +67,19 @@ module rbt_top
 
   assign timing_msg = timing_msg_t'(timing_msg_i);
 
+  // Take timing messages from the first edge at which pready_o is high, as APB transfers,
+  // so both core-side ports leave reset together.
+  logic timing_valid;
+
+  assign timing_valid = timing_valid_i && pready_o;
+
   rbt_time_base u_time_base (
       .clk_fast_i     (clk_fast_i),
       .rst_fast_ni    (rst_fast_n),
       .clk_core_i     (clk_core_i),
       .rst_core_ni    (rst_core_n),
       .fast_in_reset_i(fast_in_reset),
-      .timing_valid_i (timing_valid_i),
+      .timing_valid_i (timing_valid),
       .timing_msg_i   (timing_msg),
       .coarse_tag_o   (coarse_tag_o),
       .now_fast_o     (now_fast),
@@ -105,7 +111,7 @@ module rbt_top
   rbt_trigger_unit u_trigger_unit (
       .clk_i                    (clk_core_i),
       .rst_ni                   (rst_core_n),
-      .timing_valid_i           (timing_valid_i),
+      .timing_valid_i           (timing_valid),
       .timing_msg_i             (timing_msg),
       .now_i                    (now),
       .spill_time_i             (spill_time),
