@@ -27,11 +27,12 @@ run_one() {
   local name filelist top seed dut
   read -r name filelist top seed dut plusargs <<<"$1"
   local start=$SECONDS
-  if timeout "${TEST_TIMEOUT:-1200}" "$runner" "$name" "$filelist" "$top" "$seed" "$dut" $plusargs; then
-    echo pass >"$BUILD_DIR/sim/$name/verdict"
-  else
-    echo fail >"$BUILD_DIR/sim/$name/verdict"
-  fi
+  timeout "${TEST_TIMEOUT:-1200}" "$runner" "$name" "$filelist" "$top" "$seed" "$dut" $plusargs
+  case $? in
+    0) echo pass >"$BUILD_DIR/sim/$name/verdict" ;;
+    124) echo timeout >"$BUILD_DIR/sim/$name/verdict" ;;
+    *) echo fail >"$BUILD_DIR/sim/$name/verdict" ;;
+  esac
   echo "  $(cat "$BUILD_DIR/sim/$name/verdict") $name ($((SECONDS - start)) s)"
 }
 export -f run_one

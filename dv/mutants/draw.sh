@@ -34,13 +34,17 @@ operators=(
 # List candidate lines as file:line:class, skipping declarations, comments and checks
 candidates() {
   local unit file
-  while IFS=$'\t' read -r unit glob test; do
+  while IFS=$'\t' read -r unit glob test enabled; do
     [[ "$unit" =~ ^# ]] && continue
     for file in $glob; do
       awk -v f="$file" -v u="$unit" '
-        /^\s*\/\// || /^\s*(`|import|localparam|parameter|typedef|input|output|logic|module|endmodule|end|begin|else|case|default)\b/ { next }
-        /assert|cover|\$error|\$fatal|\$display|RBT_ASSERT|RBT_COVER/ { next }
-        !/(==|!=|&&|\|\||<|>=| \+ | - |1'\''b[01]|\(!| & | \| |~)/ { next }
+        /`ifndef SYNTHESIS/ { sim = 1 }
+        sim && /`endif/ { sim = 0; next }
+        sim { next }
+        /^[[:space:]]*\/\// { next }
+        /^[[:space:]]*(`|import|localparam|parameter|typedef|input|output|logic|module|endmodule|end|begin|else|case|default|for|genvar)([^a-z_]|$)/ { next }
+        /assert|cover|\$error|\$fatal|\$display|RBT_ASSERT|RBT_COVER|: gen_|if \(!rst|if \(!both|\|->|\|=>/ { next }
+        !/( == | != | && | \|\| | < | >= | \+ | - |1.b[01]|\(!| & | \| |~)/ { next }
         { cls = ($0 ~ /(if \(|\?|valid|ready|push|pop|full|empty|state|_en|grant|req|last|first|start|stop|done|clear|flush)/) ? "control" : "data"
           print u "\t" f "\t" FNR "\t" cls }' "$file"
     done
@@ -75,4 +79,4 @@ next_id=$(($(wc -l <"$table")))
     fi
   done
 done
-echo "$((next_id - 1)) rows in $table"
+echo "$(($(wc -l <"$table") - 1)) rows in $table"
