@@ -1,0 +1,142 @@
+// Top-level checker
+
+`timescale 1ps / 1fs
+
+// The mid-period sample of the core clock is a blocking assignment read in the same process,
+// and pprot_i is ignored by the specification.
+// verilator lint_off BLKSEQ
+// verilator lint_off UNUSEDSIGNAL
+
+module rbt_checker
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+  import rbt_ref_model_pkg::*;
+(
+    input logic                          clk_fast_i,
+    input logic                          rst_fast_ni,
+    input logic                          clk_core_i,
+    input logic                          rst_core_ni,
+    input logic       [NUM_CHANNELS-1:0] tap_valid_i,
+    input snapshot_t  [NUM_CHANNELS-1:0] tap_snapshot_i,
+    input tap_cycle_t [NUM_CHANNELS-1:0] tap_cycle_i,
+    input tap_cycle_t                    coarse_tag_o,
+    input logic                          timing_valid_i,
+    input logic       [      DATA_W-1:0] timing_msg_i,
+    input logic                          busy_o,
+    input logic       [      DATA_W-1:0] m_axis_tdata_o,
+    input logic                          m_axis_tvalid_o,
+    input logic                          m_axis_tready_i,
+    input logic                          m_axis_tlast_o,
+    input logic                          psel_i,
+    input logic                          penable_i,
+    input logic                          pwrite_i,
+    input apb_addr_t                     paddr_i,
+    input apb_data_t                     pwdata_i,
+    input logic       [             3:0] pstrb_i,
+    input logic       [             2:0] pprot_i,
+    input apb_data_t                     prdata_o,
+    input logic                          pready_o,
+    input logic                          pslverr_o,
+    input logic                          irq_o
+);
+
+  // Core cycles after reset assertion by which the ports must be quiet
+  localparam int ResetQuietCycles = 4;
+
+  rbt_ref_model model;
+  logic         core_level_q;
+  int           core_reset_cycles;
+  bit           reported;
+
+  initial model = new();
+
+  // Sample the core clock mid-period; a fast edge after a low sample is a core edge too
+  always @(negedge clk_fast_i) core_level_q = clk_core_i;
+
+  always @(posedge clk_fast_i) begin
+    model.fast_edge(rst_fast_ni, coarse_tag_o);
+    if (core_level_q === 1'b0) core_cycle();
+
+    // snapshots
+    if (rst_fast_ni === 1'b1 && model.fast_started) begin
+      if ($isunknown(tap_valid_i)) model.fail("tap_valid_i unknown");
+      else if (tap_valid_i != '0) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (tap_valid_i[c]) model.snapshot(c, tap_snapshot_i[c], tap_cycle_i[c]);
+        end
+      end
+    end
+    model.settle();
+  end
+
+  task automatic core_cycle();
+    if (!model.core_edge(rst_core_ni, pready_o)) begin
+      if (rst_core_ni !== 1'b1) begin
+        core_reset_cycles++;
+        if (core_reset_cycles > ResetQuietCycles && (m_axis_tvalid_o !== 1'b0 || pready_o !== 1'b0))
+          model.fail("m_axis_tvalid_o or pready_o high during core reset");
+      end else if (model.core_in_reset && m_axis_tvalid_o !== 1'b0) begin
+        model.fail("m_axis_tvalid_o high before pready_o after a core reset");
+      end
+
+      // busy_o throttles the trigger system while the core is in reset
+      if (model.core_in_reset && core_reset_cycles > ResetQuietCycles && busy_o !== 1'b1)
+        model.fail("busy_o low during core reset");
+      model.track_levels(busy_o, irq_o);
+      return;
+    end
+    core_reset_cycles = 0;
+
+    // stream first, then the message, then APB, so a same-cycle write follows a copy
+    model.stream(m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o, m_axis_tlast_o);
+    if ($isunknown(timing_valid_i)) model.fail("timing_valid_i unknown");
+    else if (timing_valid_i) model.timing(timing_msg_i);
+    if ($isunknown({psel_i, penable_i})) model.fail("psel_i or penable_i unknown");
+    else if (psel_i && penable_i) begin
+      if (pready_o !== 1'b1)
+        model.fail($sformatf("APB access at 0x%03h without pready_o", paddr_i));
+      else model.apb(pwrite_i, paddr_i, pwdata_i, pstrb_i, prdata_o, pslverr_o);
+    end
+    model.levels(busy_o, irq_o);
+  endtask
+
+  // Results for the harness
+  function automatic int errors();
+    return model.errors;
+  endfunction
+
+  function automatic int outstanding();
+    return model.pending.size();
+  endfunction
+
+  function automatic longint hits_lost();
+    return model.hits_missing;
+  endfunction
+
+  function automatic longint hits_duplicated();
+    return model.hits_duplicated + model.hits_extra;
+  endfunction
+
+  function automatic real latency_worst_ns();
+    return model.latency_worst;
+  endfunction
+
+  function automatic real latency_mean_ns();
+    return model.latency_count == 0 ? 0.0 : model.latency_sum / model.latency_count;
+  endfunction
+
+  // Compare what is still waiting and print the summary
+  task automatic report();
+    model.finish();
+    model.report();
+    reported = 1'b1;
+  endtask
+
+  final begin
+    if (!reported) begin
+      model.finish();
+      model.report();
+    end
+  end
+
+endmodule

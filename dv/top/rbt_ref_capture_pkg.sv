@@ -1,0 +1,354 @@
+// Reference capture and pairing
+
+// The model counts in int and longint and narrows to port fields on purpose
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+// The package holds the model's classes, which carry their own names
+/* verilator lint_off DECLFILENAME */
+// Class members are set and read through handles, which lint does not follow
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+
+package rbt_ref_capture_pkg;
+
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+
+  localparam longint FOREVER = 64'h3fff_ffff_ffff_ffff;
+
+  // Signed copies, so tick arithmetic never turns unsigned
+  localparam longint BINS = TAPS;
+  localparam longint BUCKET = BUCKET_TICKS;
+
+  // Backlog of filter drops past which the design's counter may drop one. The design carries
+  // seven; the model allows for a few core cycles of skew in when a drop is counted.
+  localparam longint STORM_BACKLOG = 4;
+
+  // Hit as the model holds it, keyed on the absolute tick of its key edge
+  typedef struct {
+    longint key;
+    int     pos;
+    int     channel;
+    int     kind;
+    int     fine;
+    int     tot;
+  } ref_hit_t;
+
+  // Counter increments, stamped in core cycles
+  class rbt_ref_tally;
+    longint stamps[$];
+    bit     maybe[$];
+    longint cleared_at;
+    longint total;
+
+    function new();
+      cleared_at = -FOREVER;
+    endfunction
+
+    function void add(longint stamp);
+      stamps.push_back(stamp);
+      maybe.push_back(1'b0);
+      total++;
+    endfunction
+
+    // An increment the design may skip
+    function void add_maybe(longint stamp);
+      stamps.push_back(stamp);
+      maybe.push_back(1'b1);
+      total++;
+    endfunction
+
+    // Keep increments close to the clear, whose fate the clear leaves open
+    function void clear(longint stamp, longint settle = 8);
+      cleared_at = stamp;
+      while (stamps.size() > 0 && stamps[0] <= stamp - settle) begin
+        void'(stamps.pop_front());
+        void'(maybe.pop_front());
+      end
+    endfunction
+
+    // Increments surely counted, and every increment that may be
+    function void bounds(longint now, longint settle, output longint low, output longint high);
+      low  = 0;
+      high = 0;
+      foreach (stamps[i]) begin
+        if (stamps[i] + settle <= now && stamps[i] > cleared_at + settle && !maybe[i]) low++;
+        if (stamps[i] > cleared_at - settle && stamps[i] <= now) high++;
+      end
+    endfunction
+  endclass
+
+  // One channel: snapshot decode, pulse filters and edge mode
+  class rbt_ref_channel;
+    int channel;
+    bit level;
+
+    // pulse waiting for its falling edge
+    bit in_pulse;
+    bit decided;
+    bit accepted;
+    longint rise_tick;
+    int rise_pos;
+    chan_cfg_reg_t rise_cfg;
+    int rise_timeout;
+
+    // dead time reference
+    bit last_valid;
+    longint last_rise;
+
+    // keys whose outcome the model cannot know exactly
+    bit soft_open;
+    longint soft_from;
+    longint soft_zone_end;
+    longint soft_low[$];
+    longint soft_high[$];
+
+    // hits decided and not yet taken by the model
+    ref_hit_t out[$];
+
+    rbt_ref_tally glitches;
+    rbt_ref_tally dead_drops;
+    rbt_ref_tally unpaired;
+    rbt_ref_tally orphans;
+    longint hits_made;
+    longint stamp;
+
+    // drops waiting in the design's per-channel counter carry, as far as the model can tell
+    longint drop_backlog;
+    longint drop_cycle;
+
+    function new(int index, rbt_ref_tally glitch_tally, rbt_ref_tally dead_tally,
+                 rbt_ref_tally unpaired_tally, rbt_ref_tally orphan_tally);
+      channel    = index;
+      glitches   = glitch_tally;
+      dead_drops = dead_tally;
+      unpaired   = unpaired_tally;
+      orphans    = orphan_tally;
+      reset_fast();
+    endfunction
+
+    function void reset_fast();
+      level      = 1'b0;
+      in_pulse   = 1'b0;
+      decided    = 1'b0;
+      accepted   = 1'b0;
+      last_valid = 1'b0;
+      drop_backlog = 0;
+    endfunction
+
+    // Mark keys from 'from' on as uncertain until a clean falling edge after zone_end
+    function void open_soft(longint from, longint zone_end);
+      if (soft_open) begin
+        if (from < soft_from) soft_from = from;
+        if (zone_end > soft_zone_end) soft_zone_end = zone_end;
+      end else begin
+        soft_open     = 1'b1;
+        soft_from     = from;
+        soft_zone_end = zone_end;
+      end
+    endfunction
+
+    function void add_soft(longint low, longint high);
+      soft_low.push_back(low);
+      soft_high.push_back(high);
+    endfunction
+
+    function void end_zone(longint zone_end);
+      if (soft_open && soft_zone_end == FOREVER) soft_zone_end = zone_end;
+    endfunction
+
+    function bit is_soft(longint key);
+      if (soft_open && key >= soft_from) return 1'b1;
+      foreach (soft_low[i]) begin
+        if (key >= soft_low[i] && key < soft_high[i]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit soft_since(longint tick);
+      if (soft_open) return 1'b1;
+      foreach (soft_high[i]) if (soft_high[i] > tick) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void prune_soft(longint floor);
+      while (soft_high.size() > 0 && soft_high[0] < floor) begin
+        void'(soft_low.pop_front());
+        void'(soft_high.pop_front());
+      end
+    endfunction
+
+    // Decode one snapshot of the period at absolute tick 'period'
+    function void snapshot(longint period, snapshot_t taps, chan_cfg_reg_t cfg, int timeout);
+      bit end_level;
+      int count;
+      int first;
+      int last;
+      bit saw_fall;
+
+      saw_fall  = 1'b0;
+      end_level = (taps[29] & taps[30]) | (taps[29] & taps[31]) | (taps[30] & taps[31]);
+      if (end_level != level) begin
+        count = 0;
+        for (int i = 0; i < TAPS; i++) if (taps[i] == level) count++;
+        level = end_level;
+        edge_in(end_level, period, count, cfg, timeout);
+        saw_fall = !end_level;
+      end else begin
+        first = -1;
+        last  = -1;
+        for (int i = 0; i < TAPS - 1; i++) begin
+          if (taps[i] != level && taps[i+1] != level) begin
+            if (first < 0) first = i;
+            last = i + 1;
+          end
+        end
+        if (first >= 0) begin
+          edge_in(!level, period, first, cfg, timeout);
+          edge_in(level, period, last + 1, cfg, timeout);
+          saw_fall = 1'b1;
+        end else if (taps[TAPS-1] != level) begin
+          // a lone last tap is an edge in the last bin, leading away from the level
+          level = taps[TAPS-1];
+          edge_in(level, period, TAPS - 1, cfg, timeout);
+          saw_fall = !level;
+        end
+      end
+
+      // close an uncertain span at the first falling edge past it; a pulse that rose past
+      // the span is clean, otherwise dead time can still carry the doubt one bucket on
+      if (soft_open && saw_fall && period > soft_zone_end) begin
+        soft_low.push_back(soft_from);
+        soft_high.push_back(rise_tick > soft_zone_end ? rise_tick : period + BUCKET);
+        soft_open = 1'b0;
+      end
+    endfunction
+
+    function void edge_in(bit rising, longint tick, int pos, chan_cfg_reg_t cfg, int timeout);
+      if (rising) begin
+        in_pulse     = 1'b1;
+        decided      = 1'b0;
+        accepted     = 1'b0;
+        rise_tick    = tick;
+        rise_pos     = pos;
+        rise_cfg     = cfg;
+        rise_timeout = timeout;
+
+        // enable is taken at the rising edge, and a disabled pulse is dropped uncounted
+        if (!cfg.enable || cfg.mode == MODE_OFF) decided = 1'b1;
+        return;
+      end
+
+      if (!in_pulse) return;
+      in_pulse = 1'b0;
+      if (decided) begin
+        if (accepted && rise_cfg.mode == MODE_PAIRED) unpaired.add(stamp);
+        return;
+      end
+      finish_pulse(tick, pos);
+    endfunction
+
+    // Filter a whole pulse whose falling edge is known
+    function void finish_pulse(longint fall_tick, int fall_pos);
+      longint width;
+      longint span;
+
+      width = (fall_tick * BINS + fall_pos) - (rise_tick * BINS + rise_pos);
+      if (rise_cfg.glitch != 0 && width < longint'(rise_cfg.glitch)) begin
+        count_drop(glitches);
+        return;
+      end
+      if (!pass_dead_time()) return;
+
+      case (rise_cfg.mode)
+        MODE_LEADING:  emit(rise_tick, rise_pos, KIND_LEADING, 0);
+        MODE_TRAILING: emit(fall_tick, fall_pos, KIND_TRAILING, 0);
+        default: begin
+          span = fall_tick - rise_tick;
+          if (span <= rise_timeout) begin
+            emit(rise_tick, rise_pos, KIND_PAIRED,
+                 int'(span) * 512 + (fall_pos * 16 + 8) - (rise_pos * 16 + 8));
+          end else begin
+            emit(rise_tick, rise_pos, KIND_ORPHAN, 0);
+            orphans.add(stamp);
+            unpaired.add(stamp);
+          end
+        end
+      endcase
+    endfunction
+
+    function bit pass_dead_time();
+      longint gap;
+
+      // elapsed ticks, so a pulse 128 ticks or more on passes even across a rollover
+      if (last_valid) begin
+        gap = rise_tick - last_rise;
+        if (gap < longint'(rise_cfg.dead_time)) begin
+          count_drop(dead_drops);
+          return 1'b0;
+        end
+      end
+      last_valid = 1'b1;
+      last_rise  = rise_tick;
+      return 1'b1;
+    endfunction
+
+    // Decide a pulse whose falling edge is still missing at tick 'settled'
+    function void resolve(longint settled);
+      longint min_width;
+      bit wide;
+
+      if (!in_pulse || decided) return;
+      min_width = (settled + 1) * BINS - (rise_tick * BINS + rise_pos);
+      wide      = rise_cfg.glitch == 0 || min_width >= longint'(rise_cfg.glitch);
+      if (!wide) return;
+
+      case (rise_cfg.mode)
+        MODE_LEADING: begin
+          decided = 1'b1;
+          if (pass_dead_time()) begin
+            accepted = 1'b1;
+            emit(rise_tick, rise_pos, KIND_LEADING, 0);
+          end
+        end
+        MODE_PAIRED: begin
+          if (settled >= rise_tick + rise_timeout) begin
+            decided = 1'b1;
+            if (pass_dead_time()) begin
+              accepted = 1'b1;
+              emit(rise_tick, rise_pos, KIND_ORPHAN, 0);
+              orphans.add(stamp);
+            end
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Count a filter drop; one in a storm may be lost by the design's counter
+    function void count_drop(rbt_ref_tally tally);
+      drop_backlog -= stamp - drop_cycle;
+      if (drop_backlog < 0) drop_backlog = 0;
+      drop_cycle = stamp;
+      drop_backlog++;
+      if (drop_backlog > STORM_BACKLOG) tally.add_maybe(stamp);
+      else tally.add(stamp);
+    endfunction
+
+    function void emit(longint key, int pos, int kind, int tot);
+      ref_hit_t hit;
+      hit.key     = key;
+      hit.pos     = pos;
+      hit.channel = channel;
+      hit.kind    = kind;
+      hit.fine    = pos * 16 + 8;
+      hit.tot     = tot;
+      out.push_back(hit);
+      hits_made++;
+    endfunction
+  endclass
+
+endpackage
+
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */

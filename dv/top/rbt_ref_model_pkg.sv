@@ -1,0 +1,1450 @@
+// Reference model of the trigger-matching readout
+
+// The model counts in int and longint and narrows to port fields on purpose
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+// The package holds the model's classes, which carry their own names
+/* verilator lint_off DECLFILENAME */
+// Decoded words are read field by field, so some bits of each stay unread
+/* verilator lint_off UNUSEDSIGNAL */
+
+package rbt_ref_model_pkg;
+
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+  import rbt_ref_capture_pkg::*;
+  import rbt_ref_regs_pkg::*;
+
+  // Periods after which every snapshot of a period has arrived
+  localparam int SETTLE_TICKS = MAX_TAP_DELAY + 2;
+  // Ticks after a window end until every hit keyed in it is decided
+  localparam int DECIDE_TICKS = (1 << ORPHAN_W) + SETTLE_TICKS + 8;
+  // Core cycles a reset or a configuration change needs to reach the other domain
+  localparam int CROSS_CYCLES = 16;
+  // Core cycles before a counter or status change must be visible on APB
+  localparam int READ_SETTLE = 8;
+  localparam int SOFT_MARGIN = 32;
+  // Ticks past a change until dead time can no longer carry its doubt
+  localparam int SOFT_ZONE = SOFT_MARGIN + (1 << DEAD_TIME_W);
+  localparam int FLOOR_MARGIN = 4 * BUCKET_TICKS;
+  localparam longint ORPHAN_REACH = 1 << ORPHAN_W;
+  localparam longint LATENCY_REACH = LATENCY_MAX + WINDOW_MAX + 4 * BUCKET_TICKS;
+  localparam longint EXPIRY = EXPIRY_TICKS;
+  localparam real FAST_PERIOD_NS = 1.6075;
+  localparam real LATENCY_TARGET_NS = 1000.0;
+
+  typedef enum int {
+    TIME_VALID,
+    TIME_INVALID,
+    TIME_EITHER
+  } time_state_e;
+
+  typedef enum int {
+    RESYNC_OK,
+    RESYNC_BAD,
+    RESYNC_EITHER
+  } resync_state_e;
+
+  // Request flag bits in header word 1
+  localparam int FLAG_LOST = 0;
+  localparam int FLAG_NUMBER_JUMP = 1;
+  localparam int FLAG_TIME_INVALID = 2;
+  localparam int FLAG_RESYNC = 3;
+  localparam int FLAG_NO_SPILL = 4;
+
+  // Data flag bits in the trailer
+  localparam int DATA_TRUNCATED = 0;
+  localparam int DATA_INCOMPLETE = 1;
+  localparam int DATA_EXPIRED = 2;
+  localparam int DATA_ECC = 3;
+  localparam int DATA_STATUS = 4;
+  localparam int DATA_FRAGMENT = 5;
+
+  // Sticky bits the model can prove
+  localparam int STICKY_MALFORMED = 0;
+  localparam int STICKY_NUMBER_JUMP = 1;
+  localparam int STICKY_RESYNC = 2;
+  localparam int STICKY_TRIGGER_LOST = 3;
+  localparam int STICKY_EVENT_DROPPED = 4;
+  localparam int STICKY_HIT_LOST = 5;
+  localparam int STICKY_EXPIRED = 9;
+  localparam int STICKY_TRUNCATED = 10;
+  localparam int STICKY_TIME_INVALID = 11;
+  localparam int STICKY_STATUS = 12;
+  localparam int STICKY_BITS = 13;
+
+  // IEEE CRC-32 of one word, eight bytes, least significant first
+  function automatic logic [31:0] crc32_word(logic [31:0] crc, logic [63:0] word);
+    for (int b = 0; b < 8; b++) begin
+      crc ^= {24'h0, word[8*b+:8]};
+      for (int i = 0; i < 8; i++) crc = crc[0] ? (crc >> 1) ^ 32'hedb8_8320 : crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  // One trigger as the model took it
+  class rbt_ref_trigger;
+    int unsigned        number;
+    int unsigned        event_type;
+    int unsigned        spill;
+    longint             time_tick;
+    longint             start;
+    int                 window;
+    int                 latency;
+    int                 hit_limit;
+    logic        [ 7:0] flags;
+    logic        [ 7:0] flags_either;
+    bit                 spill_time_known;
+    logic        [31:0] spill_time;
+    longint             cycle;
+    realtime            close_time;
+  endclass
+
+  // One event as seen on AXI4-Stream
+  class rbt_ref_event;
+    logic           [63:0] words      [$];
+    realtime               first_time;
+    longint                end_tick;
+    longint                end_cycle;
+    longint                ready_tick;
+    rbt_ref_trigger        trigger;
+  endclass
+
+  class rbt_ref_model;
+    rbt_ref_regs           regs;
+    rbt_ref_regs           regs_recent;
+    rbt_ref_regs           regs_prior;
+    rbt_ref_channel        channels              [NUM_CHANNELS];
+    ref_hit_t              store                 [  NUM_GROUPS] [$];
+
+    rbt_ref_trigger        pending               [           $];
+    rbt_ref_event          deferred              [           $];
+    rbt_ref_event          current;
+
+    // time base
+    longint                tick;
+    longint                cycle;
+    realtime               edge_time;
+    realtime               previous_core_time;
+    realtime               core_time;
+    realtime               fast_period;
+    int                    tag_history           [          16];
+    bit                    tag_known             [          16];
+    int                    previous_tag;
+
+    // reset state of both domains
+    bit                    fast_started;
+    bit                    core_started;
+    bit                    fast_in_reset;
+    bit                    fast_pin_high;
+    longint                fast_pin_tick;
+    bit                    core_in_reset;
+    longint                core_pin_cycle;
+    longint                core_release_cycle;
+    longint                fast_fall_tick;
+    longint                fast_release_tick;
+    longint                fast_release_cycle;
+    longint                core_fall_tick;
+    longint                incomplete_floor;
+
+    // timing receiver state
+    time_state_e           time_state;
+    longint                time_invalid_at;
+    resync_state_e         resync_state;
+    bit                    resync_active;
+    bit                    resync_exact;
+    bit                    no_spill;
+    bit                    spill_time_known;
+    longint                spill_cycle;
+    bit                    number_first;
+    int unsigned           number_expected;
+    longint                copy_cycle;
+    longint                status_change_cycle;
+    bit                    message_boundary;
+
+    // output stream state
+    bit                    presented;
+    realtime               presented_time;
+    bit                    held;
+    logic           [63:0] held_data;
+    logic                  held_last;
+    bit                    previous_lost;
+
+    // register state
+    rbt_ref_tally          triggers_tally;
+    rbt_ref_tally          malformed_tally;
+    rbt_ref_tally          jumps_tally;
+    rbt_ref_tally          resync_tally;
+    rbt_ref_tally          glitches;
+    rbt_ref_tally          dead_drops;
+    rbt_ref_tally          unpaired;
+    rbt_ref_tally          orphans;
+    longint                counters_cleared;
+    longint                counters_cleared_tick;
+    longint                lost_since_clear;
+    longint                dropped_since_clear;
+    longint                expired_since_clear;
+    longint                events_since_clear;
+    longint                truncated_since_clear;
+    longint                triggers_since_reset;
+    longint                sticky_cause          [ STICKY_BITS];
+    longint                sticky_learned        [ STICKY_BITS];
+    longint                sticky_cleared        [ STICKY_BITS];
+    bit             [ 1:0] irq_history;
+    bit             [ 1:0] busy_history;
+    longint                mask_change_cycle;
+    bit                    sticky_read;
+    logic           [31:0] sticky_read_value;
+
+    // options
+    bit                    allow_upsets;
+    bit                    verbose;
+    int                    trace_channel;
+
+    // results
+    int                    errors;
+    longint                events_checked;
+    longint                hits_checked;
+    longint                hits_soft;
+    longint                hits_missing;
+    longint                hits_extra;
+    longint                hits_duplicated;
+    longint                lost_events;
+    longint                dropped_events;
+    longint                loss_mask_events;
+    longint                loss_mask_hits;
+    longint                request_flag_events   [           8];
+    longint                data_flag_events      [           8];
+    longint                data_flag_hits        [           8];
+    longint                cut_events;
+    real                   latency_worst;
+    real                   latency_sum;
+    longint                latency_count;
+    longint                latency_over;
+
+    function new();
+      regs            = new();
+      regs_recent     = new();
+      regs_prior      = new();
+      triggers_tally  = new();
+      malformed_tally = new();
+      jumps_tally     = new();
+      resync_tally    = new();
+      glitches        = new();
+      dead_drops      = new();
+      unpaired        = new();
+      orphans         = new();
+      foreach (channels[c]) channels[c] = new(c, glitches, dead_drops, unpaired, orphans);
+      foreach (sticky_cause[b]) begin
+        sticky_cause[b]   = -FOREVER;
+        sticky_learned[b] = -FOREVER;
+        sticky_cleared[b] = -FOREVER;
+      end
+      time_state        = TIME_INVALID;
+      resync_state      = RESYNC_OK;
+      resync_exact      = 1'b1;
+      no_spill          = 1'b1;
+      number_first      = 1'b1;
+      incomplete_floor  = 0;
+      time_invalid_at   = FOREVER;
+      copy_cycle        = -FOREVER;
+      counters_cleared  = -FOREVER;
+      mask_change_cycle = -FOREVER;
+      void'($value$plusargs("rbt_allow_upsets=%d", allow_upsets));
+      void'($value$plusargs("rbt_checker_verbose=%d", verbose));
+      trace_channel = -1;
+      void'($value$plusargs("rbt_trace_channel=%d", trace_channel));
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("checker: %s", text);
+    endfunction
+
+    function void note(string text);
+      if (verbose) $display("%t checker: %s", $realtime, text);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Fast domain
+
+    // Start of fast period 'tick'; tag is the coarse tag shown in the period before
+    function void fast_edge(logic reset_n, logic [3:0] tag);
+      tick++;
+      if (tick > 1) fast_period = $realtime - edge_time;
+      edge_time = $realtime;
+
+      if (reset_n !== 1'b1) begin
+        if (!fast_in_reset) fast_reset_begin();
+        if (tick - fast_fall_tick > 6 && tag !== 4'd0)
+          fail($sformatf("coarse tag %0d during fast reset", tag));
+        previous_tag = 0;
+        tag_known[(tick-1)&15] = 1'b0;
+        return;
+      end
+
+      // out of reset at the first period whose coarse tag advances; the one before is C = 0
+      if (fast_in_reset) begin
+        if (tag === 4'd0) begin
+          if (tick - fast_pin_tick > 32) begin
+            fail("coarse_tag_o stays 0 long after the fast reset pin rose");
+            fast_pin_tick = tick;
+          end
+          if (!fast_pin_high) fast_pin_tick = tick;
+          fast_pin_high = 1'b1;
+          previous_tag = 0;
+          tag_history[(tick-1)&15] = 0;
+          tag_known[(tick-1)&15] = 1'b1;
+          return;
+        end
+        fast_reset_end();
+      end
+      if (!fast_started) return;
+
+      if ($isunknown(tag)) begin
+        fail("coarse_tag_o unknown");
+        return;
+      end
+      if (tag != ((previous_tag + 1) & 15))
+        fail($sformatf("coarse tag %0d follows %0d", tag, previous_tag));
+      previous_tag = tag;
+      tag_history[(tick-1)&15] = tag;
+      tag_known[(tick-1)&15] = 1'b1;
+    endfunction
+
+    function void fast_reset_begin();
+      fast_in_reset   = 1'b1;
+      fast_pin_high   = 1'b0;
+      fast_pin_tick   = FOREVER;
+      fast_started    = 1'b1;
+      fast_fall_tick  = tick;
+      incomplete_floor = FOREVER;
+      foreach (channels[c]) begin
+        if (channels[c].in_pulse)
+          channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, FOREVER);
+        else channels[c].open_soft(tick - SOFT_MARGIN, FOREVER);
+        channels[c].reset_fast();
+      end
+      foreach (tag_known[i]) tag_known[i] = 1'b0;
+
+      // the core learns of the reset a few cycles later
+      time_state       = TIME_EITHER;
+      time_invalid_at  = cycle + CROSS_CYCLES;
+      resync_active    = 1'b0;
+      resync_state     = RESYNC_EITHER;
+      resync_exact     = 1'b0;
+      spill_time_known = 1'b0;
+      if (core_started && !core_in_reset) mark_sticky(STICKY_TIME_INVALID, cycle + CROSS_CYCLES);
+      note("fast reset");
+    endfunction
+
+    function void fast_reset_end();
+      fast_in_reset      = 1'b0;
+      fast_release_tick  = tick;
+      fast_release_cycle = cycle;
+      incomplete_floor   = tick + FLOOR_MARGIN;
+      foreach (channels[c]) channels[c].end_zone(tick + SOFT_ZONE);
+      note("fast reset released");
+    endfunction
+
+    // One snapshot sampled at this edge
+    function void snapshot(int channel, snapshot_t taps, logic [3:0] capture_tag);
+      longint period;
+      int timeout;
+
+      if (fast_in_reset || !fast_started) return;
+      if ($isunknown(taps) || $isunknown(capture_tag)) begin
+        fail($sformatf("channel %0d snapshot unknown", channel));
+        return;
+      end
+
+      // find the period one to eight cycles back that showed this tag
+      period = -1;
+      for (int delay = 1; delay <= MAX_TAP_DELAY; delay++) begin
+        longint candidate = tick - 1 - delay;
+        if (candidate >= 0 && tag_known[candidate&15] && tag_history[candidate&15] == capture_tag) begin
+          period = candidate;
+          break;
+        end
+      end
+      if (period < 0) begin
+        if (tick - fast_release_tick > 12)
+          fail($sformatf(
+               "channel %0d tap_cycle %0d is not 1 to 8 periods back", channel, capture_tag));
+        return;
+      end
+
+      timeout = regs.active.orphan_timeout;
+      channels[channel].stamp = cycle;
+      if (channel == trace_channel)
+        $display(
+            "checker: channel %0d period %0d (tick %0d) taps %b level %0d",
+            channel,
+            period,
+            tick,
+            taps,
+            channels[channel].level
+        );
+      channels[channel].snapshot(period, taps, regs.chan_active[channel], timeout);
+      take_hits(channel);
+    endfunction
+
+    function void take_hits(int channel);
+      int group;
+      int place;
+      ref_hit_t hit;
+
+      group = channel / GROUP_CHANNELS;
+      while (channels[channel].out.size() > 0) begin
+        hit   = channels[channel].out.pop_front();
+        place = store[group].size();
+        while (place > 0 && hit_before(hit, store[group][place-1])) place--;
+        store[group].insert(place, hit);
+      end
+    endfunction
+
+    static function bit hit_before(ref_hit_t a, ref_hit_t b);
+      if (a.key != b.key) return a.key < b.key;
+      if (a.pos != b.pos) return a.pos < b.pos;
+      return a.channel < b.channel;
+    endfunction
+
+    // Decide pulses that can no longer change
+    function void resolve();
+      foreach (channels[c]) begin
+        if (channels[c].in_pulse && !channels[c].decided) begin
+          channels[c].stamp = cycle;
+          channels[c].resolve(tick - SETTLE_TICKS);
+          take_hits(c);
+        end
+      end
+    endfunction
+
+    // End of a fast edge: compare what is ready, drop what no window can reach
+    function void settle();
+      if ((tick & 7) == 0) resolve();
+      while (deferred.size() > 0 && deferred[0].ready_tick <= tick) begin
+        resolve();
+        compare(deferred.pop_front());
+      end
+      if ((tick & 1023) == 0) prune();
+    endfunction
+
+    function void prune();
+      longint floor;
+      floor = tick - LATENCY_REACH;
+      foreach (pending[i]) if (pending[i].start < floor) floor = pending[i].start;
+      foreach (deferred[i])
+      if (deferred[i].trigger.start < floor) floor = deferred[i].trigger.start;
+      foreach (store[g])
+      while (store[g].size() > 0 && store[g][0].key < floor) void'(store[g].pop_front());
+      foreach (channels[c]) channels[c].prune_soft(floor);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Core domain
+
+    // Start of a core cycle; returns 1 when the core takes transfers
+    function bit core_edge(logic reset_n, logic ready);
+      cycle++;
+      previous_core_time = core_time;
+      core_time = $realtime;
+      message_boundary = 1'b0;
+      regs_prior  = regs_recent;
+      regs_recent = new regs;
+      if (reset_n !== 1'b1) begin
+        if (!core_in_reset) core_reset_begin();
+        core_pin_cycle = FOREVER;
+        return 1'b0;
+      end
+
+      // the core takes transfers from the first edge with pready_o high after the pin rose
+      if (core_in_reset) begin
+        if (core_pin_cycle == FOREVER) core_pin_cycle = cycle;
+        if (ready !== 1'b1) begin
+          if (cycle - core_pin_cycle > 32) begin
+            fail("pready_o still low 32 core cycles after the core reset pin rose");
+            core_pin_cycle = cycle;
+          end
+          return 1'b0;
+        end
+        core_reset_end();
+      end
+      if (!core_started) return 1'b0;
+      if (time_state == TIME_EITHER && cycle >= time_invalid_at) begin
+        time_state      = TIME_INVALID;
+        time_invalid_at = FOREVER;
+      end
+      return 1'b1;
+    endfunction
+
+    function void core_reset_begin();
+      core_in_reset  = 1'b1;
+      core_fall_tick = tick;
+
+      // compare what was seen, then drop everything the reset empties
+      resolve();
+      foreach (channels[c])
+      if (channels[c].in_pulse) channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, FOREVER);
+      while (deferred.size() > 0) compare(deferred.pop_front());
+      if (current != null) cut_events++;
+      current   = null;
+      held      = 1'b0;
+      presented = 1'b0;
+      if (core_started) note($sformatf("core reset drops %0d pending events", pending.size()));
+      pending.delete();
+      foreach (store[g]) store[g].delete();
+      apply_copy(1'b1);
+    endfunction
+
+    function void core_reset_end();
+      core_in_reset = 1'b0;
+      core_started  = 1'b1;
+      core_release_cycle = cycle;
+      if (tick + FLOOR_MARGIN > incomplete_floor) incomplete_floor = tick + FLOOR_MARGIN;
+      foreach (channels[c]) begin
+        channels[c].end_zone(tick + SOFT_ZONE);
+        channels[c].add_soft(core_fall_tick - SOFT_MARGIN, tick + SOFT_ZONE);
+      end
+
+      if (time_state == TIME_VALID) time_state = TIME_EITHER;
+      resync_active    = 1'b0;
+      resync_state     = RESYNC_OK;
+      resync_exact     = 1'b1;
+      no_spill         = 1'b1;
+      spill_time_known = 1'b0;
+      number_first     = 1'b1;
+      previous_lost    = 1'b0;
+      triggers_tally.clear(cycle);
+      malformed_tally.clear(cycle);
+      jumps_tally.clear(cycle);
+      resync_tally.clear(cycle);
+      glitches.clear(cycle);
+      dead_drops.clear(cycle);
+      unpaired.clear(cycle);
+      orphans.clear(cycle);
+      counters_cleared      = cycle;
+      counters_cleared_tick = tick;
+      lost_since_clear      = 0;
+      dropped_since_clear   = 0;
+      expired_since_clear   = 0;
+      events_since_clear    = 0;
+      truncated_since_clear = 0;
+      triggers_since_reset  = 0;
+      foreach (sticky_cause[b]) begin
+        sticky_cause[b]   = -FOREVER;
+        sticky_cleared[b] = cycle;
+      end
+      mask_change_cycle = cycle;
+      copy_cycle        = cycle;
+      note("core reset released");
+    endfunction
+
+    // Copy shadow to active, or reset both, and mark the keys the change makes uncertain
+    function void apply_copy(bit reset_values);
+      chan_cfg_reg_t previous_cfg[NUM_CHANNELS];
+      global_cfg_t   old;
+
+      previous_cfg = regs.chan_active;
+      old    = regs.active;
+      if (reset_values) regs.reset();
+      else regs.copy();
+      copy_cycle = cycle;
+      foreach (channels[c]) begin
+        if (previous_cfg[c] != regs.chan_active[c]) begin
+          if (channels[c].in_pulse && channels[c].rise_tick < tick)
+            channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, tick + SOFT_ZONE);
+          else channels[c].open_soft(tick - SOFT_MARGIN, tick + SOFT_ZONE);
+        end
+      end
+      if (old.orphan_timeout != regs.active.orphan_timeout) begin
+        foreach (channels[c])
+        channels[c].open_soft(tick - ORPHAN_REACH - SOFT_MARGIN, tick + SOFT_MARGIN);
+      end
+      if (regs.active.latency > old.latency && tick - longint'(old.latency) + FLOOR_MARGIN > incomplete_floor)
+        incomplete_floor = tick - longint'(old.latency) + FLOOR_MARGIN;
+    endfunction
+
+    function void mark_sticky(int bit_index, longint cause);
+      if (cause > sticky_cause[bit_index]) begin
+        sticky_cause[bit_index]   = cause;
+        sticky_learned[bit_index] = cycle;
+      end
+    endfunction
+
+    // Spill time of a message sampled now
+    function logic [31:0] spill_time_now();
+      return 32'(2 * (cycle - spill_cycle));
+    endfunction
+
+    function bit resync_pass(logic [31:0] spill_time, logic [15:0] ref_tick, logic [15:0] offset);
+      return ref_tick == 16'(spill_time[19:4] - offset);
+    endfunction
+
+    // One timing message taken at this core edge
+    function void timing(logic [63:0] message);
+      timing_msg_t msg;
+      logic [31:0] spill_time;
+      bit pass;
+      bit pass_old;
+      resync_state_e resync_before;
+      rbt_ref_trigger trigger;
+      global_cfg_t old;
+
+      if ($isunknown(message)) begin
+        fail("timing message unknown while valid");
+        return;
+      end
+      msg = timing_msg_t'(message);
+      if (!$onehot(msg.kind)) begin
+        malformed_tally.add(cycle);
+        mark_sticky(STICKY_MALFORMED, cycle);
+        note("malformed message");
+        return;
+      end
+
+      // begin-of-spill: new spill, configuration copy, checks restart
+      if (msg.kind == MSG_BOS) begin
+        old = regs.active;
+        apply_copy(1'b0);
+        regs.spill_open     = 1'b1;
+        status_change_cycle = cycle;
+        message_boundary    = 1'b1;
+        spill_cycle         = cycle;
+        number_first        = 1'b1;
+        no_spill            = 1'b0;
+        if (fast_in_reset || time_invalid_at != FOREVER || cycle < fast_release_cycle + CROSS_CYCLES) begin
+          time_state       = TIME_EITHER;
+          spill_time_known = 1'b0;
+        end else begin
+          time_state       = TIME_VALID;
+          spill_time_known = 1'b1;
+        end
+        time_invalid_at = FOREVER;
+        resync_active   = 1'b1;
+        pass            = resync_pass(0, msg.ref_tick, regs.active.resync_offset);
+        pass_old        = resync_pass(0, msg.ref_tick, old.resync_offset);
+        if (pass != pass_old) begin
+          resync_state = RESYNC_EITHER;
+          resync_exact = 1'b0;
+        end else resync_result(pass);
+        note($sformatf("begin-of-spill %0d", msg.spill_num));
+        return;
+      end
+
+      spill_time = spill_time_now();
+      resync_before = resync_state;
+      if (resync_active) begin
+        if (spill_time_known)
+          resync_result(resync_pass(spill_time, msg.ref_tick, regs.active.resync_offset));
+        else begin
+          resync_state = RESYNC_EITHER;
+          resync_exact = 1'b0;
+        end
+      end
+
+      if (msg.kind == MSG_EOS) begin
+        regs.spill_open     = 1'b0;
+        status_change_cycle = cycle;
+        message_boundary    = 1'b1;
+        note("end-of-spill");
+        return;
+      end
+
+      // trigger
+      triggers_tally.add(cycle);
+      triggers_since_reset++;
+      trigger            = new();
+      trigger.number     = msg.event_num;
+      trigger.event_type = msg.event_type;
+      trigger.spill      = msg.spill_num;
+      trigger.time_tick  = tick;
+      trigger.latency    = regs.active.latency;
+      trigger.window     = regs.active.window;
+      trigger.hit_limit  = regs.active.hit_limit;
+      trigger.start      = tick - trigger.latency;
+      trigger.cycle      = cycle;
+      trigger.close_time = $realtime;
+      if (trigger.window > trigger.latency)
+        trigger.close_time += (trigger.window - trigger.latency) * fast_period;
+      trigger.flags        = '0;
+      trigger.flags_either = '0;
+
+      if (!number_first && msg.event_num != number_expected) begin
+        trigger.flags[FLAG_NUMBER_JUMP] = 1'b1;
+        jumps_tally.add(cycle);
+        mark_sticky(STICKY_NUMBER_JUMP, cycle);
+      end
+      number_first    = 1'b0;
+      number_expected = (msg.event_num + 1) & 24'hff_ffff;
+
+      case (time_state)
+        TIME_INVALID: trigger.flags[FLAG_TIME_INVALID] = 1'b1;
+        TIME_EITHER: trigger.flags_either[FLAG_TIME_INVALID] = 1'b1;
+        default: ;
+      endcase
+      case (resync_before)
+        RESYNC_BAD: begin
+          trigger.flags[FLAG_RESYNC] = 1'b1;
+          if (resync_state != RESYNC_BAD) trigger.flags_either[FLAG_RESYNC] = 1'b1;
+        end
+        RESYNC_EITHER: trigger.flags_either[FLAG_RESYNC] = 1'b1;
+        default: ;
+      endcase
+      note($sformatf("trigger %0d taken", msg.event_num));
+      trigger.flags[FLAG_NO_SPILL] = no_spill;
+      trigger.spill_time_known     = spill_time_known;
+      trigger.spill_time           = spill_time;
+      pending.push_back(trigger);
+    endfunction
+
+    function void resync_result(bit pass);
+      if (pass) resync_state = RESYNC_OK;
+      else begin
+        resync_state = RESYNC_BAD;
+        resync_tally.add(cycle);
+        if (resync_exact) mark_sticky(STICKY_RESYNC, cycle);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // APB
+
+    // One completed access phase
+    function void apb(logic write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strobe,
+                      logic [31:0] rdata, logic slverr);
+      bit expected_error;
+      bit apply;
+      bit clear_counters;
+      logic [31:0] sticky_clear;
+      rbt_ref_regs saved;
+      bit either;
+      ref_read_t expected;
+      int index;
+      reg_class_e kind;
+
+      if ($isunknown({write, addr}) || (write && $isunknown({wdata, strobe}))) begin
+        fail("APB request unknown");
+        return;
+      end
+      if ($isunknown(slverr)) begin
+        fail($sformatf("pslverr unknown at 0x%03h", addr));
+        return;
+      end
+      kind = rbt_ref_regs::classify(addr, index);
+
+      if (write) begin
+        saved = new regs;
+        expected_error =
+            regs.write(addr, wdata, strobe, apply, clear_counters, sticky_clear, either);
+
+        // APPLY in the cycle of a spill boundary may go either way
+        if (kind == REG_CTRL && message_boundary && (wdata[CTRL_APPLY] && strobe[0])) begin
+          expected_error = slverr;
+          apply = !slverr;
+          if (!slverr) clear_counters = wdata[CTRL_CLEAR_COUNTERS] && strobe[0];
+        end else if (either) begin
+          expected_error = slverr;
+        end else if (slverr != expected_error) begin
+          fail($sformatf(
+               "APB write 0x%03h data 0x%08h strobe %b: pslverr expected %0d, seen %0d",
+               addr,
+               wdata,
+               strobe,
+               expected_error,
+               slverr
+               ));
+        end
+        if (slverr) begin
+          regs = saved;
+          return;
+        end
+        if (kind == REG_GLOBAL || kind == REG_CHAN_CFG) status_change_cycle = cycle;
+        if (kind == REG_IRQ_MASK) mask_change_cycle = cycle;
+        if (apply) begin
+          apply_copy(1'b0);
+          status_change_cycle = cycle;
+          note("APPLY");
+        end
+        if (clear_counters) clear_tallies();
+        for (int b = 0; b < STICKY_BITS; b++) if (sticky_clear[b]) sticky_cleared[b] = cycle;
+        return;
+      end
+
+      // read, against the registers as they stood in the setup cycle
+      expected = regs_prior.read(addr);
+      if (slverr != expected.error) begin
+        fail($sformatf(
+             "APB read 0x%03h: pslverr expected %0d, seen %0d", addr, expected.error, slverr));
+        return;
+      end
+      if (slverr) return;
+      if ($isunknown(rdata)) begin
+        fail($sformatf("APB read 0x%03h: data unknown", addr));
+        return;
+      end
+      if (expected.known) begin
+        if ((rdata & expected.mask) != (expected.value & expected.mask))
+          fail($sformatf(
+               "APB read 0x%03h: expected 0x%08h, seen 0x%08h", addr, expected.value, rdata));
+        return;
+      end
+      case (kind)
+        REG_STATUS: check_status(rdata);
+        REG_STICKY: begin
+          check_sticky(rdata);
+          sticky_read       = 1'b1;
+          sticky_read_value = rdata;
+        end
+        REG_COUNTER: check_counter(index, rdata);
+        default: ;
+      endcase
+    endfunction
+
+    function void clear_tallies();
+      triggers_tally.clear(cycle);
+      malformed_tally.clear(cycle);
+      jumps_tally.clear(cycle);
+      resync_tally.clear(cycle);
+      glitches.clear(cycle);
+      dead_drops.clear(cycle);
+      unpaired.clear(cycle);
+      orphans.clear(cycle);
+      if (resync_state != RESYNC_EITHER) resync_exact = 1'b1;
+      counters_cleared      = cycle;
+      counters_cleared_tick = tick;
+      lost_since_clear      = 0;
+      dropped_since_clear   = 0;
+      expired_since_clear   = 0;
+      events_since_clear    = 0;
+      truncated_since_clear = 0;
+    endfunction
+
+    function void check_status(logic [31:0] value);
+      status_reg_t status;
+      status = status_reg_t'(value);
+      if (status.reserved != 0) fail($sformatf("STATUS reserved bits 0x%08h", value));
+      if (cycle - status_change_cycle > 2) begin
+        if (status.spill_open != regs.spill_open)
+          fail($sformatf(
+               "STATUS.spill_open expected %0d, seen %0d", regs.spill_open, status.spill_open));
+        if (status.shadow_pending != regs.shadow_pending)
+          fail($sformatf(
+               "STATUS.shadow_pending expected %0d, seen %0d",
+               regs.shadow_pending,
+               status.shadow_pending
+               ));
+      end
+      if (time_state != TIME_EITHER && cycle - status_change_cycle > 2 && status.time_valid != (time_state == TIME_VALID))
+        fail($sformatf(
+             "STATUS.time_valid expected %0d, seen %0d", time_state == TIME_VALID, status.time_valid
+             ));
+      if (busy_history != 2'b01 && busy_history != 2'b10 && status.busy != busy_history[0])
+        fail($sformatf("STATUS.busy %0d while busy_o is %0d", status.busy, busy_history[0]));
+      if (irq_history != 2'b01 && irq_history != 2'b10 && status.irq != irq_history[0])
+        fail($sformatf("STATUS.irq %0d while irq_o is %0d", status.irq, irq_history[0]));
+    endfunction
+
+    // Bits proven set since their last clear
+    function logic [31:0] sticky_required();
+      logic [31:0] required;
+      required = '0;
+      for (int b = 0; b < STICKY_BITS; b++) begin
+        if (sticky_cause[b] > sticky_cleared[b] + 2 && cycle >= sticky_learned[b] + READ_SETTLE &&
+            cycle >= sticky_cause[b] + READ_SETTLE)
+          required[b] = 1'b1;
+      end
+      return required;
+    endfunction
+
+    function void check_sticky(logic [31:0] value);
+      logic [31:0] required;
+      required = sticky_required();
+      if (value[31:STICKY_BITS] != 0) fail($sformatf("STICKY reserved bits 0x%08h", value));
+      if ((value & required) != required)
+        fail($sformatf("STICKY expected bits 0x%04h set, seen 0x%08h", required, value));
+    endfunction
+
+    function void check_range(string name, logic [31:0] value, longint low, longint high);
+      if (value < low || value > high)
+        fail($sformatf("counter %s: expected %0d to %0d, seen %0d", name, low, high, value));
+    endfunction
+
+    function void check_counter(int index, logic [31:0] value);
+      longint low;
+      longint high;
+      longint pending_pulses;
+      bit uncertain;
+
+      pending_pulses = 0;
+      uncertain = 1'b0;
+      foreach (channels[c]) begin
+        if (channels[c].in_pulse && !channels[c].decided) pending_pulses++;
+        if (channels[c].soft_since(counters_cleared_tick)) uncertain = 1'b1;
+      end
+      case (index)
+        CNT_TRIGGERS: begin
+          triggers_tally.bounds(cycle, READ_SETTLE, low, high);
+          check_range("TRIGGERS", value, low, high);
+        end
+        CNT_MALFORMED: begin
+          malformed_tally.bounds(cycle, READ_SETTLE, low, high);
+          check_range("MALFORMED", value, low, high);
+        end
+        CNT_NUMBER_JUMPS: begin
+          jumps_tally.bounds(cycle, READ_SETTLE, low, high);
+          check_range("NUMBER_JUMPS", value, low, high);
+        end
+        CNT_RESYNC_ERRORS: begin
+          if (resync_exact) begin
+            resync_tally.bounds(cycle, READ_SETTLE, low, high);
+            check_range("RESYNC_ERRORS", value, low, high);
+          end
+        end
+        CNT_LOST_TRIGGERS: check_range("LOST_TRIGGERS", value, lost_since_clear, 64'hffff_ffff);
+        CNT_DROPPED_EVENTS:
+        check_range("DROPPED_EVENTS", value, dropped_since_clear, 64'hffff_ffff);
+        CNT_EXPIRED: check_range("EXPIRED", value, expired_since_clear, 64'hffff_ffff);
+        CNT_EVENTS: check_range("EVENTS", value, events_since_clear, triggers_since_reset);
+        CNT_TRUNCATED: check_range("TRUNCATED", value, truncated_since_clear, 64'hffff_ffff);
+        CNT_GLITCHES, CNT_DEAD_TIME_DROPS, CNT_UNPAIRED_TRAILING, CNT_ORPHANS: begin
+          if (uncertain) return;
+          case (index)
+            CNT_GLITCHES: glitches.bounds(cycle, 4 * READ_SETTLE, low, high);
+            CNT_DEAD_TIME_DROPS: dead_drops.bounds(cycle, 4 * READ_SETTLE, low, high);
+            CNT_UNPAIRED_TRAILING: unpaired.bounds(cycle, 4 * READ_SETTLE, low, high);
+            default: orphans.bounds(cycle, 4 * READ_SETTLE, low, high);
+          endcase
+          check_range($sformatf("%0d", index), value, low, high + pending_pulses);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Level history, also kept while the core is in reset
+    function void track_levels(logic busy, logic irq);
+      busy_history = {busy_history[0], busy === 1'b1};
+      irq_history  = {irq_history[0], irq === 1'b1};
+    endfunction
+
+    // Level outputs, sampled each core cycle
+    function void levels(logic busy, logic irq);
+      logic [31:0] required;
+      if ($isunknown({busy, irq})) begin
+        fail("busy_o or irq_o unknown");
+        return;
+      end
+      track_levels(busy, irq);
+
+      // irq_o follows the sticky bits one cycle late, and a STICKY read shows that cycle
+      if (sticky_read && cycle - mask_change_cycle > 4 &&
+          irq != |(sticky_read_value[STICKY_BITS-1:0] & regs.irq_mask[STICKY_BITS-1:0]))
+        fail($sformatf("irq_o %0d after STICKY read 0x%04h with IRQ_MASK 0x%04h", irq,
+                       sticky_read_value, regs.irq_mask));
+      sticky_read = 1'b0;
+
+      // busy_o is high for two cycles after a core reset ends
+      if (cycle - core_release_cycle < 2 && !busy)
+        fail($sformatf("busy_o low %0d cycles after the core reset ended",
+                       cycle - core_release_cycle));
+      if (cycle - mask_change_cycle > 4) begin
+        required = sticky_required() & regs.irq_mask;
+        if (regs.irq_mask[STICKY_BITS-1:0] == 0 && irq) fail("irq_o high with IRQ_MASK zero");
+        if (required != 0 && !irq)
+          fail($sformatf("irq_o low with sticky bits 0x%04h set and enabled", required));
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // AXI4-Stream
+
+    // Output port sampled at a core edge
+    function void stream(logic valid, logic ready, logic [63:0] data, logic last);
+      if ($isunknown(valid)) begin
+        fail("m_axis_tvalid_o unknown");
+        return;
+      end
+
+      // a valid word stays until taken
+      if (held) begin
+        if (!valid) fail("m_axis_tvalid_o dropped before ready");
+        else if (data !== held_data || last !== held_last)
+          fail("m_axis_tdata_o changed while stalled");
+      end
+      if (valid && !presented) begin
+        presented      = 1'b1;
+        presented_time = previous_core_time;
+      end
+      held      = valid && ready !== 1'b1;
+      held_data = data;
+      held_last = last;
+      if (!(valid && ready === 1'b1)) return;
+      if ($isunknown({data, last})) begin
+        fail("m_axis_tdata_o or tlast unknown on a transfer");
+        presented = 1'b0;
+        return;
+      end
+      word(data, last);
+      presented = 1'b0;
+    endfunction
+
+    function void word(logic [63:0] data, logic last);
+      logic [3:0] tag;
+      tag = data[63:60];
+
+      if (tag == TAG_HEADER0) begin
+        if (current != null) begin
+          fail($sformatf(
+               "event %0d cut by a new header without its trailer", current.words[0][53:30]));
+          cut_events++;
+        end
+        current            = new();
+        current.first_time = presented_time;
+      end else if (current == null) begin
+        fail($sformatf("word 0x%016h outside an event", data));
+        return;
+      end
+      current.words.push_back(data);
+
+      if (tag == TAG_TRAILER) begin
+        if (!last) fail($sformatf("event %0d: trailer without tlast", current.words[0][53:30]));
+        current.end_tick  = tick;
+        current.end_cycle = cycle;
+        event_done(current);
+        current = null;
+        return;
+      end
+      if (last) fail($sformatf("tlast on a word with tag 0x%h", tag));
+      if (current.words.size() == 2 && tag != TAG_HEADER1)
+        fail($sformatf("second word of an event has tag 0x%h", tag));
+      if (current.words.size() > 2 && tag != TAG_HIT)
+        fail($sformatf("word with tag 0x%h among hits", tag));
+    endfunction
+
+    // Structure, CRC and header checks of a whole event
+    function void event_done(rbt_ref_event seen);
+      header0_word_t header0;
+      header1_word_t header1;
+      trailer_word_t trailer;
+      logic [31:0] crc;
+      int size;
+      rbt_ref_trigger trigger;
+      real latency;
+      bit after_clear;
+
+      size    = seen.words.size();
+      header0 = header0_word_t'(seen.words[0]);
+      header1 = header1_word_t'(seen.words[1]);
+      trailer = trailer_word_t'(seen.words[size-1]);
+      if (size < 3 || header1.tag != TAG_HEADER1) begin
+        fail($sformatf("event %0d: %0d words, too short", header0.event_num, size));
+        return;
+      end
+
+      // structure and integrity
+      if (trailer.word_count != size)
+        fail($sformatf(
+             "event %0d: word count expected %0d, seen %0d",
+             header0.event_num,
+             size,
+             trailer.word_count
+             ));
+      crc = 32'hffff_ffff;
+      for (int i = 0; i < size - 1; i++) crc = crc32_word(crc, seen.words[i]);
+      crc = crc32_word(crc, {seen.words[size-1][63:32], 32'h0}) ^ 32'hffff_ffff;
+      if (trailer.crc != crc)
+        fail($sformatf(
+             "event %0d: CRC expected 0x%08h, seen 0x%08h", header0.event_num, crc, trailer.crc));
+      if (header0.frame || header0.reserved != 0 || header1.reserved != 0 || header1.flags[7:5] != 0 ||
+          trailer.flags[7:6] != 0)
+        fail($sformatf("event %0d: reserved or unbuilt field set", header0.event_num));
+      for (int i = 2; i < size - 1; i++) begin
+        if (seen.words[i][50:39] != 0)
+          fail($sformatf("event %0d: hit %0d reserved bits set", header0.event_num, i - 2));
+      end
+
+      // flags seen
+      for (int b = 0; b < 8; b++) begin
+        if (header1.flags[b]) request_flag_events[b]++;
+        if (trailer.flags[b]) data_flag_events[b]++;
+      end
+      if (trailer.loss_mask != 0) loss_mask_events++;
+
+      note($sformatf("event %0d: %0d words, request flags 0x%02h, data flags 0x%02h",
+                     header0.event_num, size, header1.flags, trailer.flags));
+      trigger = match(header0, header1.flags[FLAG_LOST]);
+      if (trigger == null) return;
+      seen.trigger = trigger;
+      after_clear  = trigger.cycle > counters_cleared + READ_SETTLE;
+      if (after_clear) events_since_clear++;
+
+      // header against the trigger; a lost run only takes triggers whose flags match its own
+      for (int b = FLAG_NUMBER_JUMP; b <= FLAG_NO_SPILL; b++) begin
+        if (!trigger.flags_either[b] && header1.flags[b] != trigger.flags[b])
+          fail($sformatf(
+               "event %0d%s: request flag %0d expected %0d, seen %0d",
+               header0.event_num,
+               header1.flags[FLAG_LOST] ? " (lost)" : "",
+               b,
+               trigger.flags[b],
+               header1.flags[b]
+               ));
+      end
+      if (header1.flags[FLAG_LOST]) begin
+        lost_events++;
+        if (after_clear) lost_since_clear++;
+        mark_sticky(STICKY_TRIGGER_LOST, trigger.cycle);
+        if (header0.window_len != 0 || header1.spill_time != 0)
+          fail($sformatf(
+               "event %0d: lost event with window %0d and spill time %0d",
+               header0.event_num,
+               header0.window_len,
+               header1.spill_time
+               ));
+      end else begin
+        if (header0.window_len != trigger.window)
+          fail($sformatf(
+               "event %0d: window expected %0d, seen %0d",
+               header0.event_num,
+               trigger.window,
+               header0.window_len
+               ));
+        if (trigger.spill_time_known && !header1.flags[FLAG_TIME_INVALID] && header1.spill_time != trigger.spill_time)
+          fail($sformatf(
+               "event %0d: spill time expected %0d, seen %0d",
+               header0.event_num,
+               trigger.spill_time,
+               header1.spill_time
+               ));
+        if (!header1.flags[FLAG_TIME_INVALID]) begin
+          latency = (seen.first_time - trigger.close_time) / fast_period * FAST_PERIOD_NS;
+          if (latency < 0) latency = 0;
+          if (latency > latency_worst) latency_worst = latency;
+          if (latency > LATENCY_TARGET_NS) latency_over++;
+          latency_sum += latency;
+          latency_count++;
+        end
+      end
+      previous_lost = header1.flags[FLAG_LOST];
+
+      if (trailer.flags[DATA_TRUNCATED]) begin
+        if (after_clear) truncated_since_clear++;
+        mark_sticky(STICKY_TRUNCATED, trigger.cycle);
+      end
+      if (trailer.flags[DATA_EXPIRED]) begin
+        if (after_clear) expired_since_clear++;
+        mark_sticky(STICKY_EXPIRED, trigger.cycle);
+      end
+      if (trailer.flags[DATA_STATUS] || trailer.flags[DATA_FRAGMENT])
+        mark_sticky(STICKY_STATUS, trigger.cycle);
+      if (trailer.loss_mask != 0)
+        mark_sticky(STICKY_HIT_LOST, trigger.cycle - (trigger.latency + FLOOR_MARGIN) / 2);
+
+      // hits wait until every pulse keyed in the window is decided
+      if (header1.flags[FLAG_LOST] || header1.flags[FLAG_TIME_INVALID]) seen.ready_tick = tick;
+      else seen.ready_tick = trigger.start + trigger.window + DECIDE_TICKS;
+      deferred.push_back(seen);
+    endfunction
+
+    // Find the trigger of a seen event; triggers skipped on the way were dropped
+    function rbt_ref_trigger match(header0_word_t header0, bit lost);
+      int found;
+      rbt_ref_trigger trigger;
+
+      found = -1;
+      foreach (pending[i]) begin
+        if (pending[i].number == header0.event_num && pending[i].event_type == header0.event_type &&
+            pending[i].spill == header0.spill_num) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        if (pending.size() == 0)
+          fail($sformatf(
+               "event %0d type %0d spill %0d: no trigger outstanding",
+               header0.event_num,
+               header0.event_type,
+               header0.spill_num
+               ));
+        else
+          fail($sformatf(
+               "event %0d type %0d spill %0d: expected event %0d",
+               header0.event_num,
+               header0.event_type,
+               header0.spill_num,
+               pending[0].number
+               ));
+        return null;
+      end
+      for (int i = 0; i < found; i++) begin
+        trigger = pending.pop_front();
+        dropped_events++;
+        if (trigger.cycle > counters_cleared + READ_SETTLE) dropped_since_clear++;
+        mark_sticky(STICKY_EVENT_DROPPED, trigger.cycle);
+        if (!previous_lost && !lost)
+          fail($sformatf(
+               "event %0d missing before event %0d, with no lost run next to it",
+               trigger.number,
+               header0.event_num
+               ));
+      end
+      return pending.pop_front();
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Hit comparison
+
+    function bit soft_key(int channel, longint key);
+      return channels[channel].is_soft(key);
+    endfunction
+
+    function void compare(rbt_ref_event seen);
+      header1_word_t header1;
+      trailer_word_t trailer;
+      rbt_ref_trigger trigger;
+      ref_hit_t expected[$];
+      bit matched[$];
+      int index_of[longint];
+      int seen_count;
+      int last_order;
+      longint identity;
+      longint previous_order;
+      longint order;
+      bit allow_any;
+      bit truncated_ok;
+      int number;
+      int lo;
+      int hi;
+
+      trigger = seen.trigger;
+      header1 = header1_word_t'(seen.words[1]);
+      trailer = trailer_word_t'(seen.words[seen.words.size()-1]);
+      number  = trigger.number;
+      events_checked++;
+      seen_count = seen.words.size() - 3;
+
+      // flags that need a cause
+      if (trailer.flags[DATA_INCOMPLETE] && trigger.start >= incomplete_floor && !header1.flags[FLAG_LOST])
+        fail($sformatf(
+             "event %0d: incomplete, window start tick %0d (trigger %0d) not behind tick %0d of the last reset or latency increase",
+             number,
+             trigger.start,
+             trigger.time_tick,
+             incomplete_floor - FLOOR_MARGIN
+             ));
+      if (trailer.flags[DATA_EXPIRED] && seen.end_tick - trigger.start <= EXPIRY)
+        fail($sformatf(
+             "event %0d: expired %0d ticks after its window start",
+             number,
+             seen.end_tick - trigger.start
+             ));
+      if (!allow_upsets && (trailer.flags[DATA_ECC] || trailer.flags[DATA_STATUS] || trailer.flags[DATA_FRAGMENT]))
+        fail($sformatf(
+             "event %0d: data flags 0x%02h without an injected upset", number, trailer.flags));
+      if (seen_count > trigger.hit_limit)
+        fail($sformatf(
+             "event %0d: %0d hits over the hit limit %0d", number, seen_count, trigger.hit_limit));
+
+      // lost and time-invalid events carry no hits
+      if (header1.flags[FLAG_LOST] || header1.flags[FLAG_TIME_INVALID]) begin
+        if (seen_count != 0)
+          fail($sformatf(
+               "event %0d: %0d hits in a %s event",
+               number,
+               seen_count,
+               header1.flags[FLAG_LOST] ? "lost" : "time-invalid"
+               ));
+        return;
+      end
+
+      // expected hits of the window, in group, key and channel order
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        lo = 0;
+        hi = store[g].size();
+        while (lo < hi) begin
+          int mid = (lo + hi) / 2;
+          if (store[g][mid].key < trigger.start) lo = mid + 1;
+          else hi = mid;
+        end
+        for (
+            int i = lo; i < store[g].size() && store[g][i].key < trigger.start + trigger.window; i++
+        ) begin
+          index_of[identity_of(store[g][i].key-trigger.start, store[g][i].pos, store[g][i].channel)]
+              = expected.size();
+          expected.push_back(store[g][i]);
+          matched.push_back(1'b0);
+        end
+      end
+
+      // seen hits: order, identity, fields
+      previous_order = -1;
+      last_order     = -1;
+      for (int i = 0; i < seen_count; i++) begin
+        hit_word_t hit;
+        longint key;
+        int pos;
+        int at;
+
+        hit      = hit_word_t'(seen.words[i+2]);
+        pos      = hit.fine >> 4;
+        key      = trigger.start + hit.rel_coarse;
+        identity = identity_of(hit.rel_coarse, pos, hit.channel);
+        order    = (longint'(hit.channel / GROUP_CHANNELS) << 40) | identity;
+        hits_checked++;
+        if (order <= previous_order)
+          fail($sformatf(
+               "event %0d: hit %0d (channel %0d, time %0d) out of order",
+               number,
+               i,
+               hit.channel,
+               hit.rel_coarse
+               ));
+        previous_order = order;
+        if (hit.rel_coarse >= trigger.window)
+          fail($sformatf(
+               "event %0d: hit %0d time %0d outside window %0d",
+               number,
+               i,
+               hit.rel_coarse,
+               trigger.window
+               ));
+
+        if (!index_of.exists(identity)) begin
+          if (soft_key(hit.channel, key)) hits_soft++;
+          else begin
+            hits_extra++;
+            fail($sformatf(
+                 "event %0d: unexpected hit channel %0d time %0d (tick %0d) fine %0d kind %0d",
+                 number,
+                 hit.channel,
+                 hit.rel_coarse,
+                 key,
+                 hit.fine,
+                 hit.kind
+                 ));
+          end
+          continue;
+        end
+        at = index_of[identity];
+        if (matched[at]) begin
+          hits_duplicated++;
+          fail($sformatf(
+               "event %0d: hit channel %0d time %0d sent twice", number, hit.channel, hit.rel_coarse
+               ));
+          continue;
+        end
+        matched[at] = 1'b1;
+        if (at > last_order) last_order = at;
+        if (hit.kind != expected[at].kind || hit.fine != expected[at].fine || hit.tot != expected[at].tot) begin
+          if (soft_key(hit.channel, key)) hits_soft++;
+          else
+            fail($sformatf(
+                 "event %0d: channel %0d time %0d: expected kind %0d fine %0d tot %0d, seen kind %0d fine %0d tot %0d",
+                 number,
+                 hit.channel,
+                 hit.rel_coarse,
+                 expected[at].kind,
+                 expected[at].fine,
+                 expected[at].tot,
+                 hit.kind,
+                 hit.fine,
+                 hit.tot
+                 ));
+        end
+      end
+
+      // expected hits not seen
+      allow_any = trailer.flags[DATA_INCOMPLETE] || trailer.flags[DATA_EXPIRED] || trailer.flags[DATA_ECC] ||
+                  trailer.flags[DATA_STATUS] || trailer.flags[DATA_FRAGMENT];
+      truncated_ok = trailer.flags[DATA_TRUNCATED] && seen_count == trigger.hit_limit;
+      if (trailer.flags[DATA_TRUNCATED] && seen_count != trigger.hit_limit && !allow_any && trailer.loss_mask == 0)
+        fail($sformatf(
+             "event %0d: truncated with %0d hits, hit limit %0d",
+             number,
+             seen_count,
+             trigger.hit_limit
+             ));
+      foreach (expected[i]) begin
+        int group;
+        if (matched[i]) continue;
+        if (soft_key(expected[i].channel, expected[i].key)) begin
+          hits_soft++;
+          continue;
+        end
+        hits_missing++;
+        group = expected[i].channel / GROUP_CHANNELS;
+        if (trailer.loss_mask[group]) loss_mask_hits++;
+        else if (truncated_ok && i > last_order) data_flag_hits[DATA_TRUNCATED]++;
+        else if (allow_any) begin
+          for (int b = DATA_INCOMPLETE; b <= DATA_FRAGMENT; b++) begin
+            if (trailer.flags[b]) begin
+              data_flag_hits[b]++;
+              break;
+            end
+          end
+        end else
+          fail($sformatf(
+               "event %0d: hit channel %0d time %0d (tick %0d) fine %0d kind %0d missing, no flag allows it",
+               number,
+               expected[i].channel,
+               expected[i].key - trigger.start,
+               expected[i].key,
+               expected[i].fine,
+               expected[i].kind
+               ));
+      end
+    endfunction
+
+    static function longint identity_of(longint relative, int pos, int channel);
+      return (relative << 12) | (longint'(pos) << 7) | channel;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Results
+
+    function void finish();
+      resolve();
+      foreach (channels[c])
+      if (channels[c].in_pulse && !channels[c].decided)
+        channels[c].open_soft(channels[c].rise_tick, tick);
+      while (deferred.size() > 0) compare(deferred.pop_front());
+    endfunction
+
+    function void report();
+      $display("checker: events checked %0d, hits checked %0d, mismatches %0d", events_checked,
+               hits_checked, errors);
+      $display("checker: events outstanding %0d, cut by reset %0d, lost %0d, dropped %0d",
+               pending.size(), cut_events, lost_events, dropped_events);
+      $display(
+          "checker: hits missing %0d (loss mask %0d, truncated %0d, incomplete %0d, expired %0d), extra %0d, duplicated %0d, uncertain %0d",
+          hits_missing, loss_mask_hits, data_flag_hits[DATA_TRUNCATED],
+          data_flag_hits[DATA_INCOMPLETE], data_flag_hits[DATA_EXPIRED], hits_extra,
+          hits_duplicated, hits_soft);
+      $display(
+          "checker: request flags lost %0d, number_jump %0d, time_invalid %0d, resync_error %0d, no_spill %0d",
+          request_flag_events[FLAG_LOST], request_flag_events[FLAG_NUMBER_JUMP],
+          request_flag_events[FLAG_TIME_INVALID], request_flag_events[FLAG_RESYNC],
+          request_flag_events[FLAG_NO_SPILL]);
+      $display(
+          "checker: data flags truncated %0d, incomplete %0d, expired %0d, ecc_error %0d, status_mismatch %0d, fragment_error %0d, loss mask %0d",
+          data_flag_events[DATA_TRUNCATED], data_flag_events[DATA_INCOMPLETE],
+          data_flag_events[DATA_EXPIRED], data_flag_events[DATA_ECC],
+          data_flag_events[DATA_STATUS], data_flag_events[DATA_FRAGMENT], loss_mask_events);
+      if (latency_count > 0)
+        $display(
+            "checker: window close to first word: worst %0.1f ns, mean %0.1f ns over %0d events, %0d over 1 us",
+            latency_worst,
+            latency_sum / latency_count,
+            latency_count,
+            latency_over
+        );
+      $display("checker: pulses glitch %0d, dead time %0d, unpaired %0d, orphan %0d",
+               glitches.total, dead_drops.total, unpaired.total, orphans.total);
+    endfunction
+  endclass
+
+endpackage
+
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */

@@ -1,0 +1,13 @@
+-F ../../rtl/rbt_top.f
+-F ../models/models.f
+rbt_ref_capture_pkg.sv
+rbt_ref_regs_pkg.sv
+rbt_ref_model_pkg.sv
+rbt_checker.sv
+rbt_drv_macro.sv
+rbt_drv_timing.sv
+rbt_drv_axis.sv
+rbt_drv_apb.sv
+rbt_drv_upset_tmr.sv
+rbt_drv_upset_ram.sv
+tb_top.sv
