@@ -64,17 +64,33 @@ module rbt_capture_group
     end
   end
 
-  // Register now one period ahead, so that the slices see the C of the current period with the
-  // port delay off their coarse subtracts
-  coarse_t now_q;
+  // Register now two periods ahead for the group, then once more in each channel, so that the
+  // slices see the C of the current period off a flop of their own. Each copy is kept apart,
+  // because synthesis would otherwise merge the equal registers of all groups into one.
+  (* keep = "true", dont_touch = "true" *) coarse_t now_ahead_q;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin
-      now_q <= '0;
+      now_ahead_q <= '0;
     end else begin
-      now_q <= now_fast_i + coarse_t'(1);
+      now_ahead_q <= now_fast_i + coarse_t'(2);
     end
   end
+
+  // Sample the core toggle once for the group, so that only these flops load the wire from the
+  // time base. The phase trackers add a second flop and see the toggle one core cycle late.
+  logic toggle_q;
+  logic toggle_tmr_error;
+
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_toggle (
+      .clk_i     (clk_fast_i),
+      .rst_ni    (rst_fast_ni),
+      .d_i       (core_toggle_i),
+      .q_o       (toggle_q),
+      .mismatch_o(toggle_tmr_error)
+  );
 
   // Channels, each with its own phase tracker and flush flop to keep fan-out low
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
@@ -88,15 +104,28 @@ module rbt_capture_group
   logic       [GROUP_CHANNELS-1:0]      phase_tmr_error;
 
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : gen_channel
-    logic  [             1:0] edge_valid;
-    edge_t [             1:0] edges;
-    logic  [QUEUE_FILL_W-1:0] fill;
-    logic                     flush_q;
+    logic    [             1:0] edge_valid;
+    edge_t   [             1:0] edges;
+    logic    [QUEUE_FILL_W-1:0] fill;
 
-    rbt_time_phase u_phase (
+    // Copy now and the flush for the channel alone, as synthesis would merge equal flops
+    (* keep = "true", dont_touch = "true" *)coarse_t                    now_q;
+    (* keep = "true", dont_touch = "true" *)logic                       flush_q;
+
+    always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+      if (!rst_fast_ni) begin
+        now_q <= '0;
+      end else begin
+        now_q <= now_ahead_q;
+      end
+    end
+
+    rbt_time_phase #(
+        .RETIMED(1'b1)
+    ) u_phase (
         .clk_i        (clk_fast_i),
         .rst_ni       (rst_fast_ni),
-        .core_toggle_i(core_toggle_i),
+        .core_toggle_i(toggle_q),
         .core_edge_o  (core_edge[c]),
         .tmr_error_o  (phase_tmr_error[c])
     );
@@ -229,7 +258,8 @@ module rbt_capture_group
   logic tmr_seen_q;
   logic tmr_error_q;
 
-  assign tmr_any = (|phase_tmr_error) || (|slice_tmr_error) || (|queue_tmr_error);
+  assign tmr_any = toggle_tmr_error || (|phase_tmr_error) || (|slice_tmr_error)
+                 || (|queue_tmr_error);
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin

@@ -33,10 +33,15 @@ module rbt_derandomizer
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
+  typedef struct packed {
+    logic       enable;
+    edge_mode_e mode;
+    orphan_t    orphan_timeout;
+  } pair_cfg_t;
+
   logic     [               1:0] warm_q;
   logic                          warm_mismatch;
   logic                          clear;
-  coarse_t                       now_bound_q;
   logic     [GROUP_CHANNELS-1:0] leaf_valid;
   logic     [GROUP_CHANNELS-1:0] leaf_mark;
   raw_hit_t [GROUP_CHANNELS-1:0] leaf_hit;
@@ -61,7 +66,9 @@ module rbt_derandomizer
 
   assign clear = flush_i || (warm_q != '0);
 
-  // Register the capture bound beside the slices' lanes
+  // Register the capture bound beside the slices' lanes, one copy per group
+  (* keep = "true", dont_touch = "true" *) coarse_t now_bound_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_bound_q <= '0;
@@ -72,40 +79,67 @@ module rbt_derandomizer
 
   // One slice, one queue and one pending loss mark per channel
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_channel
-    logic                                      hit_valid;
-    raw_hit_t                                  hit;
-    logic                                      extra_valid;
-    raw_hit_t                                  extra;
-    logic                                      open_valid;
-    key_t                                      open_key;
-    logic                                      full;
-    logic                                      empty;
-    entry_t                                    head;
-    logic                                      mark_push;
-    logic                                      hit_push;
-    logic                                      push;
-    entry_t                                    push_entry;
-    logic                                      hit_lost;
-    logic                                      cycle_loss;
-    raw_hit_t                                  cycle_first;
-    coarse_t                                   cycle_last;
-    logic     [                           1:0] cycle_count;
-    logic                                      loss_valid_d;
-    logic                                      loss_valid_q;
-    raw_hit_t                                  loss_hit_d;
-    raw_hit_t                                  loss_hit_q;
-    coarse_t                                   loss_last_d;
-    coarse_t                                   loss_last_q;
-    coarse_t                                   loss_span;
-    raw_hit_t                                  mark_hit;
-    logic     [                           2:0] loss_total;
-    logic     [                           1:0] loss_carry_d;
-    logic     [                           1:0] loss_carry_q;
-    logic                                      queue_loss_q;
-    key_t                                      floor_key;
-    key_t                                      now_key;
-    key_t                                      bound_q;
-    logic     [$clog2(CHAN_QUEUE_DEPTH+1)-1:0] unused_fill;
+    logic                                       hit_valid;
+    raw_hit_t                                   hit;
+    logic                                       extra_valid;
+    raw_hit_t                                   extra;
+    logic                                       open_valid;
+    key_t                                       open_key;
+    logic                                       full;
+    logic                                       empty;
+    entry_t                                     head;
+    logic                                       mark_push;
+    logic                                       hit_push;
+    logic                                       push;
+    entry_t                                     push_entry;
+    logic                                       hit_lost;
+    logic                                       cycle_loss;
+    raw_hit_t                                   cycle_first;
+    coarse_t                                    cycle_last;
+    logic      [                           1:0] cycle_count;
+    logic                                       loss_valid_d;
+    logic                                       loss_valid_q;
+    raw_hit_t                                   loss_hit_d;
+    raw_hit_t                                   loss_hit_q;
+    coarse_t                                    loss_last_d;
+    coarse_t                                    loss_last_q;
+    coarse_t                                    loss_span;
+    raw_hit_t                                   mark_hit;
+    logic      [                           2:0] loss_total;
+    logic      [                           1:0] loss_carry_d;
+    logic      [                           1:0] loss_carry_q;
+    logic                                       queue_loss_q;
+    key_t                                       floor_key;
+    key_t                                       now_key;
+    key_t                                       bound_q;
+    logic      [$clog2(CHAN_QUEUE_DEPTH+1)-1:0] unused_fill;
+    chan_cfg_t                                  slice_cfg;
+
+    // Copy the configuration next to the slice. The active configuration only changes at an
+    // apply, so the cycle it adds is harmless, and the copies keep the fan-out off the voters.
+    (* keep = "true", dont_touch = "true" *)pair_cfg_t                                  cfg_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cfg_q <= '{enable: 1'b0, mode: MODE_OFF, orphan_timeout: '0};
+      end else begin
+        cfg_q <= '{
+            enable: cfg_i[c].enable,
+            mode: cfg_i[c].mode,
+            orphan_timeout: orphan_timeout_i
+        };
+      end
+    end
+
+    // Dead time and glitch width act in capture
+    logic unused_cfg;
+    assign unused_cfg = ^{cfg_i[c].dead_time, cfg_i[c].glitch};
+
+    always_comb begin
+      slice_cfg        = '0;
+      slice_cfg.enable = cfg_q.enable;
+      slice_cfg.mode   = cfg_q.mode;
+    end
 
     rbt_pair_slice #(
         .SLICE(slice_t'(c))
@@ -115,8 +149,8 @@ module rbt_derandomizer
         .flush_i            (clear),
         .lanes_i            (lanes_i[c]),
         .now_bound_i        (now_bound_q),
-        .cfg_i              (cfg_i[c]),
-        .orphan_timeout_i   (orphan_timeout_i),
+        .cfg_i              (slice_cfg),
+        .orphan_timeout_i   (cfg_q.orphan_timeout),
         .hit_valid_o        (hit_valid),
         .hit_o              (hit),
         .extra_valid_o      (extra_valid),

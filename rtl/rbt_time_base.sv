@@ -44,10 +44,12 @@ module rbt_time_base
   );
 
   // Tag to the macros, one copy of C per group and C + 1 for the core, each reloaded from the
-  // vote. The core loads C + 1 from its own flop to keep the adder off the crossing.
-  tap_cycle_t                  coarse_tag_q;
-  coarse_t    [NUM_GROUPS-1:0] now_fast_q;
-  coarse_t                     ahead_q;
+  // vote. The core loads C + 1 from its own flop to keep the adder off the crossing. The group
+  // copies are kept apart so that each drives only its own group.
+  tap_cycle_t coarse_tag_q;
+  coarse_t    ahead_q;
+
+  (* keep = "true", dont_touch = "true" *) coarse_t [NUM_GROUPS-1:0] now_fast_q;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin

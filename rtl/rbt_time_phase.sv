@@ -2,7 +2,10 @@
 
 `include "rbt_assert.svh"
 
-module rbt_time_phase (
+module rbt_time_phase #(
+    // The toggle comes through one fast flop, so take one more to lag a whole core cycle
+    parameter bit RETIMED = 1'b0
+) (
     input  logic clk_i,
     input  logic rst_ni,
     input  logic core_toggle_i,
@@ -11,17 +14,23 @@ module rbt_time_phase (
 );
 
   typedef struct packed {
+    logic toggle;
     logic sample;
     logic edge_next;
   } phase_t;
 
   phase_t phase_d;
   phase_t phase_q;
+  logic   toggle;
+
+  // Realign a retimed toggle to the core edges
+  assign phase_d.toggle    = core_toggle_i;
+  assign toggle            = RETIMED ? phase_q.toggle : core_toggle_i;
 
   // The toggle differs from its last sample only during the second half of a core cycle, so the
   // coming fast edge is then also a core edge.
-  assign phase_d.sample    = core_toggle_i;
-  assign phase_d.edge_next = phase_q.sample != core_toggle_i;
+  assign phase_d.sample    = toggle;
+  assign phase_d.edge_next = phase_q.sample != toggle;
 
   rbt_tmr_reg #(
       .WIDTH($bits(phase_t))
