@@ -40,4 +40,11 @@ write_netlist $out/$top.v
 report_design_area
 report_worst_slack -max
 report_worst_slack -min
-report_checks -group_path_count 3 -format end
+
+# Report the worst endpoints of each clock, and the layout estimate behind FLOW-040
+foreach clock {clk_fast clk_core} {
+  puts "worst endpoints captured by $clock"
+  report_checks -to [get_clocks $clock] -group_path_count 3 -format end
+}
+report_checks -path_count 1
+report_estimate -path_count 2
