@@ -580,8 +580,22 @@ module rbt_capture_slice
   logic [TAP_CYCLE_W-1:0] lag_now;
   assign lag_now = now_i[TAP_CYCLE_W-1:0] - s1_cycle_q;
 
+  // A snapshot latched before a fast reset ended can still arrive in the first cycles after it,
+  // with the tag shown during the reset, so the check starts once the longest delay has passed.
+`ifndef SYNTHESIS
+  int unsigned cycles_since_reset;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycles_since_reset <= 0;
+    end else if (cycles_since_reset <= MAX_TAP_DELAY) begin
+      cycles_since_reset <= cycles_since_reset + 1;
+    end
+  end
+`endif
+
   `RBT_ASSERT(TapDelayInRange,
-              s1_valid_q |-> lag_now >= TAP_CYCLE_W'(LAG_MIN) && lag_now <= TAP_CYCLE_W'(LAG_MAX),
+              s1_valid_q && cycles_since_reset > MAX_TAP_DELAY + 1 |->
+              lag_now >= TAP_CYCLE_W'(LAG_MIN) && lag_now <= TAP_CYCLE_W'(LAG_MAX),
               clk_i, rst_ni)
 
   // Edges alternate: a falling edge ends a pulse, a rising edge starts one
