@@ -32,6 +32,13 @@ module rbt_l1_ageout
   // bound pipeline depth, held off this long after the buffer starts
   localparam int unsigned AGE_STAGES = 7;
 
+  // The trigger FIFO's sweep visits an entry once per TRIG_FIFO_DEPTH cycles, so a request can
+  // be marked expired up to 2 * TRIG_FIFO_DEPTH + 2 ticks after it passes the expiry age. The
+  // floor trails the expiry age by more than that, so a request never loses hits to the floor
+  // before its engine sees it expire.
+  localparam int unsigned SWEEP_TICKS = 2 * TRIG_FIFO_DEPTH + 8;
+  localparam int unsigned FLOOR_TICKS = EXPIRY_TICKS + SWEEP_TICKS;
+
   typedef enum logic [1:0] {
     AGE_IDLE = 2'd0,
     AGE_READ = 2'd1,
@@ -112,7 +119,7 @@ module rbt_l1_ageout
 
     // now - latency - margin, and the expiry floor
     latency_bound_q <= now_q - latency_sum_q;
-    expiry_bound_q <= now_q - coarse_t'(EXPIRY_TICKS);
+    expiry_bound_q <= now_q - coarse_t'(FLOOR_TICKS);
     // older of the engine's request and the oldest one it has not popped
     hold_start_2q <= hold_valid_q && engine_older ? hold_start_q : oldest_start_q;
 
@@ -201,16 +208,17 @@ module rbt_l1_ageout
   end
 
   // A window that has not lost its first bucket keeps it while its request is pending and
-  // unexpired. A latency increase makes later windows start behind the freed point, so the
-  // check waits until the bound pipeline has seen the new latency.
+  // above the floor. A latency increase makes later windows start behind the freed point, so
+  // the check waits until the bound pipeline has seen the new latency.
   `RBT_ASSERT(
       PendingWindowKept,
       apply_o && oldest_valid_i && fresh_q && !flush_i && settle_q == settle_t'(SETTLE_CYCLES) && !bucket_before(
       oldest_start_i, {freed_bucket_i, BUCKET_SHIFT'(0)}) && !time_before(
-      oldest_start_i, now_i - coarse_t'(EXPIRY_TICKS)) |-> !bucket_before(
+      oldest_start_i, now_i - coarse_t'(FLOOR_TICKS)) |-> !bucket_before(
       oldest_start_i, {apply_bucket_o, BUCKET_SHIFT'(0)}), clk_i, rst_ni)
 `endif
 
+  `RBT_ASSERT_INIT(FloorInRange, FLOOR_TICKS < (1 << (COARSE_W - 1)))
   `RBT_ASSERT(GrantOnlyWhenAsked, index_gnt_i |-> index_req_o, clk_i, rst_ni)
   `RBT_ASSERT(ResultOnlyWhenWaiting, index_valid_i |-> ctrl_q.state == AGE_WAIT || flush_i || $past
                                      (flush_i), clk_i, rst_ni)

@@ -8,6 +8,9 @@ module tb_rbt_l1_buffer;
   localparam int unsigned CLOCK_PS = 3215;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned PTR_W = RING_ADDR_W + 1;
+  // The expiry floor trails the expiry age by the trigger FIFO sweep's revisit time, two ticks
+  // per entry, and its pipeline, so that a request is marked expired before it loses hits.
+  localparam int unsigned FLOOR_TICKS = EXPIRY_TICKS + 2 * TRIG_FIFO_DEPTH + 8;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -436,7 +439,7 @@ module tb_rbt_l1_buffer;
   // Expected freed bucket once the bound has settled
   function automatic bucket_t expected_freed();
     coarse_t bound = now - coarse_t'(latency) - coarse_t'(TRIGGER_MARGIN);
-    coarse_t floor_time = now - coarse_t'(EXPIRY_TICKS);
+    coarse_t floor_time = now - coarse_t'(FLOOR_TICKS);
     if (hold_valid && is_before(hold_start, bound)) bound = hold_start;
     if (is_before(bound, floor_time)) bound = floor_time;
     if (is_before(ring_wm, bound)) bound = ring_wm;
@@ -647,7 +650,7 @@ module tb_rbt_l1_buffer;
       hold_start = gen_wm;
       run_traffic(EXPIRY_TICKS / 2 + 1000, 50, 0, 1'b0);
       check_freed("expiry floor");
-      if (!is_before(hold_start, now - coarse_t'(EXPIRY_TICKS))) fail("request not past the floor");
+      if (!is_before(hold_start, now - coarse_t'(FLOOR_TICKS))) fail("request not past the floor");
       check_contents();
       hold_valid = 1'b0;
       latency = 14'd200;

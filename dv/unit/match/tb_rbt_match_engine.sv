@@ -12,6 +12,10 @@ module tb_rbt_match_engine;
   localparam int unsigned PRUNE_TICKS = 30_000;
   // cycles from a request's trigger time to the trigger FIFO's export of its start
   localparam int unsigned EXPORT_DELAY = 4;
+  // The trigger FIFO's sweep visits each entry once per TRIG_FIFO_DEPTH cycles and shows the
+  // expired bit two cycles after the visit, so an entry can still look live 2 * depth + 1
+  // ticks past the expiry age. The model marks entries that late.
+  localparam int unsigned SWEEP_LAG_TICKS = 2 * TRIG_FIFO_DEPTH + 1;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -232,7 +236,9 @@ module tb_rbt_match_engine;
         refill_wait <= refill_wait - 1;
       end
       foreach (fifo[i]) begin
-        if (is_before(fifo[i].req.window_start, now - coarse_t'(EXPIRY_TICKS))) begin
+        if (is_before(
+                fifo[i].req.window_start, now - coarse_t'(EXPIRY_TICKS + SWEEP_LAG_TICKS)
+            )) begin
           fifo[i].req.expired = 1'b1;
         end
       end
@@ -610,6 +616,41 @@ module tb_rbt_match_engine;
         run(3_000, 30, 300, 2047);
         drain();
         report("after expiry");
+      end
+
+      // A request waiting on a full fragment FIFO, with its window start in the last ticks of a
+      // bucket, passes the expiry age. Its expired bit comes as late as the sweep allows, and
+      // age-out must not free its start bucket before that, or the event reads as incomplete.
+      "expiry_late": begin
+        int unsigned incomplete_before;
+        $display("[match] late expiry mark, window start at the end of a bucket");
+        latency = 14'd200;
+        hit_permille = 300;
+        run(2_000, 20, 300, 2047);
+        drain();
+        incomplete_before = incomplete_seen;
+        frag_hold = 1'b1;
+        trigger(window_t'(1991), '1, 1'b0, 1'b0, 1'b0);
+        run(1_200, 0, 1, 0);
+        if (frag_fill != fill_t'(FRAG_FIFO_DEPTH)) fail("fragment FIFO did not fill");
+        for (int i = 0; i < 3; i++) begin
+          while (((now - coarse_t'(latency)) & coarse_t'(BUCKET_TICKS - 1)) !=
+                 coarse_t'(BUCKET_TICKS - 2))
+          beat();
+          trigger(window_t'(100), '1, 1'b0, 1'b0, 1'b0);
+          run(40, 0, 1, 0);
+        end
+        hit_permille = 50;
+        run(EXPIRY_TICKS / 2 + 200, 0, 1, 0);
+        frag_hold = 1'b0;
+        drain();
+        report("late expiry");
+        if (expired_seen < 4) fail("requests did not expire");
+        if (incomplete_seen != incomplete_before) fail("expired requests flagged incomplete");
+        hit_permille = 250;
+        run(3_000, 30, 300, 2047);
+        drain();
+        report("after late expiry");
       end
 
       // Latency increase: requests behind the freed point are served and flagged
