@@ -57,8 +57,12 @@ pick() {
     shuf -n "$n" --random-source=<(yes "$seed-$class")
 }
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
-next_id=$(($(wc -l <"$table")))
+if [ ! -f "$table" ]; then
+  printf '# Deliberate test bugs (mutants), drawn by dv/mutants/draw.sh %s %s. Each row is applied to a copy\n' "$count" "$seed" >"$table"
+  printf '# of the tree by dv/mutants/run_mutants.sh and never to the product.\n' >>"$table"
+  printf 'id\tunit\tfile\tline\tclass\told\tnew\ttests\n' >>"$table"
+fi
+next_id=$(($(grep -vc '^#' "$table")))
 
 {
   pick control $((count / 2))
@@ -79,4 +83,4 @@ next_id=$(($(wc -l <"$table")))
     fi
   done
 done
-echo "$(($(wc -l <"$table") - 1)) rows in $table"
+echo "$(($(grep -vc '^#' "$table") - 1)) rows in $table"

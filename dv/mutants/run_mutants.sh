@@ -24,7 +24,7 @@ no_verdict=0
 skipped=0
 
 while IFS=$'\t' read -r id unit file line class old new tests; do
-  [ "$id" = id ] && continue
+  [ "$id" = id ] || [[ "$id" == \#* ]] && continue
   [ "$select" = "  " ] || [[ "$select" == *" $id "* ]] || continue
   enabled=$(awk -F'\t' -v u="$unit" '$1 == u { print $4 }' "$units")
   if [ "$enabled" != yes ]; then
