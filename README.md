@@ -4,52 +4,104 @@ Rabat-TDC is the digital core of a 128-channel time-to-digital converter for a
 ring-imaging Cherenkov photon detector. It decodes the thermometer snapshots of one
 tap-latch macro per channel into hits with 50 ps bins and time-over-threshold, holds them
 in eight level-1 rings of 2,048 hits, and sends the hits of every trigger window as an event
-on a 64-bit AXI4-Stream. Control is APB4. The target is ASAP7 at 622.08 MHz (capture) and
-311.04 MHz (everything else).
+on a 64-bit AXI4-Stream. Control is APB4. The target is ASAP7 at 622.08 MHz (capture and
+time base) and 311.04 MHz (everything else).
 
 ```
- tap-latch macros (128)                                    timing receiver
-        |                                                        |
-  +-----v------------------------ x8 groups ---+          +------v-------+
-  | capture (16 slices, fast clock)            |          | trigger unit |--> busy_o
-  |   -> edge pairing -> derandomizer (merge)  |          |  FIFO, runs  |
-  |   -> fine time -> level-1 ring + index     |<- req ---|  expiry      |
-  |   -> matching engine -> fragment, status   |          +------+-------+
-  +-----------------------+--------------------+                 |
-                          |                                      |
-                    +-----v--------------------------------------v--+
-                    | event builder (group order, limit, CRC-32)     |
-                    +-----------------------+------------------------+
-                                            |
-                        readout FIFO (SECDED) -> AXI4-Stream master
- time base (coarse count, spill time)   registers and monitors (APB4, irq_o)
+ tap-latch macros (128)                                      timing receiver
+        |                                                          |
+  +-----v-------------------------- x8 groups ---+         +------v--------+
+  | capture, 16 slices (622 MHz)                 |         | trigger unit  |
+  |   -> edge pairing -> derandomizer (merge)    |<- req --|  FIFO, runs,  |
+  |   -> fine time -> level-1 ring + time index  |         |  expiry sweep |
+  |   -> matching engine -> fragment, status     |         +------+--------+
+  +----------------------+-----------------------+                |
+                         |                                        |
+                  +------v----------------------------------------v-+
+                  | event builder (group order, limit, CRC-32)       |
+                  +------------------------+-------------------------+
+                                           |
+                     readout FIFO (SECDED) -> AXI4-Stream master, busy_o
+ time base (coarse count, spill time)    registers and monitors (APB4, irq_o)
 ```
+
+doc/interface.rst specifies everything seen at the ports and registers, and
+doc/design_review.rst holds the design review. The C register header is sw/rbt_regs.h.
 
 ## Features
 
-Filled in as units pass their tests; see doc/interface.rst for the specification and
-doc/design_review.rst for the design review.
+- Bubble-tolerant decode of one- and two-transition snapshots, coarse stamps rebuilt for
+  macro delays of one to eight cycles, glitch filter (0 to 64 bins), dead time (2 to 63
+  ticks), per-channel enable.
+- Leading, trailing and paired edge modes per channel, time-over-threshold, orphan timeout
+  up to 1,023 ticks.
+- Sixteen-way time-ordered merge per group with an in-band watermark, loss marks with
+  their span.
+- Level-1 ring of 2,048 hits per group with SECDED, a time index of 64-tick buckets,
+  age-out that never frees what a pending request can reach, and overflow marking.
+- Trigger FIFO of 32 requests read by nine consumers, window arithmetic modulo the
+  counter (latency 16 to 15,926 ticks, window 1 to 1,991 ticks), lost-trigger runs that
+  keep every event numbered, an expiry sweep that keeps stalls safe.
+- Matching engines with overlap duplication, per-event hit limit and incomplete, expired
+  and loss flags.
+- Event builder with header, trailer, word count, data flags, loss mask and CRC-32.
+- Readout FIFO with SECDED, AXI4-Stream master, busy with hysteresis.
+- APB4 registers with shadow and active configuration, sticky errors, 19 counters,
+  per-channel hit-rate and loss monitors, level interrupt.
+- Triplicated configuration, state machines, pointers and time counters, separate resets
+  per clock domain with blocked crossings.
+
+Calibration and the streaming framer are not built yet.
 
 ## Build and test
 
 The flow needs Verilator, slang, GNU make, Python 3 and the simulator and synthesis tools
-named in tools/README.rst.
+listed in tools/README.rst. `.ci/run` installs what is missing and runs the three CI
+targets.
 
 | command | what it does |
 |---|---|
 | `make test` | every unit and top-level test in the simulator, from a random initial state, assertions on; ends with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/rbt_top.f`), waivers in `rtl/lint.vlt` |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their tests |
+| `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, with a check that no triplicated copy was merged |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests |
 
 `make test TESTS=regex` runs a subset. Tests are listed in `dv/lists/`, known issues in
-`dv/known_issues.list`. CI runs `.ci/run`.
+`dv/known_issues.list`.
 
 ## Results
 
-Not measured yet.
+| figure | target | measured | make target |
+|---|---|---|---|
+| hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
+| window close to first event word at that load, worst and mean | 1 µs | 341 ns worst, 82 ns mean | `make test` (`top_target_rated`) |
+| worst setup slack, clk_fast at 1,607.5 ps | >= 0 | +76 ps | `make synth` |
+| worst setup slack, clk_core at 3,215 ps | >= 0 | +285 ps | `make synth` |
+| size of the whole design | | 1,388,028 cells, 260,939 µm² | `make synth` |
+| triplicated register bits kept as three flip-flops | all | 33,999 of 33,999 | `make synth` |
+
+The slack figures are synthesis's own timing with ideal clocks on the slow-corner (SS,
+RVT) libraries. Its layout estimate, which adds wires, clock tree and port buffers, meets
+the fast clock by 13 ps. Hold is not timed before layout. Layout (`make pnr`), equivalence
+checking and the netlist test are not written yet.
 
 ## Known issues
 
-See `dv/known_issues.list`.
+- `dv/known_issues.list` lists the tests that fail, with their reasons.
+- Calibration and the streaming framer are not built, so design-review findings DR-5, DR-9
+  and DR-10 have no test, and the residual-INL target is not measured.
+- Line and branch coverage, the formal proofs and layout are not yet run in CI.
+- An edge in the last bin of a period that is also the end of a pulse begun in that
+  period (a rise and a fall both after tap 28) is decoded as one rising edge; the tracked
+  level is wrong until the channel's next snapshot.
+- Each channel's dead-time reference is not triplicated; an upset can misjudge pulses for
+  up to 128 ticks.
+- The status FIFOs between the matching engines and the event builder are flops without
+  protection. An upset in an event-number or hit-count field is caught and flagged, but an
+  upset in a flag bit of a status entry changes that event's flags unnoticed.
+- A double-bit error in a trigger FIFO entry is counted, but the entry is used as read.
+- Ring ECC errors are counted per read, so an entry read by two overlapping windows counts
+  twice. There is no scrubbing.
+- After a latency increase, only the oldest request an engine has not taken holds age-out,
+  so a request queued behind it can lose hits for a short time; it is flagged incomplete.
