@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants coverage clean
 
 all: lint test elab
 
@@ -33,6 +33,11 @@ elab:
 # Synthesize the whole design at both clocks on the slow corner
 synth:
 	$(SYNTH)
+
+# Measure RTL line and branch coverage of the listed tests in Verilator
+COVERAGE_ALLOW_MISS ?= 0
+coverage:
+	JOBS=$(JOBS) COVERAGE_DIR=$(BUILD_DIR)/coverage COVERAGE_ALLOW_MISS=$(COVERAGE_ALLOW_MISS) dv/coverage/run_coverage.sh '$(TESTS)'
 
 # Run the deliberate test bugs of dv/mutants/mutants.tsv
 mutants:
