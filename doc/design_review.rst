@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. A second review of the plan followed later.
 Each finding below gives the failing case, its severity, the fix now in the design and the
-test or run that covers it. A finding whose covering test is not yet in the suite says so.
+test or run that covers it. Every test named passes in ``make test`` unless the row says
+otherwise. A finding whose covering test is not yet in the suite says so.
 
 First review
 ------------
@@ -151,4 +152,4 @@ Second review
      - silent data corruption
      - Every fragment word carries the low event-number bits of its request. The builder
        finds fragment ends from them, discards stale hits and flags only the affected event.
-     - ``event_builder`` (corrupt status entry with stale hits); ``top_status_error``
+     - ``event_builder`` (corrupt status entry with stale hits). The top-level scenario ``top_status_error`` is a known issue: it finds no status entry to corrupt, because the status FIFOs are flops with no error-injection hook.
