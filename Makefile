@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth mutants coverage clean
+.PHONY: all lint lint-verilator lint-slang test elab synth gate-check mutants coverage clean
 
 all: lint test elab
 
@@ -33,6 +33,10 @@ elab:
 # Synthesize the whole design at both clocks on the slow corner
 synth:
 	$(SYNTH)
+
+# Synthesize the FIFO and a triplicated register, then upset every copy in the netlists
+gate-check:
+	BUILD_DIR=$(BUILD_DIR)/gatecheck dv/gate/run_gate_check.sh
 
 # Measure RTL line and branch coverage of the listed tests in Verilator
 COVERAGE_ALLOW_MISS ?= 0

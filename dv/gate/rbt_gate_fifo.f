@@ -1,0 +1,2 @@
+../../rtl/rbt_tmr_reg.sv
+../../rtl/rbt_fifo.sv

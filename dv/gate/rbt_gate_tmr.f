@@ -1,0 +1,2 @@
+../../rtl/rbt_tmr_reg.sv
+rbt_gate_tmr.sv
