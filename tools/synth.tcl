@@ -42,9 +42,9 @@ report_worst_slack -max
 report_worst_slack -min
 
 # Report the worst endpoints of each clock, and the layout estimate behind FLOW-040
-foreach clock {clk_fast clk_core} {
-  puts "worst endpoints captured by $clock"
-  report_checks -to [get_clocks $clock] -group_path_count 3 -format end
+foreach clock [all_clocks] {
+  puts "worst endpoints captured by [get_name $clock]"
+  report_checks -to $clock -group_path_count 3 -format end
 }
 report_checks -path_count 1
 report_estimate -path_count 2
