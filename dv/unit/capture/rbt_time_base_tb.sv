@@ -63,6 +63,8 @@ module rbt_time_base_tb;
   bit      bos_pending = 0;
   bit      valid_model = 0;
   coarse_t now_before = '0;
+  bit      upset_pending = 0;
+  int      core_resets = 0;
 
   task automatic fail(string what);
     $error("%s", what);
@@ -96,10 +98,16 @@ module rbt_time_base_tb;
   always @(posedge clk_core) begin
     bit bos_now;
     bit fast_reset_now;
+    bit core_running;
+    bit error_at_edge;
     bos_now = timing_valid && timing_msg.kind == MSG_BOS && rst_core_n;
     fast_reset_now = fast_in_reset;
+    core_running = rst_core_n;
+    error_at_edge = tmr_error;
     #2;
-    if (!rst_core_n) begin
+    // Assertion is asynchronous and release is taken at the next edge
+    core_running &= rst_core_n;
+    if (!core_running) begin
       spill_known = 0;
       valid_model = 0;
     end else begin
@@ -125,6 +133,11 @@ module rbt_time_base_tb;
              "core now moved from %0d to %0d while the fast domain was blocked", now_before, now));
       end
       if (tmr_error) tmr_errors_seen++;
+      // Every copy agrees after a reset, so the counter sees nothing before an upset
+      if (error_at_edge && !upset_pending) begin
+        fail($sformatf(
+             "tmr_error_o high with no upset injected, %0d core resets so far", core_resets));
+      end
     end
     now_before = now;
   end
@@ -159,6 +172,22 @@ module rbt_time_base_tb;
     #3;
     if (tmr_errors_seen == seen_before) fail($sformatf("no disagreement reported after %s", what));
     else $display("[%0t] %s corrected and reported", $time, what);
+    upset_pending = 0;
+  endtask
+
+  // Reset the core domain alone, or both domains, and watch tmr_error_o stay low after it
+  task automatic reset_and_watch(bit both);
+    @(posedge clk_core);
+    if (both) fast_in_reset <= 1'b1;
+    rst_core_n <= 1'b0;
+    if (both) rst_fast_n <= 1'b0;
+    repeat (4) @(posedge clk_core);
+    rst_core_n <= 1'b1;
+    if (both) rst_fast_n <= 1'b1;
+    core_resets++;
+    repeat (2) @(posedge clk_core);
+    if (both) fast_in_reset <= 1'b0;
+    repeat (40) @(posedge clk_core);
   endtask
 
   initial begin
@@ -203,24 +232,38 @@ module rbt_time_base_tb;
     repeat (5) @(posedge clk_core);
     if (!time_valid) fail("time not valid after the begin-of-spill that follows a fast reset");
 
+    $display("[%0t] core-domain reset alone, no disagreement after it", $time);
+    reset_and_watch(1'b0);
+    send(MSG_BOS);
+    repeat (5) @(posedge clk_core);
+    if (!time_valid) fail("time not valid after the begin-of-spill that follows a core reset");
+
     $display("[%0t] upsets of one copy of each triplicated counter", $time);
     repeat (10) @(posedge clk_core);
     @(negedge clk_fast);
+    upset_pending = 1;
     dut.u_count.upset(1, 12);
     expect_tmr_error("upset of coarse count bit 12");
     @(negedge clk_core);
+    upset_pending = 1;
     dut.u_core.upset(0, $bits(spill_time_t) + 1 + 3);
     expect_tmr_error("upset of core now bit 3");
     @(negedge clk_core);
+    upset_pending = 1;
     dut.u_core.upset(2, 1 + 17);
     expect_tmr_error("upset of spill time bit 17");
     @(negedge clk_core);
+    upset_pending = 1;
     dut.u_core.upset(1, 0);
     expect_tmr_error("upset of time_valid");
     @(negedge clk_core);
+    upset_pending = 1;
     dut.u_toggle.upset(0, 0);
     expect_tmr_error("upset of the core phase toggle");
     repeat (20) @(posedge clk_core);
+
+    $display("[%0t] reset of both domains after the upsets, no disagreement after it", $time);
+    reset_and_watch(1'b1);
 
     if (errors != 0) $fatal(1, "time base test FAILED with %0d errors", errors);
     $display("time base test PASSED");

@@ -10,6 +10,8 @@ module tb_rbt_derandomizer;
   localparam longint WRAP = longint'(1) << COARSE_W;
   localparam int MAX_CYCLES = 200000;
   localparam int LATEST = -2;
+  // core cycles from the merge's restart to the fine-time stage's output
+  localparam int RESTART_LAG = 3;
 
   // one edge as the stimulus knows it, in absolute bins
   typedef struct {
@@ -76,6 +78,17 @@ module tb_rbt_derandomizer;
   longint                            burst_last;
   int                                burst_hits;
   longint                            burst_key_limit;
+  int                                watermark_ahead;
+  longint                            flush_tick;
+  int                                flush_block;
+  int                                flush_tail;
+  longint                            flush_jump;
+  int                                flush_state;
+  int                                flush_left;
+  longint                            split_tick;
+  bit                                first_phase      [longint];
+  int                                flushed_hits;
+  int                                flush_restarts;
 
   rbt_derandomizer u_derandomizer (
       .clk_i              (clk),
@@ -111,6 +124,10 @@ module tb_rbt_derandomizer;
       .lookup_trail_fine_i('0),
       .stream_o           (stream)
   );
+
+  // flush and now as sampled at the last RESTART_LAG + 1 core edges
+  logic   [RESTART_LAG:0] flush_history;
+  longint                 now_history   [RESTART_LAG+1];
 
   initial clk = 1'b0;
   always #1607.5 clk = ~clk;
@@ -222,6 +239,45 @@ module tb_rbt_derandomizer;
         end
       end
       tick += $urandom_range(4, 60);
+    end
+  endtask
+
+  // Scenario: the group's hit path is flushed as rbt_group drives it, a stale now while the
+  // fast domain is blocked and a tail after it, while the first hits are still in the
+  // pipeline. Every first hit that has not left by then is dropped. The second hits are
+  // delivered after the flush and must all leave.
+  task automatic build_flush();
+    longint last_ready;
+    timeout_ticks = $urandom_range(8, 200);
+    last_ready = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_channel(c, random_mode(), $urandom_range(0, 15) != 0);
+      void'(add_train(c, start_tick + $urandom_range(0, 20), $urandom_range(3, 8), 0, 20, 1, 64));
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int k = 0; k < edges[c].size(); k++) begin
+        if (edges[c][k].ready > last_ready) last_ready = edges[c][k].ready;
+      end
+    end
+    flush_tick  = last_ready + $urandom_range(1, 8);
+    flush_block = $urandom_range(1, 12);
+    flush_tail  = 6;
+    flush_jump  = $urandom_range(0, 3000);
+    split_tick  = flush_tick + 1 + flush_jump + 2 * flush_tail + 12;
+    for (int c = 0; c < CHANNELS; c++) begin
+      void'(add_train(
+          c,
+          split_tick + $urandom_range(
+              0, 40
+          ),
+          $urandom_range(
+              10, 30
+          ),
+          0,
+          60,
+          1,
+          (timeout_ticks + 40) * 32
+      ));
     end
   endtask
 
@@ -404,8 +460,19 @@ module tb_rbt_derandomizer;
     longint  stamp;
     longint  id;
     longint  wm;
+    longint  oldest;
+    longint  restart;
     expect_t e;
     if (stream.hit_valid && stream.loss_valid) fail("hit and loss mark in one beat");
+    // Nothing leaves while a flush is held in the fine-time stage or the merge output
+    if (flush_history != '0 && (stream.hit_valid || stream.loss_valid)) begin
+      fail($sformatf(
+           "%s beat slice %0d during a flush (flush history %b)",
+           stream.hit_valid ? "hit" : "loss",
+           stream.hit.slice,
+           flush_history
+           ));
+    end
     if (stream.hit_valid || stream.loss_valid) begin
       coarse = unwrap(stream.hit.key.coarse);
       stamp  = coarse * 32 + longint'(stream.hit.key.pos);
@@ -464,9 +531,27 @@ module tb_rbt_derandomizer;
       end
     end
     wm = unwrap(stream.watermark);
-    if (watermark_seen && wm < watermark_abs)
+    // A flushed merge restarts the watermark from now - CAPTURE_BOUND, which then passes the
+    // fine-time stage with its fixed latency
+    if (flush_history[RESTART_LAG-1]) begin
+      restart = now_history[RESTART_LAG] - BOUND;
+      if (wm != restart) fail($sformatf("watermark %0d after a flush, expected %0d", wm, restart));
+      flush_restarts++;
+    end else if (watermark_seen && wm < watermark_abs) begin
       fail($sformatf("watermark back from %0d to %0d", watermark_abs, wm));
-    if (wm > now_abs - BOUND) fail($sformatf("watermark %0d ahead of now %0d", wm, now_abs));
+    end
+    // The watermark may pass now - CAPTURE_BOUND when every channel holds a queued hit, since
+    // a channel's later hits follow its queued one. It never passes a hit still to come.
+    if (wm > now_abs) fail($sformatf("watermark %0d ahead of now %0d", wm, now_abs));
+    if (wm > now_abs - BOUND) watermark_ahead++;
+    if (!allow_loss && expected.first(oldest) && oldest / CHANNELS / 32 < wm) begin
+      fail($sformatf(
+           "watermark %0d passes slice %0d key %0d still to come",
+           wm,
+           oldest % CHANNELS,
+           oldest / CHANNELS
+           ));
+    end
     watermark_abs  = wm;
     watermark_seen = 1'b1;
   endfunction
@@ -615,6 +700,52 @@ module tb_rbt_derandomizer;
     end
   endtask
 
+  // Drop the first hits still expected when the flush starts
+  function automatic void drop_first_phase();
+    foreach (first_phase[id]) begin
+      if (expected.exists(id)) begin
+        expected.delete(id);
+        flushed_hits++;
+      end
+    end
+  endfunction
+
+  // Advance now, and in the flush scenario hold the flush with now stale for the blocked
+  // cycles, then jump now as a restarted count does and hold the flush for the tail
+  function automatic void step_time();
+    case (flush_state)
+      0: begin
+        now_abs += 2;
+        if (flush_tick >= 0 && now_abs >= flush_tick) begin
+          $display("cycle %0d: flush for %0d + %0d cycles, now jumps by %0d", cycle, flush_block,
+                   flush_tail, flush_jump);
+          flush       = 1'b1;
+          flush_state = 1;
+          flush_left  = flush_block;
+          drop_first_phase();
+        end
+      end
+      1: begin
+        flush_left--;
+        if (flush_left == 0) begin
+          now_abs += flush_jump;
+          flush_state = 2;
+          flush_left  = flush_tail;
+        end
+      end
+      2: begin
+        now_abs += 2;
+        flush_left--;
+        if (flush_left == 0) begin
+          flush       = 1'b0;
+          flush_state = 3;
+        end
+      end
+      default: now_abs += 2;
+    endcase
+    now = coarse_t'(now_abs);
+  endfunction
+
   initial begin
     longint end_tick;
     bit     pending;
@@ -628,6 +759,14 @@ module tb_rbt_derandomizer;
     watermark_seen  = 1'b0;
     burst_hits      = 0;
     burst_key_limit = -1;
+    watermark_ahead = 0;
+    flush_tick      = -1;
+    flush_state     = 0;
+    flush_left      = 0;
+    split_tick      = -1;
+    flushed_hits    = 0;
+    flush_restarts  = 0;
+    flush_history   = '0;
     last_tick       = 0;
     cfg             = '0;
     lanes           = '0;
@@ -654,10 +793,14 @@ module tb_rbt_derandomizer;
       "dr1":        build_dr1();
       "coincident": build_coincident();
       "lossrun":    build_lossrun();
+      "flush":      build_flush();
       default:      $fatal(1, "unknown scenario %s", scenario);
     endcase
     timeout = orphan_t'(timeout_ticks);
     run_model();
+    if (split_tick >= 0) begin
+      foreach (expected[id]) if (id / CHANNELS / 32 < split_tick) first_phase[id] = 1'b1;
+    end
     $display("scenario %s: timeout %0d ticks, %0d hits expected", scenario, timeout_ticks,
              expected.size());
 
@@ -673,9 +816,11 @@ module tb_rbt_derandomizer;
       @(negedge clk);
       cycle++;
       if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+      flush_history = {flush_history[RESTART_LAG-1:0], flush};
+      for (int k = RESTART_LAG; k > 0; k--) now_history[k] = now_history[k-1];
+      now_history[0] = now_abs;
       if (cycle > 8) check_beat();
-      now_abs += 2;
-      now = coarse_t'(now_abs);
+      step_time();
       drive_lanes();
       if (cycle % 2000 == 0) begin
         $display("cycle %0d: %0d hits, %0d marks out, %0d expected left", cycle, hits_seen,
@@ -701,6 +846,15 @@ module tb_rbt_derandomizer;
     end
     check_losses();
     if (watermark_abs < last_tick) fail("watermark never passed the last edge");
+    $display("watermark ahead of now - CAPTURE_BOUND in %0d beats", watermark_ahead);
+    if (flush_tick >= 0) begin
+      $display("flush: %0d of %0d first hits dropped, %0d restart beats checked", flushed_hits,
+               first_phase.size(), flush_restarts);
+      if (flush_state != 3) fail("flush not done");
+      if (flushed_hits == 0) fail("flush found no hit in the pipeline");
+      if (flushed_hits == first_phase.size()) fail("no first hit left before the flush");
+      if (flush_restarts == 0) fail("no restarted watermark seen");
+    end
     if (burst_key_limit >= 0) begin
       $display("burst: %0d hits left in %0d cycles", burst_hits, burst_last - burst_first + 1);
       if (burst_last - burst_first + 1 > burst_hits + 8) fail("merge below one hit per cycle");

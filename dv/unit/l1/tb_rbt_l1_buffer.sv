@@ -392,6 +392,17 @@ module tb_rbt_l1_buffer;
     repeat (16) @(posedge clk);
     check_tail();
     foreach (model[i]) begin
+      // The expiry floor moves with now and no request holds it back, so skip a hit that
+      // the floor can free while its read waits
+      if (!bucket_lt(
+              bucket_of(
+                  now - coarse_t'(FLOOR_TICKS)
+              ) + bucket_t'(2),
+              bucket_of(
+                  model[i].hit.key.coarse)
+          )) begin
+        continue;
+      end
       read_ring(model[i].ptr, h, err);
       if (err || h != model[i].hit) begin
         fail($sformatf("ring entry %0d holds %h, expected %h", model[i].ptr, h, model[i].hit));

@@ -192,6 +192,9 @@ module tb_rbt_match_engine;
   logic [EXPORT_DELAY-1:0] export_valid;
   coarse_t export_start[EXPORT_DELAY];
   string scenario;
+  bit checking;
+  bit stale_valid;
+  coarse_t stale_before;
 
   function automatic bucket_t bucket_of(coarse_t t);
     return t[COARSE_W-1:BUCKET_SHIFT];
@@ -332,6 +335,12 @@ module tb_rbt_match_engine;
     // only windows that start before the first hit or after a latency step may miss hits
     p.may_be_incomplete = must_be_incomplete || latency_stepped ||
                           cycle < int'(latency) / 2 + 2 * BUCKET_TICKS;
+    // after a latency increase, windows that start behind the old latency may find their
+    // first buckets freed
+    if (stale_valid && !run && !time_invalid) begin
+      if (is_before(p.req.window_start, stale_before)) p.may_be_incomplete = 1'b1;
+      else stale_valid = 1'b0;
+    end
     next_event = next_event + event_num_t'(run ? 3 : 1);
     fifo.push_back(p);
   endtask
@@ -400,7 +409,14 @@ module tb_rbt_match_engine;
     end
 
     if (p.must_be_incomplete && !st.incomplete) fail("window behind the freed point not flagged");
-    if (!p.may_be_incomplete && st.incomplete) fail("window flagged incomplete with its hits held");
+    if (!p.may_be_incomplete && st.incomplete) begin
+      fail($sformatf(
+           "event %0d flagged incomplete with its hits held (start %0d, made at %0d)",
+           p.req.event_num,
+           p.req.window_start,
+           p.made_at
+           ));
+    end
     if (st.ecc_error != (ecc_expected == p.req.event_num)) fail("ECC error flag wrong");
     if (!st.expired && !st.incomplete) begin
       if (loss_required && !st.loss) fail("loss in the window not flagged");
@@ -437,7 +453,13 @@ module tb_rbt_match_engine;
     n = expected.size();
     if (st.ecc_error) begin
       // the corrupted hit is dropped and every other hit of the window is sent
-      if (st.hit_count != n - 1 || st.truncated) fail("event with a dropped hit has a wrong count");
+      // the victim is no longer in the reference, so every hit left in the window is expected
+      if (st.hit_count != n || st.truncated) begin
+        fail(
+            $sformatf(
+            "event %0d with a dropped hit: %0d hits, expected %0d", p.req.event_num, st.hit_count, n
+            ));
+      end
       return;
     end
     if (st.expired || st.incomplete) return;
@@ -473,9 +495,11 @@ module tb_rbt_match_engine;
       if (status_valid && $urandom_range(0, 3) != 0) begin
         st = status;
         status_pop = 1'b1;
+        checking = 1'b1;
         @(negedge clk);
         status_pop = 1'b0;
         check_event(st);
+        checking = 1'b0;
       end
     end
   end
@@ -494,9 +518,19 @@ module tb_rbt_match_engine;
     end
   endtask
 
+  // Change the latency and note how far back the freed point may already be
+  task automatic raise_latency(latency_t value);
+    if (value > latency) begin
+      stale_valid  = 1'b1;
+      stale_before = now - coarse_t'(latency);
+    end
+    latency = value;
+  endtask
+
   task automatic drain();
     int unsigned c = 0;
-    while ((fifo.size() != 0 || issued.size() != 0 || status_valid) && c < 200_000) begin
+    // An event still being checked waits for its fragment words, so wait for it too
+    while ((fifo.size() != 0 || issued.size() != 0 || status_valid || checking) && c < 200_000) begin
       beat();
       c++;
     end
@@ -513,6 +547,9 @@ module tb_rbt_match_engine;
   initial begin
     cycle = 0;
     errors = 0;
+    checking = 1'b0;
+    stale_valid = 1'b0;
+    stale_before = '0;
     events_checked = 0;
     hits_checked = 0;
     truncated_seen = 0;
@@ -557,7 +594,7 @@ module tb_rbt_match_engine;
       "overlap": begin
         $display("[match] overlapping windows across rollovers");
         for (int round = 0; round < 6; round++) begin
-          latency = 14'($urandom_range(LATENCY_MIN, 600));
+          raise_latency(latency_t'($urandom_range(LATENCY_MIN, 600)));
           run(20_000, 40, 400, 2047);
           drain();
           report($sformatf("round %0d latency %0d", round, latency));
@@ -661,8 +698,12 @@ module tb_rbt_match_engine;
         drain();
         // let age-out catch up with the requests just served
         repeat (64) beat();
-        if (is_before({freed_bucket, BUCKET_SHIFT'(0)},
-                      now - coarse_t'(latency) - coarse_t'(TRIGGER_MARGIN + 2 * BUCKET_TICKS)))
+        if (is_before(
+                {
+                  freed_bucket, BUCKET_SHIFT'(0)
+                },
+                now - coarse_t'(latency) - coarse_t'(TRIGGER_MARGIN + 2 * BUCKET_TICKS)
+            ))
           fail("age-out did not catch up after the requests drained");
         latency = 14'd1500;
         latency_stepped = 1'b1;
@@ -718,13 +759,18 @@ module tb_rbt_match_engine;
       // A double-bit error in a ring entry drops that hit and flags its event
       "ecc": begin
         int unsigned victim;
+        int unsigned written;
         $display("[match] double-bit ring error under a pending window");
         latency = 14'd100;
         run(2_000, 30, 200, 2047);
         drain();
         trigger(window_t'(400), '1, 1'b0, 1'b0, 1'b0);
-        repeat (20) beat();
-        victim = sent.size() - 1;
+        repeat (12) beat();
+        // Take the victim from hits sent eight beats ago, so that its ring write is done and
+        // does not overwrite the flipped bits
+        written = sent.size();
+        repeat (8) beat();
+        victim = written - 1;
         while (!in_window(sent[victim].key.coarse, fifo[0].req.window_start, 400)) victim--;
         ecc_expected = fifo[0].req.event_num;
         ecc_injected = 1'b1;

@@ -9,7 +9,7 @@ module tb_rbt_fifo;
   localparam int unsigned WATCHDOG_CYCLES = 40000;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b0;
   int unsigned cycle;
   int unsigned errors;
   logic [CONFIGS-1:0] done;

@@ -257,9 +257,12 @@ module tb_rbt_regs;
     foreach (m_losses[c]) m_losses[c] = 0;
   endfunction
 
-  // Model: read; mapped reports whether the address exists
-  function automatic logic [31:0] model_read(logic [11:0] addr, output bit mapped);
-    mapped = 1'b1;
+  // Model: read; mapped reports whether the address exists, modelled whether the
+  // returned value is the expected read data
+  function automatic logic [31:0] model_read(logic [11:0] addr, output bit mapped,
+                                             output bit modelled);
+    mapped   = 1'b1;
+    modelled = 1'b1;
     if (addr[1:0] != 0) begin
       mapped = 1'b0;
       return '0;
@@ -278,7 +281,10 @@ module tb_rbt_regs;
       return m_losses[(addr-12'h800)/4] > 32'hFFFF_FFFF ? 32'hFFFF_FFFF :
           32'(m_losses[(addr-12'h800)/4]);
     end
-    if (addr >= 12'h600 && addr <= 12'h7FC) return 'x;
+    if (addr >= 12'h600 && addr <= 12'h7FC) begin
+      modelled = 1'b0;
+      return '0;
+    end
     case (addr)
       12'h000: return 32'h5254_4443;
       12'h004: return 32'h0001_0000;
@@ -315,8 +321,9 @@ module tb_rbt_regs;
   task automatic check_addr(logic [11:0] addr);
     logic [31:0] expected;
     bit mapped;
-    expected = model_read(addr, mapped);
-    if ($isunknown(expected) && mapped) begin
+    bit modelled;
+    expected = model_read(addr, mapped, modelled);
+    if (!modelled) begin
       logic [31:0] rdata;
       logic err;
       apb(1'b0, addr, '0, '0, rdata, err);
