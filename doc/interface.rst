@@ -322,8 +322,11 @@ Data flags in detail:
   ring (after a latency increase, or after a fast-domain reset). Hits may be missing; every
   hit present is correct.
 * ``expired``: see Expiry above. Hits may be missing; every hit present is correct.
-* ``ecc_error``: a hit of the window was dropped because its ring entry had a double-bit
-  error.
+* ``ecc_error``: an uncorrectable RAM error touched this event, either a hit of the window
+  or the request itself. A hit whose ring entry had a double-bit error is dropped. A request
+  read with a double-bit error leaves as a single event with no hits, and its header fields
+  are sent as read, so its number, type and spill number may be wrong. A lost run read that
+  way leaves as that one event.
 * ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
   engines and the event builder disagreed (an upset or an uncorrectable error). Hits of the
   affected group may be missing from this event; other events are unaffected.
@@ -474,6 +477,8 @@ derandomizer queue full        loss mask bit                   QUEUE_LOSSES     
 ring full                      loss mask bit                   RING_LOSSES      hit_lost
 single-bit RAM error           none (corrected)                ECC_CORRECTED    ecc_corrected
 double-bit ring error          ``ecc_error``                   ECC_UNCORRECTABLE ecc_uncorrectable
+double-bit trigger FIFO error  ``ecc_error``                   ECC_UNCORRECTABLE ecc_uncorrectable
+double-bit status FIFO error   ``fragment_error``              ECC_UNCORRECTABLE ecc_uncorrectable
 double-bit readout FIFO error  none (word sent as read)        ECC_UNCORRECTABLE ecc_uncorrectable
 triplicated register upset     none (corrected)                TMR_DISAGREE     tmr_disagree
 request expired                ``expired``                     EXPIRED          expired

@@ -151,7 +151,7 @@ module rbt_event_builder
   always_comb begin
     count_error = 1'b0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if (finish[g] && (status_i[g].event_low == current_low)
+      if (finish[g] && !status_i[g].uncorrectable && (status_i[g].event_low == current_low)
           && (status_i[g].hit_count != (lowest[g] ? taken_q : '0))) begin
         count_error = 1'b1;
       end
@@ -226,7 +226,7 @@ module rbt_event_builder
           control_d.first_event = 1'b1;
           control_d.done = '0;
           control_d.event_num = req_i.event_num;
-          control_d.left = req_i.run_count - 1'b1;
+          control_d.left = req_i.uncorrectable ? '0 : req_i.run_count - 1'b1;
           words_d = word_count_t'(1);
           budget_d = req_i.hit_limit;
           taken_d = '0;
@@ -267,7 +267,7 @@ module rbt_event_builder
 
           // fold in the status of every group that finished
           for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-            if (finish[g]) begin
+            if (finish[g] && !status_i[g].uncorrectable) begin
               loss_d[g] = loss_q[g] || status_i[g].loss;
               flags_d.truncated = flags_d.truncated || status_i[g].truncated;
               flags_d.incomplete = flags_d.incomplete || status_i[g].incomplete;
@@ -279,6 +279,16 @@ module rbt_event_builder
           end
           if (count_error || (|garbage)) begin
             flags_d.fragment_error = 1'b1;
+          end
+
+          // An unreadable status is dropped whole, and an unreadable request reads no hits.
+          for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+            if (finish[g] && status_i[g].uncorrectable) begin
+              flags_d.fragment_error = 1'b1;
+            end
+          end
+          if (current_q.uncorrectable) begin
+            flags_d.ecc_error = 1'b1;
           end
 
           // take the next hit of the group being served
@@ -391,5 +401,7 @@ module rbt_event_builder
   `RBT_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
   `RBT_COVER(EmptyGroupsSkipped, in_groups && ($countones(finish) > 1), clk_i, rst_ni)
   `RBT_COVER(HitDiscarded, take_hit && !keep_hit, clk_i, rst_ni)
+  `RBT_COVER(UnreadableRequest, control_q.state == StTrailer && current_q.uncorrectable, clk_i,
+             rst_ni)
 
 endmodule

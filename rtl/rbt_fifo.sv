@@ -101,8 +101,8 @@ module rbt_fifo #(
 
   assign tmr_error_o = write_mismatch || read_mismatch || fill_mismatch;
 
-  // Storage
-  always_ff @(posedge clk_i) begin
+  // Plain always block, because the error injection also writes the array in simulation.
+  always @(posedge clk_i) begin
     if (push && !clear_i) begin
       mem_q[write_ptr_q] <= wdata_i;
     end
@@ -115,6 +115,19 @@ module rbt_fifo #(
     assign rdata_o = (read_ptr_q <= ptr_t'(LAST)) ? mem_q[read_ptr_q] : '0;
   end
   assign fill_o = fill_q;
+
+`ifndef SYNTHESIS
+  int unsigned flips;
+
+  // Flip one stored bit
+  task automatic flip_bit(input int unsigned address, input int unsigned bit_index);
+    if (address >= DEPTH || bit_index >= WIDTH) begin
+      $fatal(1, "%m: flip of address %0d bit %0d is out of range", address, bit_index);
+    end
+    mem_q[address][bit_index] = ~mem_q[address][bit_index];
+    flips++;
+  endtask
+`endif
 
   if (DEPTH < 2) begin : gen_depth_check
     $error("rbt_fifo: DEPTH must be at least 2, got %0d", DEPTH);
@@ -136,7 +149,8 @@ module rbt_fifo #(
 
   `RBT_ASSERT(NoPushWhenFull, clear_i || !(push_i && full_o), clk_i, rst_ni)
   `RBT_ASSERT(NoPopWhenEmpty, clear_i || !(pop_i && empty_o), clk_i, rst_ni)
-  `RBT_ASSERT(HeadStable, !empty_o && !pop_i && !clear_i |=> $stable(rdata_o), clk_i, rst_ni)
+  `RBT_ASSERT(HeadStable, !empty_o && !pop_i && !clear_i |=> $stable(rdata_o) || $changed(flips),
+              clk_i, rst_ni)
   `RBT_ASSERT(FillBound, fill_q <= fill_t'(DEPTH), clk_i, rst_ni)
   `RBT_ASSERT(ClearEmpties, clear_i |=> empty_o, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(FlagsKnown, {full_o, empty_o, tmr_error_o}, clk_i, rst_ni)

@@ -48,6 +48,8 @@ module rbt_match_engine
     output logic                      status_valid_o,
     output status_t                   status_o,
     input  logic                      status_pop_i,
+    output logic                      status_corrected_o,
+    output logic                      status_uncorrectable_o,
     // fragment FIFO read side
     output logic                      frag_valid_o,
     output fragment_t                 frag_o,
@@ -63,6 +65,8 @@ module rbt_match_engine
   localparam int unsigned INFLIGHT_W = 3;
   localparam int unsigned FRAG_FILL_W = $clog2(FRAG_FIFO_DEPTH + 1);
   localparam int unsigned STATUS_FILL_W = $clog2(STATUS_FIFO_DEPTH + 1);
+  localparam int unsigned STATUS_DATA_W = $bits(status_t) - 1;
+  localparam int unsigned STATUS_CODE_W = STATUS_DATA_W + secded_check_w(STATUS_DATA_W);
   localparam int unsigned LINGER_CYCLES = 3;
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -145,7 +149,22 @@ module rbt_match_engine
   logic      [  FRAG_FILL_W-1:0] frag_fill;
   logic                          frag_tmr_error;
 
+  // The uncorrectable bit of a new entry is not stored.
+  /* verilator lint_off UNUSEDSIGNAL */
   status_t                       status_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [STATUS_CODE_W-1:0] status_code_in;
+  logic      [STATUS_CODE_W-1:0] status_code;
+  logic      [STATUS_DATA_W-1:0] status_data;
+  logic                          status_corrected;
+  logic                          status_uncorrectable;
+  logic                          status_corrected_q;
+  logic                          status_uncorrectable_q;
+  logic                          status_fifo_pop;
+  logic                          status_head_d;
+  logic                          status_head_q;
+  logic                          status_head_mismatch;
+  status_t                       status_q;
   logic                          status_push;
   logic                          status_full;
   logic                          status_empty;
@@ -203,12 +222,12 @@ module rbt_match_engine
           ctrl_d.truncated  = 1'b0;
           ctrl_d.incomplete = 1'b0;
           ctrl_d.expired    = 1'b0;
-          ctrl_d.ecc_error  = 1'b0;
+          ctrl_d.ecc_error  = req_i.uncorrectable;
           ctrl_d.normal     = 1'b0;
           ctrl_d.state      = ENG_STATUS;
-          // run entries and requests taken without time read nothing
-          if (req_i.flags.time_invalid) ctrl_d.stale = flush_i;
-          if (!req_i.is_run && !req_i.flags.time_invalid) begin
+          // run entries, requests taken without time and unreadable requests read nothing
+          if (req_i.flags.time_invalid && !req_i.uncorrectable) ctrl_d.stale = flush_i;
+          if (!req_i.is_run && !req_i.flags.time_invalid && !req_i.uncorrectable) begin
             if (ctrl_q.stale) begin
               ctrl_d.incomplete = 1'b1;
             end else if (req_i.expired) begin
@@ -395,6 +414,7 @@ module rbt_match_engine
   // Status FIFO, one entry per request after its last fragment word
   assign status_push = (ctrl_q.state == ENG_STATUS) && !status_full;
   assign status_in = '{
+          uncorrectable: 1'b0,
           event_low: ctrl_q.event_low,
           hit_count: ctrl_q.count,
           loss: ctrl_q.loss,
@@ -404,25 +424,78 @@ module rbt_match_engine
           ecc_error: ctrl_q.ecc_error
       };
 
+  // Store status entries with SECDED
+  rbt_secded_enc #(
+      .DATA_W(STATUS_DATA_W)
+  ) u_status_encode (
+      .data_i(status_in[STATUS_DATA_W-1:0]),
+      .code_o(status_code_in)
+  );
+
   rbt_fifo #(
-      .WIDTH($bits(status_t)),
+      .WIDTH(STATUS_CODE_W),
       .DEPTH(STATUS_FIFO_DEPTH)
   ) u_status_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
       .push_i     (status_push),
-      .wdata_i    (status_in),
+      .wdata_i    (status_code_in),
       .full_o     (status_full),
-      .pop_i      (status_pop_i),
-      .rdata_o    (status_o),
+      .pop_i      (status_fifo_pop),
+      .rdata_o    (status_code),
       .empty_o    (status_empty),
       .fill_o     (status_fill),
       .tmr_error_o(status_tmr_error)
   );
 
-  assign status_valid_o = !status_empty;
-  assign req_pop_o      = status_push;
+  rbt_secded_dec #(
+      .DATA_W(STATUS_DATA_W)
+  ) u_status_decode (
+      .code_i         (status_code),
+      .data_o         (status_data),
+      .corrected_o    (status_corrected),
+      .uncorrectable_o(status_uncorrectable)
+  );
+
+  // Decoded head register. It refills in the cycle the builder pops it, so the builder still
+  // takes one status per cycle, and the decoder stays off the builder's paths.
+  assign status_fifo_pop = !status_empty && (!status_head_q || status_pop_i);
+  assign status_head_d   = status_fifo_pop || (status_head_q && !status_pop_i);
+
+  rbt_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_status_head (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (status_head_d),
+      .q_o       (status_head_q),
+      .mismatch_o(status_head_mismatch)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (status_fifo_pop) begin
+      status_q <= status_t'({status_uncorrectable, status_data});
+    end
+  end
+
+  // Count errors when an entry is taken from the FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_corrected_q     <= 1'b0;
+      status_uncorrectable_q <= 1'b0;
+    end else begin
+      status_corrected_q     <= status_fifo_pop && status_corrected;
+      status_uncorrectable_q <= status_fifo_pop && status_uncorrectable;
+    end
+  end
+
+  assign status_valid_o         = status_head_q;
+  assign status_o               = status_q;
+  assign status_corrected_o     = status_corrected_q;
+  assign status_uncorrectable_o = status_uncorrectable_q;
+  assign req_pop_o              = status_push;
 
   // Hold age-out at the request at the head, else at the last one read. Requests queued
   // behind a run or expired entry can be as old as that last one, so the hold stays until
@@ -430,11 +503,11 @@ module rbt_match_engine
   logic head_reads;
 
   assign head_reads = (ctrl_q.state == ENG_IDLE) && req_valid_i && !req_i.is_run &&
-                      !req_i.expired && !req_i.flags.time_invalid;
+                      !req_i.expired && !req_i.flags.time_invalid && !req_i.uncorrectable;
   assign hold_valid_o = head_reads || ctrl_q.armed;
   assign hold_start_o = head_reads ? req_i.window_start : ctrl_q.hold_start;
 
-  assign tmr_error_o = ctrl_mismatch || frag_tmr_error || status_tmr_error;
+  assign tmr_error_o = ctrl_mismatch || frag_tmr_error || status_tmr_error || status_head_mismatch;
 
   // Assertions
   `RBT_ASSERT(RequestHeld, busy || ctrl_q.state == ENG_STATUS |-> req_valid_i, clk_i, rst_ni)
@@ -444,6 +517,9 @@ module rbt_match_engine
               rst_ni)
   `RBT_ASSERT(PopOnlyWhenValid, req_pop_o |-> req_valid_i, clk_i, rst_ni)
   `RBT_ASSERT(StatusNeverFull, ctrl_q.state == ENG_STATUS |-> !status_full, clk_i, rst_ni)
+  `RBT_ASSERT(StatusPopOnlyValid, status_pop_i |-> status_valid_o, clk_i, rst_ni)
+  `RBT_ASSERT(StatusHeadStable, status_valid_o && !status_pop_i |=> $stable(status_o), clk_i,
+              rst_ni)
   `RBT_ASSERT(FragmentHasRoom, emit |-> !frag_full, clk_i, rst_ni)
   `RBT_ASSERT(InflightBound, ctrl_q.inflight <= INFLIGHT_W'(PIPE_READS + 1), clk_i, rst_ni)
   `RBT_ASSERT(InflightSettled,

@@ -231,8 +231,10 @@ package rbt_pkg;
     logic truncated;
   } data_flags_t;
 
-  // trigger FIFO entry, one per trigger or per lost run
+  // trigger FIFO entry, one per trigger or per lost run. The uncorrectable bit is set by the
+  // FIFO's decoder on a read with a double-bit error and is not stored.
   typedef struct packed {
+    logic           uncorrectable;
     logic           is_run;
     logic           expired;
     event_num_t     event_num;
@@ -247,8 +249,10 @@ package rbt_pkg;
     request_flags_t flags;
   } request_t;
 
-  // matching engine status, one per request
+  // matching engine status, one per request. The uncorrectable bit is set by the status
+  // FIFO's decoder on a read with a double-bit error and is not stored.
   typedef struct packed {
+    logic       uncorrectable;
     event_low_t event_low;
     hit_limit_t hit_count;
     logic       loss;

@@ -143,7 +143,7 @@ module rbt_top
   fragment_t frag[NUM_GROUPS];
   fill_t frag_fill[NUM_GROUPS];
   logic [NUM_CHANNELS-1:0] glitch, dead_drop, orphan, unpaired_trailing;
-  logic [NUM_GROUPS-1:0][1:0] group_ecc_corrected, group_ecc_uncorrectable;
+  logic [NUM_GROUPS-1:0][2:0] group_ecc_corrected, group_ecc_uncorrectable;
   logic [NUM_GROUPS-1:0] group_tmr_error;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group
@@ -274,12 +274,12 @@ module rbt_top
     cnt_pulse[CNT_ORPHANS] = orphan;
     cnt_pulse[CNT_QUEUE_LOSSES] = chan_queue_loss;
     cnt_pulse[CNT_RING_LOSSES] = chan_ring_loss;
-    cnt_pulse[CNT_ECC_CORRECTED][2*NUM_GROUPS-1:0] = group_ecc_corrected;
-    cnt_pulse[CNT_ECC_CORRECTED][2*NUM_GROUPS] = readout_ecc_corrected;
-    cnt_pulse[CNT_ECC_CORRECTED][2*NUM_GROUPS+1] = trigger_ecc_corrected;
-    cnt_pulse[CNT_ECC_UNCORRECTABLE][2*NUM_GROUPS-1:0] = group_ecc_uncorrectable;
-    cnt_pulse[CNT_ECC_UNCORRECTABLE][2*NUM_GROUPS] = readout_ecc_uncorrectable;
-    cnt_pulse[CNT_ECC_UNCORRECTABLE][2*NUM_GROUPS+1] = trigger_ecc_uncorrectable;
+    cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS-1:0] = group_ecc_corrected;
+    cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS] = readout_ecc_corrected;
+    cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS+1] = trigger_ecc_corrected;
+    cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS-1:0] = group_ecc_uncorrectable;
+    cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS] = readout_ecc_uncorrectable;
+    cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+1] = trigger_ecc_uncorrectable;
     cnt_pulse[CNT_TMR_DISAGREE][0] = time_tmr_error || trigger_tmr_error ||
         (|group_tmr_error) || builder_tmr_error || readout_tmr_error || throttle_tmr_error;
     cnt_pulse[CNT_EVENTS][0] = count_event;

@@ -29,7 +29,8 @@ module rbt_trigger_fifo
     output logic                     tmr_error_o
 );
 
-  localparam int unsigned EntryW = $bits(request_t);
+  // The uncorrectable bit, the entry's first field, is made by the decoder and not stored.
+  localparam int unsigned EntryW = $bits(request_t) - 1;
   localparam int unsigned CodeW = EntryW + secded_check_w(EntryW);
 
   typedef logic [IndexW:0] pointer_t;
@@ -87,7 +88,10 @@ module rbt_trigger_fifo
   logic                      read_issue;
   logic                      store_q;
   logic      [   IndexW-1:0] store_index_q;
+  // The uncorrectable bit of a new entry is not stored.
+  /* verilator lint_off UNUSEDSIGNAL */
   request_t                  store_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [ConsumerW-1:0] last_grant_q;
   logic      [ConsumerW-1:0] grant;
   logic      [   IndexW-1:0] read_index;
@@ -199,7 +203,7 @@ module rbt_trigger_fifo
   rbt_secded_enc #(
       .DATA_W(EntryW)
   ) u_encode (
-      .data_i(store_entry_q),
+      .data_i(store_entry_q[EntryW-1:0]),
       .code_o(write_code)
   );
 
@@ -247,7 +251,7 @@ module rbt_trigger_fifo
       .uncorrectable_o(uncorrectable)
   );
 
-  // A double-bit error is counted and the entry is passed on as read.
+  // A double-bit error is counted, and the consumer's copy of the entry is marked unusable.
   assign count_ecc_corrected_o = corrected_q;
   assign count_ecc_uncorrectable_o = uncorrectable_q;
 
@@ -285,7 +289,7 @@ module rbt_trigger_fifo
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < CONSUMERS; c++) begin
       if (code_valid_q && code_grant_q == ConsumerW'(c)) begin
-        head_q[c] <= decoded;
+        head_q[c] <= request_t'({uncorrectable, decoded});
       end
     end
   end
@@ -375,6 +379,7 @@ module rbt_trigger_fifo
 
   // assertions
   `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
+  `RBT_ASSERT(PushUnmarked, push_i |-> !push_entry_i.uncorrectable, clk_i, rst_ni)
   `RBT_ASSERT(FillBounded, fill <= pointer_t'(DEPTH), clk_i, rst_ni)
   `RBT_ASSERT(PopOnlyValid, (req_pop_i & ~req_valid_o) == '0, clk_i, rst_ni)
   `RBT_ASSERT(HeadOnlyWithEntry, (head_valid_q & in_flight_q) == '0, clk_i, rst_ni)

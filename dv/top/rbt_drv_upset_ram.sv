@@ -31,7 +31,7 @@ module rbt_drv_upset_ram #(
     int unsigned second;
     if (tb_top.upset_serial != serial) begin
       serial = tb_top.upset_serial;
-      if (tb_top.upset_ram == 1 && tb_top.upset_target == id) begin
+      if (tb_top.upset_ram == 1 && tb_top.upset_status == 0 && tb_top.upset_target == id) begin
         for (int unsigned address = 0; address < DEPTH; address++) begin
           if (!tb_top.upset_all_words && address != tb_top.upset_address % DEPTH) continue;
           first = tb_top.upset_bit % WIDTH;

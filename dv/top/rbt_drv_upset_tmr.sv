@@ -28,7 +28,7 @@ module rbt_drv_upset_tmr #(
   always @(negedge clk_i) begin
     if (tb_top.upset_serial != serial) begin
       serial = tb_top.upset_serial;
-      if (tb_top.upset_ram == 0 && tb_top.upset_target == id) begin
+      if (tb_top.upset_ram == 0 && tb_top.upset_status == 0 && tb_top.upset_target == id) begin
         rbt_tmr_reg.upset(tb_top.upset_copy % 3, tb_top.upset_bit % WIDTH);
       end
     end

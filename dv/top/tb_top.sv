@@ -177,11 +177,23 @@ module tb_top;
       .clk_i(clk_i)
   );
 
+  // and in the status FIFO of every matching engine, kept apart for the status scenario
+  bind rbt_match_engine rbt_drv_upset_status #(
+      .DEPTH(STATUS_FIFO_DEPTH),
+      .WIDTH(STATUS_CODE_W)
+  ) u_upset_status (
+      .clk_i(clk_i)
+  );
+
   // agent registry and the current request
   string       tmr_paths      [$];
   int unsigned tmr_widths     [$];
   string       ram_paths      [$];
   int unsigned ram_depths     [$];
+  string       status_paths   [$];
+  int unsigned status_depths  [$];
+  int unsigned status_words_hit;
+  bit          upset_status;
   int unsigned upset_serial;
   bit          upset_ram;
   int unsigned upset_target;
@@ -517,6 +529,7 @@ module tb_top;
   // flip one bit of one copy of a triplicated register
   task automatic upset_tmr(int unsigned target, int unsigned copy, int unsigned bit_index);
     upset_ram = 0;
+    upset_status = 0;
     upset_target = target;
     upset_copy = copy;
     upset_bit = bit_index;
@@ -530,6 +543,7 @@ module tb_top;
   task automatic upset_words(int unsigned target, int unsigned address, int unsigned bit_index,
                              bit double, bit all_words);
     upset_ram = 1;
+    upset_status = 0;
     upset_target = target;
     upset_address = address;
     upset_bit = bit_index;
@@ -539,6 +553,23 @@ module tb_top;
     $display("[%0.0f ns] %s-bit error in %s of %s", $realtime / 1000.0, double ? "two" : "one",
              all_words ? "every word" : $sformatf("word %0d", address % ram_depths[target]),
              ram_paths[target]);
+    wait_core(4);
+  endtask
+
+  // flip one or two bits in one word or every word of a status FIFO
+  task automatic upset_status_words(int unsigned target, int unsigned address,
+                                    int unsigned bit_index, bit double, bit all_words);
+    upset_ram = 0;
+    upset_status = 1;
+    upset_target = target;
+    upset_address = address;
+    upset_bit = bit_index;
+    upset_double = double;
+    upset_all_words = all_words;
+    upset_serial++;
+    $display("[%0.0f ns] %s-bit error in %s of %s", $realtime / 1000.0, double ? "two" : "one",
+             all_words ? "every word" : $sformatf("word %0d", address % status_depths[target]),
+             status_paths[target]);
     wait_core(4);
   endtask
 
@@ -620,26 +651,33 @@ module tb_top;
   // uncorrectable errors in every pending status entry affect only those events
   task automatic run_status_error();
     apb_data_t value;
-    int found;
     upset_traffic();
-    found = 0;
-    foreach (ram_paths[i]) begin
-      if (!path_has(ram_paths[i], "status")) continue;
-      found++;
+    check(status_paths.size() == NUM_GROUPS,
+          $sformatf("%0d status FIFOs found", status_paths.size()));
+    status_words_hit = 0;
+    foreach (status_paths[i]) begin
       u_sink.hold_low = 1;
       u_timing.burst(20);
       wait_ns(4000.0);
-      upset_words(i, 0, $urandom, 1, 1);
+      upset_status_words(i, 0, $urandom, 1, 1);
       wait_core(8);
       u_sink.hold_low = 0;
       wait_ns(8000.0);
     end
-    check(found > 0, "a status FIFO RAM found");
-    if (found == 0) foreach (ram_paths[i]) $display("  RAM: %s (%0d words)", ram_paths[i], ram_depths[i]);
     u_macro.set_rate(0, 32, 0.0);
     drain(40.0);
+
+    // every held entry was read once as uncorrectable and flagged its own event only
+    $display("  %0d held status entries corrupted", status_words_hit);
+    check(status_words_hit > 0, "a held status entry corrupted");
     read_counter(CNT_ECC_UNCORRECTABLE, value);
-    check(found == 0 || value > 0, $sformatf("ECC_UNCORRECTABLE %0d", value));
+    check(value == apb_data_t'(status_words_hit),
+          $sformatf("ECC_UNCORRECTABLE %0d, expected %0d", value, status_words_hit));
+    read_counter(CNT_ECC_CORRECTED, value);
+    check(value == 0, $sformatf("ECC_CORRECTED %0d", value));
+    read_counter(CNT_STATUS_ERRORS, value);
+    check(value == apb_data_t'(status_words_hit),
+          $sformatf("STATUS_ERRORS %0d, expected %0d", value, status_words_hit));
   endtask
 
   // every edge mode, the filters and a few register accesses

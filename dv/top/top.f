@@ -10,4 +10,5 @@ rbt_drv_axis.sv
 rbt_drv_apb.sv
 rbt_drv_upset_tmr.sv
 rbt_drv_upset_ram.sv
+rbt_drv_upset_status.sv
 tb_top.sv

@@ -243,22 +243,29 @@ module tb_event_builder;
     flags = '0;
     loss = '0;
     flags.expired = r.expired && !r.is_run;
+    flags.ecc_error = r.uncorrectable;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       status_t s;
       s = shares[g].status;
-      loss[g] = s.loss;
-      flags.truncated |= s.truncated;
-      flags.incomplete |= s.incomplete;
-      flags.expired |= s.expired;
-      flags.ecc_error |= s.ecc_error;
-      if (s.event_low != low) flags.status_mismatch = 1;
+      // an unreadable status entry is dropped and flags its event
+      if (s.uncorrectable) begin
+        flags.fragment_error = 1;
+      end else begin
+        loss[g] = s.loss;
+        flags.truncated |= s.truncated;
+        flags.incomplete |= s.incomplete;
+        flags.expired |= s.expired;
+        flags.ecc_error |= s.ecc_error;
+        if (s.event_low != low) flags.status_mismatch = 1;
+        if (s.event_low == low && s.hit_count != hit_limit_t'(r.is_run ? 0 : shares[g].hits.size()))
+          flags.fragment_error = 1;
+      end
       if (shares[g].stale != 0) flags.fragment_error = 1;
       if (r.is_run && shares[g].hits.size() != 0) flags.fragment_error = 1;
-      if (s.event_low == low && s.hit_count != hit_limit_t'(r.is_run ? 0 : shares[g].hits.size()))
-        flags.fragment_error = 1;
     end
 
-    events = r.is_run ? r.run_count : 1;
+    // an unreadable request leaves as one event whatever its run count reads
+    events = (r.is_run && !r.uncorrectable) ? r.run_count : 1;
     for (int unsigned n = 0; n < events; n++) begin
       header0_word_t h0;
       header1_word_t h1;
@@ -584,6 +591,35 @@ module tb_event_builder;
       if (n == 3) begin
         shares[3].stale = 3;
         shares[3].stale_low = r.event_num[EVENT_LOW_W-1:0] - 8'd1;
+      end
+      add_request(r, shares);
+    end
+    wait_drained();
+
+    // Entries with double-bit errors: an unreadable status flags only its own event, and an
+    // unreadable request leaves as one event with no hits
+    $display("[%0d] phase 5b: unreadable status entries and requests", cycle);
+    for (int n = 0; n < 5; n++) begin
+      r = base_request(number++);
+      if (n == 2) r.run_count = 16'd3;
+      if (n == 3) begin
+        r.is_run = 1'b1;
+        r.run_count = 16'd4;
+        r.spill_time = '0;
+        r.window_len = '0;
+      end
+      r.uncorrectable = n == 2 || n == 3;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        shares[g] = plain_share(r, g, r.uncorrectable ? 0 : 3);
+        // the builder flags the event even when no engine saw the error
+        shares[g].status.ecc_error = n == 3;
+      end
+      if (n == 1 || n == 4) begin
+        shares[n + 2].status.uncorrectable = 1'b1;
+        shares[n + 2].status.event_low ^= 8'h21;
+        shares[n + 2].status.hit_count = 11'd7;
+        shares[n + 2].status.loss = 1'b1;
+        shares[n + 2].status.truncated = 1'b1;
       end
       add_request(r, shares);
     end

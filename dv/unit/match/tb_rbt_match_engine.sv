@@ -67,6 +67,8 @@ module tb_rbt_match_engine;
   logic status_valid;
   status_t status;
   logic status_pop;
+  logic status_corrected;
+  logic status_uncorrectable;
   logic frag_valid;
   fragment_t frag;
   logic frag_pop;
@@ -146,6 +148,8 @@ module tb_rbt_match_engine;
       .status_valid_o   (status_valid),
       .status_o         (status),
       .status_pop_i     (status_pop),
+      .status_corrected_o    (status_corrected),
+      .status_uncorrectable_o(status_uncorrectable),
       .frag_valid_o     (frag_valid),
       .frag_o           (frag),
       .frag_pop_i       (frag_pop),
@@ -193,6 +197,13 @@ module tb_rbt_match_engine;
   coarse_t export_start[EXPORT_DELAY];
   string scenario;
   bit checking;
+  // status entries with injected errors: data bits left as read, by event number
+  localparam int unsigned StatusDataW = $bits(status_t) - 1;
+  bit status_hold;
+  bit status_injected;
+  int unsigned status_corrected_seen;
+  int unsigned status_uncorrectable_seen;
+  logic [$bits(status_t)-1:0] status_flipped[event_num_t];
   bit stale_valid;
   coarse_t stale_before;
 
@@ -228,6 +239,11 @@ module tb_rbt_match_engine;
         if (upsets_done == 0) fail("triplicated state disagrees");
       end
       if (ecc_uncorrectable != 0 && !ecc_injected) fail("unexpected uncorrectable error");
+      if ((status_corrected || status_uncorrectable) && !status_injected) begin
+        fail("status FIFO error with none injected");
+      end
+      status_corrected_seen += int'(status_corrected);
+      status_uncorrectable_seen += int'(status_uncorrectable);
       if (ring_loss != 0) fail("ring overflow in a test that sizes traffic to avoid it");
       if (req_pop) begin
         if (fifo.size() == 0) fail("pop of an empty trigger FIFO");
@@ -345,6 +361,15 @@ module tb_rbt_match_engine;
     fifo.push_back(p);
   endtask
 
+  // Flip one stored bit of the status of issued[position], noting data bits for the check
+  task automatic flip_status(int unsigned base, int unsigned position, int unsigned bit_index);
+    event_num_t number;
+    number = issued[position].req.event_num;
+    dut.u_status_fifo.flip_bit((base + position) % STATUS_FIFO_DEPTH, bit_index);
+    if (!status_flipped.exists(number)) status_flipped[number] = '0;
+    if (bit_index < $bits(status_t) - 1) status_flipped[number][bit_index] ^= 1'b1;
+  endtask
+
   // Check one status entry and its fragment words against the reference
   task automatic check_event(status_t st);
     pending_t p;
@@ -360,6 +385,13 @@ module tb_rbt_match_engine;
     end
     p = issued.pop_front();
     if ($isunknown(st)) fail("status entry holds unknown bits");
+    if (st.uncorrectable != status_flipped.exists(p.req.event_num)) begin
+      fail($sformatf("event %0d: status uncorrectable %0b", p.req.event_num, st.uncorrectable));
+    end
+    if (status_flipped.exists(p.req.event_num)) begin
+      st = st ^ status_flipped[p.req.event_num];
+      st.uncorrectable = 1'b0;
+    end
     if (st.event_low != p.req.event_num[EVENT_LOW_W-1:0]) begin
       fail($sformatf(
            "status event %0d, expected %0d", st.event_low, p.req.event_num[EVENT_LOW_W-1:0]));
@@ -492,7 +524,7 @@ module tb_rbt_match_engine;
     forever begin
       @(negedge clk);
       status_pop = 1'b0;
-      if (status_valid && $urandom_range(0, 3) != 0) begin
+      if (status_valid && !status_hold && $urandom_range(0, 3) != 0) begin
         st = status;
         status_pop = 1'b1;
         checking = 1'b1;
@@ -548,6 +580,10 @@ module tb_rbt_match_engine;
     cycle = 0;
     errors = 0;
     checking = 1'b0;
+    status_hold = 1'b0;
+    status_injected = 1'b0;
+    status_corrected_seen = 0;
+    status_uncorrectable_seen = 0;
     stale_valid = 1'b0;
     stale_before = '0;
     events_checked = 0;
@@ -782,6 +818,44 @@ module tb_rbt_match_engine;
         report("ecc");
         // later windows over the same entry see the error too, so stop injecting here
         if (events_checked == 0) fail("no event");
+      end
+
+      // Errors in stored status entries: one bit is corrected, two are passed on marked
+      "status_ecc": begin
+        int unsigned base;
+        $display("[match] single- and double-bit errors in the status FIFO");
+        latency = 14'd100;
+        run(2_000, 30, 200, 2047);
+        drain();
+        status_hold = 1'b1;
+        while (checking) beat();
+        while (issued.size() < 8) begin
+          beat();
+          if ($urandom_range(0, 99) < 5 && fifo.size() + issued.size() < 10) begin
+            trigger(window_t'($urandom_range(1, 200)), '1, 1'b0, 1'b0, 1'b0);
+          end
+        end
+        while (fifo.size() != 0) beat();
+        @(negedge clk);
+        if (!status_valid || int'(dut.u_status_fifo.fill_o) != issued.size() - 1) begin
+          fail($sformatf("status FIFO holds %0d entries behind the head, %0d issued",
+                         dut.u_status_fifo.fill_o, issued.size()));
+        end
+        // the head register holds issued[0], the FIFO issued[1] onwards
+        base = int'(dut.u_status_fifo.read_ptr_q) - 1;
+        status_injected = 1'b1;
+        dut.u_status_fifo.flip_bit((base + 2) % STATUS_FIFO_DEPTH, $urandom_range(0, StatusDataW - 1));
+        flip_status(base, 3, StatusDataW + 1);
+        flip_status(base, 3, StatusDataW + 4);
+        flip_status(base, 5, $urandom_range(0, StatusDataW - 1));
+        flip_status(base, 5, StatusDataW + 2);
+        status_hold = 1'b0;
+        drain();
+        report("status_ecc");
+        if (status_corrected_seen != 1 || status_uncorrectable_seen != 2) begin
+          fail($sformatf("status errors counted: %0d corrected, %0d uncorrectable",
+                         status_corrected_seen, status_uncorrectable_seen));
+        end
       end
 
       // Upsets in one copy of the triplicated state under traffic are voted out and counted

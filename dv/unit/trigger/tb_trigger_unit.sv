@@ -172,6 +172,8 @@ module tb_trigger_unit;
   int unsigned upsets;
   int unsigned expected_ecc;
   int unsigned seen_ecc_double;
+  int unsigned expected_ecc_double;
+  request_t    double_errors        [int unsigned];
 
   // time of a message sampled at the coming edge
   function automatic coarse_t now_at_edge();
@@ -325,6 +327,16 @@ module tb_trigger_unit;
   endtask
 
   // compare a consumer's entry with the model
+  // flip one stored data bit of an entry and note it for the model
+  task automatic flip_entry(int unsigned index, int unsigned bit_index);
+    request_t mask;
+    dut.u_fifo.u_ram.flip_bit(index % Depth, bit_index);
+    mask = '0;
+    mask[bit_index] = 1'b1;
+    if (!double_errors.exists(index)) double_errors[index] = '0;
+    double_errors[index] = double_errors[index] ^ mask;
+  endtask
+
   function automatic bit same_entry(request_t got, request_t exp);
     got.expired = 1'b0;
     exp.expired = 1'b0;
@@ -363,6 +375,11 @@ module tb_trigger_unit;
           slot_t s;
           int unsigned age;
           s = m_fifo[m_rd[c]];
+          // an entry with a double-bit error comes as read and marked
+          if (double_errors.exists(m_rd[c])) begin
+            s.entry = s.entry ^ double_errors[m_rd[c]];
+            s.entry.uncorrectable = 1'b1;
+          end
           if (!same_entry(req[c], s.entry)) begin
             $error("edge %0d consumer %0d entry %0d: got %p, model %p", at_edge, c, m_rd[c],
                    req[c], s.entry);
@@ -499,6 +516,7 @@ module tb_trigger_unit;
     entries_before_reset += m_wr;
     m_pending = {};
     m_fifo = {};
+    double_errors.delete();
     m_queue = {};
     m_sent = {};
     m_open_valid = 0;
@@ -600,7 +618,14 @@ module tb_trigger_unit;
     dut.u_fifo.u_ram.flip_bit((m_tail + 5) % Depth, 37);
     dut.u_fifo.u_ram.flip_bit((m_tail + 7) % Depth, $bits(request_t) + 1);
     dut.u_fifo.u_ram.flip_bit((m_tail + 7) % Depth, $bits(request_t) + 3);
+    double_errors[m_tail+7] = '0;
     expected_ecc += Consumers;
+    expected_ecc_double += Consumers;
+
+    // and two bits of the event number of another, which reaches every consumer unmended
+    flip_entry(m_tail + 9, $bits(request_t) - 27);
+    flip_entry(m_tail + 9, $bits(request_t) - 18);
+    expected_ecc_double += Consumers;
 
     // a resync failure in the burst: later triggers carry the flag, so they start a new run
     trigger(0);
@@ -779,7 +804,7 @@ module tb_trigger_unit;
     check_count("expired", seen_expired, expired_before_reset + expired_seen.num());
     check_count("ECC corrected", seen_ecc, expected_ecc);
     check_count("TMR disagreements", seen_tmr, upsets);
-    check_count("ECC detected", seen_ecc_double, expected_ecc);
+    check_count("ECC detected", seen_ecc_double, expected_ecc_double);
     $display("  longest wait for a head entry: %0d cycles", worst_wait);
     $display("  age-out export checked on %0d engine edges", exports_checked);
     if (exports_checked == 0) begin
