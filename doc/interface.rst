@@ -461,33 +461,101 @@ Requests that meet
 Errors
 ------
 
-============================== =============================== ================ ==============
-Case                           Event flag                      Counter          Sticky bit
-============================== =============================== ================ ==============
-malformed message kind         none                            MALFORMED        malformed
-event-number jump              ``number_jump``                 NUMBER_JUMPS     number_jump
-resync check failed            ``resync_error`` on later       RESYNC_ERRORS    resync_error
-trigger FIFO full              ``lost``                        LOST_TRIGGERS    trigger_lost
-run queue full                 event missing                   DROPPED_EVENTS   event_dropped
-glitch                         none                            GLITCHES         none
-dead time                      none                            DEAD_TIME_DROPS  none
-unpaired trailing edge         none                            UNPAIRED_TRAILING none
-orphan                         hit kind ORPHAN                 ORPHANS          none
-derandomizer queue full        loss mask bit                   QUEUE_LOSSES     hit_lost
-ring full                      loss mask bit                   RING_LOSSES      hit_lost
-single-bit RAM error           none (corrected)                ECC_CORRECTED    ecc_corrected
-double-bit ring error          ``ecc_error``                   ECC_UNCORRECTABLE ecc_uncorrectable
-double-bit trigger FIFO error  ``ecc_error``                   ECC_UNCORRECTABLE ecc_uncorrectable
-double-bit status FIFO error   ``fragment_error``              ECC_UNCORRECTABLE ecc_uncorrectable
-double-bit readout FIFO error  none (word sent as read)        ECC_UNCORRECTABLE ecc_uncorrectable
-triplicated register upset     none (corrected)                TMR_DISAGREE     tmr_disagree
-request expired                ``expired``                     EXPIRED          expired
-hit limit reached              ``truncated``                   TRUNCATED        truncated
-window behind freed point      ``incomplete``                  none             none
-internal bookkeeping error     ``status_mismatch`` /           STATUS_ERRORS    status_error
-                               ``fragment_error``
-fast-domain reset              ``time_invalid`` until BOS      none             time_invalid
-============================== =============================== ================ ==============
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Event flag
+     - Counter
+     - Sticky bit
+   * - malformed message kind
+     - none
+     - MALFORMED
+     - malformed
+   * - event-number jump
+     - ``number_jump``
+     - NUMBER_JUMPS
+     - number_jump
+   * - resync check failed
+     - ``resync_error`` on later triggers
+     - RESYNC_ERRORS
+     - resync_error
+   * - trigger FIFO full
+     - ``lost``
+     - LOST_TRIGGERS
+     - trigger_lost
+   * - run queue full
+     - event missing
+     - DROPPED_EVENTS
+     - event_dropped
+   * - glitch
+     - none
+     - GLITCHES
+     - none
+   * - dead time
+     - none
+     - DEAD_TIME_DROPS
+     - none
+   * - unpaired trailing edge
+     - none
+     - UNPAIRED_TRAILING
+     - none
+   * - orphan
+     - hit kind ORPHAN
+     - ORPHANS
+     - none
+   * - derandomizer queue full
+     - loss mask bit
+     - QUEUE_LOSSES
+     - hit_lost
+   * - ring full
+     - loss mask bit
+     - RING_LOSSES
+     - hit_lost
+   * - single-bit RAM error
+     - none (corrected)
+     - ECC_CORRECTED
+     - ecc_corrected
+   * - double-bit ring error
+     - ``ecc_error``
+     - ECC_UNCORRECTABLE
+     - ecc_uncorrectable
+   * - double-bit trigger FIFO error
+     - ``ecc_error``
+     - ECC_UNCORRECTABLE
+     - ecc_uncorrectable
+   * - double-bit status FIFO error
+     - ``fragment_error``
+     - ECC_UNCORRECTABLE
+     - ecc_uncorrectable
+   * - double-bit readout FIFO error
+     - none (word sent as read)
+     - ECC_UNCORRECTABLE
+     - ecc_uncorrectable
+   * - triplicated register upset
+     - none (corrected)
+     - TMR_DISAGREE
+     - tmr_disagree
+   * - request expired
+     - ``expired``
+     - EXPIRED
+     - expired
+   * - hit limit reached
+     - ``truncated``
+     - TRUNCATED
+     - truncated
+   * - window behind freed point
+     - ``incomplete``
+     - none
+     - none
+   * - internal bookkeeping error
+     - ``status_mismatch`` or ``fragment_error``
+     - STATUS_ERRORS
+     - status_error
+   * - fast-domain reset
+     - ``time_invalid`` until begin-of-spill
+     - none
+     - time_invalid
 
 Resets
 ------
