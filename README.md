@@ -66,6 +66,8 @@ targets.
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, with a check that no triplicated copy was merged |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests |
+| `make gate-check` | synthesizes the FIFO and a triplicated register and forces an upset into every copy in the netlists |
+| `make coverage` | RTL line and branch coverage of the listed tests in Verilator, against 90% per file |
 
 `make test TESTS=regex` runs a subset. Tests are listed in `dv/lists/`, known issues in
 `dv/known_issues.list`.
@@ -76,10 +78,13 @@ targets.
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
 | window close to first event word at that load, worst and mean | 1 µs | 341 ns worst, 82 ns mean | `make test` (`top_target_rated`) |
-| worst setup slack, clk_fast at 1,607.5 ps | >= 0 | +76 ps | `make synth` |
-| worst setup slack, clk_core at 3,215 ps | >= 0 | +285 ps | `make synth` |
-| size of the whole design | | 1,388,028 cells, 260,939 µm² | `make synth` |
-| triplicated register bits kept as three flip-flops | all | 33,999 of 33,999 | `make synth` |
+| worst setup slack, clk_fast at 1,607.5 ps | >= 0 | +44 ps | `make synth` |
+| worst setup slack, clk_core at 3,215 ps | >= 0 | +336 ps | `make synth` |
+| size of the whole design | | 1,397,549 cells, 262,706 µm² | `make synth` |
+| triplicated register bits kept as three flip-flops | all | 35,187 of 35,187 | `make synth` |
+| upsets forced into single copies in synthesized netlists, corrected and flagged | all | 33 of 33 | `make gate-check` |
+| deliberate test bugs killed by their unit tests | 30 | 30 of 30 | `make mutants` |
+| RTL line and branch coverage of the unit tests | 90% | 97.8% of lines, 98.3% of branches, 26 of 26 cover points; `rbt_regs.sv` 75% of lines; `rbt_top.sv` and `rbt_group.sv` not measured | `make coverage` with the unit tests |
 
 The slack figures are synthesis's own timing with ideal clocks on the slow-corner (SS,
 RVT) libraries. Its layout estimate, which adds wires, clock tree and port buffers, meets
@@ -91,16 +96,19 @@ checking and the netlist test are not written yet.
 - `dv/known_issues.list` lists the tests that fail, with their reasons.
 - Calibration and the streaming framer are not built, so design-review findings DR-5, DR-9
   and DR-10 have no test, and the residual-INL target is not measured.
-- Line and branch coverage, the formal proofs and layout are not yet run in CI.
+- Line and branch coverage is measured on the unit tests only: the top-level testbench
+  builds in Verilator, but its compile takes over 15 minutes, so `rbt_top.sv` and
+  `rbt_group.sv` have no figure and `rbt_regs.sv` misses 90% of lines. Coverage, the
+  formal proofs and layout are not run in CI.
 - An edge in the last bin of a period that is also the end of a pulse begun in that
   period (a rise and a fall both after tap 28) is decoded as one rising edge; the tracked
   level is wrong until the channel's next snapshot.
 - Each channel's dead-time reference is not triplicated; an upset can misjudge pulses for
   up to 128 ticks.
-- The status FIFOs between the matching engines and the event builder are flops without
-  protection. An upset in an event-number or hit-count field is caught and flagged, but an
-  upset in a flag bit of a status entry changes that event's flags unnoticed.
-- A double-bit error in a trigger FIFO entry is counted, but the entry is used as read.
+- The fragment FIFOs and the decoded status head register between the matching engines
+  and the event builder are flops without protection.
+- A request read with a double-bit error leaves as one flagged event; a lost run read that
+  way loses the rest of its events uncounted.
 - Ring ECC errors are counted per read, so an entry read by two overlapping windows counts
   twice. There is no scrubbing.
 - After a latency increase, only the oldest request an engine has not taken holds age-out,
