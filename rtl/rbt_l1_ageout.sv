@@ -68,6 +68,7 @@ module rbt_l1_ageout
   bucket_t                  ring_bound_q;
   bucket_t                  indexed_last_q;
   bucket_t                  target_q;
+  bucket_t                  target_checked_q;
   logic                     target_ahead_q;
   logic    [AGE_STAGES-1:0] settled_q;
   logic                     hold_older;
@@ -86,11 +87,12 @@ module rbt_l1_ageout
   // Sample the inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q   <= 1'b0;
-      oldest_valid_q <= 1'b0;
-      hold_valid_2q  <= 1'b0;
-      target_ahead_q <= 1'b0;
-      settled_q      <= '0;
+      hold_valid_q     <= 1'b0;
+      oldest_valid_q   <= 1'b0;
+      hold_valid_2q    <= 1'b0;
+      target_ahead_q   <= 1'b0;
+      target_checked_q <= '0;
+      settled_q        <= '0;
     end else begin
       hold_valid_q <= hold_valid_i;
       oldest_valid_q <= oldest_valid_i;
@@ -99,6 +101,8 @@ module rbt_l1_ageout
       target_ahead_q <= settled_q[AGE_STAGES-1] && !flush_i && time_before(
           {freed_bucket_i, BUCKET_SHIFT'(0)}, {target_q, BUCKET_SHIFT'(0)}
       );
+      // Keep the target that was checked, since target_q can move back meanwhile
+      target_checked_q <= target_q;
     end
   end
 
@@ -143,7 +147,7 @@ module rbt_l1_ageout
       AGE_IDLE: begin
         if (target_ahead_q) begin
           ctrl_d.state  = AGE_READ;
-          ctrl_d.target = target_q;
+          ctrl_d.target = target_checked_q;
         end
       end
       AGE_READ: begin
