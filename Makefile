@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth gate-check mutants coverage clean
+.PHONY: all lint lint-verilator lint-slang test elab synth gate-check mutants coverage formal clean
 
 all: lint test elab
 
@@ -37,6 +37,10 @@ synth:
 # Synthesize the FIFO and a triplicated register, then upset every copy in the netlists
 gate-check:
 	BUILD_DIR=$(BUILD_DIR)/gatecheck dv/gate/run_gate_check.sh
+
+# Run the SymbiYosys proofs of formal/ at their small sizes
+formal:
+	BUILD_DIR=$(BUILD_DIR) formal/run.sh
 
 # Measure RTL line and branch coverage of the listed tests in Verilator
 COVERAGE_ALLOW_MISS ?= 0

@@ -1,0 +1,3 @@
+-F ../dv/unit/trigger/trigger.f
+rbt_trigger_fifo_props.sv
+rbt_trigger_fifo_bind.sv
