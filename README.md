@@ -57,7 +57,7 @@ Calibration and the streaming framer are not built yet.
 
 The flow needs Verilator, slang, GNU make, Python 3 and the simulator and synthesis tools
 listed in tools/README.rst. `.ci/run` installs what is missing and runs the three CI
-targets.
+targets, the mutants, the netlist upset check and the proofs.
 
 | command | what it does |
 |---|---|
@@ -68,6 +68,7 @@ targets.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests |
 | `make gate-check` | synthesizes the FIFO and a triplicated register and forces an upset into every copy in the netlists |
 | `make coverage` | RTL line and branch coverage of the listed tests in Verilator, against 90% per file |
+| `make formal` | SymbiYosys proofs of age-out, matching and the trigger FIFO at small sizes |
 
 `make test TESTS=regex` runs a subset. Tests are listed in `dv/lists/`, known issues in
 `dv/known_issues.list`.
@@ -96,10 +97,15 @@ checking and the netlist test are not written yet.
 - `dv/known_issues.list` lists the tests that fail, with their reasons.
 - Calibration and the streaming framer are not built, so design-review findings DR-5, DR-9
   and DR-10 have no test, and the residual-INL target is not measured.
+- The proofs run at an 11-bit counter, 8-entry ring and 4-entry trigger FIFO. Tail
+  order, status accounting and FIFO fill are proved by induction; age-out safety (depth 20),
+  "at most once and never outside the window" (depth 14) and the trigger FIFO's ordering
+  (depths 11 and 18) are bounded. "Every hit in the window exactly once" needs 17 steps and
+  is checked to depth 16 only, so it rests on the simulation checker.
 - Line and branch coverage is measured on the unit tests only: the top-level testbench
   builds in Verilator, but its compile takes over 15 minutes, so `rbt_top.sv` and
-  `rbt_group.sv` have no figure and `rbt_regs.sv` misses 90% of lines. Coverage, the
-  formal proofs and layout are not run in CI.
+  `rbt_group.sv` have no figure and `rbt_regs.sv` misses 90% of lines. Coverage and layout
+  are not run in CI.
 - An edge in the last bin of a period that is also the end of a pulse begun in that
   period (a rise and a fall both after tap 28) is decoded as one rising edge; the tracked
   level is wrong until the channel's next snapshot.
