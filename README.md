@@ -56,9 +56,9 @@ Calibration and the streaming framer are not built yet.
 ## Build and test
 
 The flow needs Verilator, slang, SymbiYosys with Yosys, GNU make, Python 3 and the
-simulator and synthesis tools listed in tools/README.rst. `.ci/run` installs what is
-missing and runs the three CI targets, the mutants, the netlist upset check and the
-proofs.
+simulator and synthesis tools listed in tools/README.rst. `.ci/run` installs make and
+Python 3 from Debian if they are missing, fails at once if another tool is missing, and
+runs the three CI targets, the mutants, the netlist upset check and the proofs.
 
 | command | what it does |
 |---|---|
