@@ -86,7 +86,7 @@ runs the three CI targets, the mutants, the netlist upset check and the proofs.
 | triplicated register bits kept as three flip-flops | all | 35,187 of 35,187 | `make synth` |
 | upsets forced into single copies in synthesized netlists, corrected and flagged | all | 33 of 33 | `make gate-check` |
 | deliberate test bugs killed by their unit tests | 30 | 30 of 30 | `make mutants` |
-| RTL line and branch coverage of the unit tests | 90% | 97.8% of lines, 98.3% of branches, 26 of 26 cover points; `rbt_regs.sv` 75% of lines; `rbt_top.sv` and `rbt_group.sv` not measured | `make coverage` with the unit tests |
+| RTL line and branch coverage of the unit tests and seven top-level scenarios | 90% of each file, every cover point | 97.9% of lines, 99.2% of branches; `rbt_regs.sv` 75% of lines; 33 of 34 cover points (`IrqRaised` never hit) | `make coverage` with those tests |
 
 The slack figures are synthesis's own timing with ideal clocks on the slow-corner (SS,
 RVT) libraries. Its layout estimate, which adds wires, clock tree and port buffers, meets
@@ -103,10 +103,14 @@ checking and the netlist test are not written yet.
   "at most once and never outside the window" (depth 14) and the trigger FIFO's ordering
   (depths 11 and 18) are bounded. "Every hit in the window exactly once" needs 17 steps and
   is checked to depth 16 only, so it rests on the simulation checker.
-- Line and branch coverage is measured on the unit tests only: the top-level testbench
-  builds in Verilator, but its compile takes over 15 minutes, so `rbt_top.sv` and
-  `rbt_group.sv` have no figure and `rbt_regs.sv` misses 90% of lines. Coverage and layout
-  are not run in CI.
+- The coverage target is missed: `rbt_regs.sv` has 75% of its lines covered and the
+  interrupt cover point is never hit. The top-level testbench compiles in Verilator in
+  about 40 minutes, so coverage is not run in CI; the figure comes from the unit tests and
+  seven top-level scenarios. Three of those (`unit_top_smoke`, `top_smoke_s2`,
+  `top_ring_overflow`) pass in the simulator but fail in Verilator on assertions in the
+  first core cycle after power-up (`StreamOneKind` in the fine-time stage,
+  `OneRisePerCycle` in capture), which Verilator's random start reaches and the
+  simulator's does not; the cause is not yet found. Layout is not run.
 - An edge in the last bin of a period that is also the end of a pulse begun in that
   period (a rise and a fall both after tap 28) is decoded as one rising edge; the tracked
   level is wrong until the channel's next snapshot.
