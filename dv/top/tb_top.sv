@@ -1298,6 +1298,13 @@ module tb_top;
     check(worst_ns <= TargetLatencyNs, "first word within 1 us of window close");
   endtask
 
+  // scenario groups, each with its own dispatch task
+  `include "scn_hardening.svh"
+  `include "scn_regs.svh"
+  `include "scn_corners.svh"
+  `include "scn_calib.svh"
+  `include "scn_stream.svh"
+
   //--------------------------------------------------------------------------------------
   // Run
   //--------------------------------------------------------------------------------------
@@ -1341,7 +1348,16 @@ module tb_top;
       "upset_coarse": run_upset_coarse();
       "ecc_single": run_ecc_single();
       "status_error": run_status_error();
-      default: $fatal(1, "unknown scenario %s", scenario);
+      default: begin
+        bit found;
+        found = 1'b0;
+        dispatch_hardening(scenario, found);
+        if (!found) dispatch_regs(scenario, found);
+        if (!found) dispatch_corners(scenario, found);
+        if (!found) dispatch_calib(scenario, found);
+        if (!found) dispatch_stream(scenario, found);
+        if (!found) $fatal(1, "unknown scenario %s", scenario);
+      end
     endcase
 
     // final report

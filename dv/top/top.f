@@ -1,3 +1,4 @@
++incdir+.
 -F ../../rtl/rbt_top.f
 -F ../models/models.f
 rbt_ref_capture_pkg.sv

@@ -1,0 +1,8 @@
+// Parameter-range corner scenarios
+
+  task automatic dispatch_corners(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask

@@ -1,0 +1,8 @@
+// Register scenarios
+
+  task automatic dispatch_regs(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask
