@@ -156,8 +156,8 @@ OFF         no hits.
 
 A pulse's hit follows the mode in force when its rising edge was paired or orphaned, so a
 mode change never splits a pulse. The orphan timeout is 1 to 1,023 ticks. Fine time without calibration is
-``position * 16 + 8``. ToT is ``(t_t * 512 + fine_t) - (t_l * 512 + fine_l)`` in fine units.
-Calibration is not built yet, so every fine value follows the uncalibrated rule.
+``position * 16 + 8``, and with calibration it comes from the correction table (see
+Calibration). ToT is ``(t_t * 512 + fine_t) - (t_l * 512 + fine_l)`` in fine units.
 
 Timing messages
 ---------------
@@ -237,6 +237,129 @@ hits, or with the hits read before it expired. This happens only while the outpu
 or the FIFO is backed up, and it keeps every later event correct however long the stall
 lasts.
 
+Streaming operation
+-------------------
+
+With ``MODE`` set to streaming in the active configuration, the block sends every hit in
+consecutive time frames instead of trigger windows. Frames tile coarse time from each
+begin-of-spill. With ``T`` the trigger time of the begin-of-spill and ``L`` the active
+``FRAME_LENGTH`` (128 to 1,991 ticks), frame ``k`` of the spill covers
+``[T + kL, T + (k + 1)L)`` modulo 2^16 and has frame number ``k`` (24 bits, wrapping).
+A hit belongs to a frame as it would to a window with the frame's start and length, so every
+hit with a key inside a spill's frames appears in exactly one frame. Frames leave in order,
+each as one event, once ``C`` has passed the frame end. The hit limit, the expiry rule and
+every data flag apply to frames as they do to triggered events.
+
+A frame ends early, and leaves with the ``short_frame`` request flag and its shortened
+length, in three cases:
+
+* A begin-of-spill at trigger time ``T'`` ends the open frame at ``T'``, and frame 0 of the
+  new spill starts there. A frame that would have length 0 is not sent.
+* An end-of-spill at trigger time ``T_e`` ends the open frame at ``T_e``. No frame is open
+  until the next begin-of-spill, so hits between an end-of-spill and the next begin-of-spill
+  are in no frame and are not sent.
+* A fast-domain reset ends the open frame at once. It leaves with the ``short_frame`` and
+  ``time_invalid`` flags, window length 0 and no hits.
+
+The mode, like the rest of the configuration, changes at begin-of-spill, or by
+``CTRL.APPLY`` while no spill is open, in which case the first frame starts at the next
+begin-of-spill. When a begin-of-spill changes the mode from streaming to triggered, the open
+frame ends there as a short frame. When it changes the mode from triggered to streaming,
+frame 0 starts at that begin-of-spill. Events and lost runs already queued leave before the
+first frame, because requests of both kinds share the trigger FIFO in arrival order.
+
+In streaming mode a trigger message produces no event. It is counted in ``TRIGGERS`` and
+``IGNORED_TRIGGERS`` and still takes part in the event-number and resync checks. A frame
+that finds the trigger FIFO full joins a lost run exactly as a trigger does (see Lost
+triggers), numbered with its frame number, and leaves as an empty frame with the ``lost``
+flag. ``LATENCY`` and ``WINDOW`` have no effect on frames.
+
+A frame's header word 0 carries frame flag 1, event type 0, the frame number, the spill
+number of the begin-of-spill message that opened the spill, and the frame's length in
+ticks (0 if lost). Header word 1 carries the request flags and the spill time of the frame
+start (0 if lost). Hit words carry their time relative to the frame start.
+
+Calibration
+-----------
+
+Calibration replaces the uncalibrated fine value ``position * 16 + 8`` with a per-channel
+correction table built from a code-density histogram. Each group holds a histogram of 32
+bins per channel and two banks of correction tables (32 entries of 9 bits per channel). One
+bank of each group is active and is used by the lookup, the other is inactive and is written
+by the bin-center engine or over APB.
+
+Histogram. Writing a channel's bit in ``CALIB_START`` clears its histogram, takes the
+current ``CALIB_HITS`` value ``N`` (12 to 20), sets the channel's ``CALIB_RUNNING`` bit and
+clears its ``CALIB_DONE`` and ``CALIB_SKIPPED`` bits. Let ``T_s`` be the ``C`` of the fast
+period that begins at the core edge at which the write is taken. From then on the histogram
+counts the raw position of every edge that a hit of the channel carries, in order of the
+hits' keys, for hits whose key is not before ``T_s``: the key edge of LEADING, TRAILING and
+ORPHAN hits, and the leading then the trailing edge of PAIRED hits. Hits lost in the group
+derandomizer carry no edge. Counting stops when the channel's total reaches exactly 2^N
+edges.
+
+The histogram can take one edge every other core cycle per group. A burst that exceeds this
+is absorbed by a queue of edges, and an edge that finds that queue full is skipped whatever
+its position: it is counted in ``CALIB_SKIPS`` and sets the channel's ``CALIB_SKIPPED`` bit.
+No edge is skipped at 2 MHz per channel. Writing ``CALIB_ABORT`` stops a channel's histogram
+or center computation and clears ``CALIB_RUNNING``. A ``CALIB_START`` of a running channel
+restarts it.
+
+Bin centers. When the total reaches 2^N the engine computes, for each bin ``i``,
+``center_i = floor(((2 * S_i + n_i) * 256 + 2^(N-1)) / 2^N)``, clamped to 511, where ``n_i``
+is the count of bin ``i`` and ``S_i`` the sum of the counts of bins 0 to ``i - 1``. This is
+the bin center in 1/16 bin, rounded half up. The engine writes the 32 centers into the
+channel's entries of the inactive bank, then clears ``CALIB_RUNNING``, sets ``CALIB_DONE``
+and sets the sticky bit ``calib_done``. The histogram keeps its counts until the next start.
+
+Bank swap. At every begin-of-spill, each group checks its inactive bank. The bank swaps when
+at least one channel of the group has its ``CALIB_DONE`` bit set and every channel of the
+group that is enabled (``CHAN_CFG.enable`` of the configuration in force before the
+begin-of-spill) has it set. Otherwise the group keeps its banks. A swap is counted in
+``CALIB_SWAPS``. After a swap, a channel uses the new active bank if its ``CALIB_DONE`` bit
+was set at the swap, and the uncalibrated value otherwise, and every ``CALIB_DONE`` bit of
+the group is cleared, because the new inactive bank holds the old tables.
+
+The swap applies to hits by key, so it splits them exactly: with ``T`` the trigger time of
+the begin-of-spill, a hit whose key is before ``T`` uses the tables in force before the
+swap, and a hit whose key is at or after ``T`` uses the new ones. The active value of
+``CALIB_ENABLE`` changes in the same way, at begin-of-spill or at ``CTRL.APPLY`` with ``T``
+the ``C`` at which the command is taken. Both edges of a hit use the same table.
+
+Lookup. The fine value of an edge is the entry of its position in its channel's active table
+when ``CALIB_ENABLE`` is set and the channel's active table is valid, and
+``position * 16 + 8`` otherwise. A table is valid once it has been written and swapped in; a
+core reset makes every table invalid. ToT is computed from the two fine values as in Edge
+modes and hits, and calibrated fine values are nondecreasing in position, so it never goes
+negative.
+
+APB window. ``CALIB_ADDR`` selects a histogram bin or a table entry: bin, channel, bank and
+whether the histogram (1) or the table (0) is meant; the bank field is ignored for the
+histogram. Every access to ``CALIB_DATA`` reads or writes the selected word and then
+increments ``CALIB_ADDR`` by one over bin and channel together (bin 31 of channel ``c`` is
+followed by bin 0 of channel ``c + 1``, channel 127 by channel 0; bank and histogram are
+kept). A ``CALIB_DATA`` access inserts wait states until the group has answered, at most 16
+core cycles. A read returns the table entry in bits 8:0, or the bin count in bits 20:0. A
+write of a table entry into the inactive bank stores bits 8:0. A write of entry 31 of a
+channel also sets the channel's ``CALIB_DONE`` bit, so software loads a channel by writing its
+32 entries in order. The write raises ``pslverr`` and changes nothing, ``CALIB_ADDR``
+included, when it targets a histogram, the active bank, or a group whose swap has not yet
+taken effect for every hit (between a begin-of-spill that swaps and the moment the group's
+hit stream passes ``T``, at most 1,100 ticks).
+
+Protection. Histograms and tables are RAMs with SECDED. A single-bit error is corrected and
+counted (``ECC_CORRECTED``); a corrected table entry is written back. A double-bit error in a
+table entry is counted (``ECC_UNCORRECTABLE``), and that edge gets the uncalibrated value. A
+double-bit error in a histogram bin is counted, stops the channel's histogram without
+``CALIB_DONE`` and sets ``CALIB_SKIPPED``. Bank selects, table valid bits and the control
+state of histograms and engine are triplicated.
+
+Resets. A core reset clears every histogram run, ``CALIB_RUNNING``, ``CALIB_DONE``,
+``CALIB_SKIPPED``, the bank selects and the table valid bits, so fine values are uncalibrated
+until new tables are swapped in. A fast-domain reset stops every histogram run in progress,
+as ``CALIB_ABORT`` does, because the coarse count it compares keys with restarts. It leaves
+the tables, the bank selects and the ``CALIB_DONE`` bits as they are.
+
 Output format
 -------------
 
@@ -249,12 +372,12 @@ Header word 0 (tag ``0xA``):
 Bits    Field        Meaning
 ======= ============ ===========================================================
 63:60   tag          ``0xA``
-59      frame        0 for a triggered event
-58:54   type         event type of the trigger
-53:30   number       event number of the trigger
+59      frame        0 for a triggered event, 1 for a frame
+58:54   type         event type of the trigger (0 for a frame)
+53:30   number       event number of the trigger, or frame number
 29:14   spill        spill number of the trigger message
 13:11   reserved     0
-10:0    window       window length in ticks in force for this event (0 if lost)
+10:0    window       window or frame length in ticks (0 if lost)
 ======= ============ ===========================================================
 
 Header word 1 (tag ``0xB``):
@@ -265,12 +388,13 @@ Bits    Field        Meaning
 63:60   tag          ``0xB``
 59:52   flags        request flags, below
 51:32   reserved     0
-31:0    spill time   spill time of the trigger, in ticks (0 if lost)
+31:0    spill time   spill time of the trigger or frame start, in ticks (0 if lost)
 ======= ============ ===========================================================
 
 Request flags (header word 1, bits 59:52, bit 0 at 52): 0 ``lost``, 1 ``number_jump``,
 2 ``time_invalid``, 3 ``resync_error``, 4 ``no_spill`` (no begin-of-spill since the core
-reset), 5 ``short_frame`` (streaming, not built, 0), 6 and 7 reserved (0).
+reset), 5 ``short_frame`` (a frame ended early, see Streaming operation), 6 and 7
+reserved (0).
 
 Hit word (tag ``0x0``):
 
@@ -350,7 +474,8 @@ Registers
 ---------
 
 APB4, 32-bit data, byte addresses, every register 32 bits wide and word aligned. Transfers
-complete with ``pready_o`` high in the access phase (no wait states). ``pprot_i`` is ignored.
+complete with ``pready_o`` high in the access phase, with no wait states except on
+``CALIB_DATA`` (see Calibration). ``pprot_i`` is ignored.
 A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, and the checks
 below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an unmapped
 address, on an address that is not word aligned, on a write to a read-only register, on a
@@ -371,7 +496,7 @@ Address     Name               Access Reset          Fields
 0x004       VERSION            RO     0x00010000     version
 0x008       CTRL               W1     0              0 APPLY, 1 CLEAR_COUNTERS; reads 0
 0x00C       STATUS             RO     see below      0 spill_open, 1 time_valid, 2 busy,
-                                                     3 shadow_pending, 4 irq
+                                                     3 shadow_pending, 4 irq, 5 streaming
 0x010       STICKY             W1C    0              sticky error bits, below
 0x014       IRQ_MASK           RW     0              one enable per sticky bit
 0x018       RATE_GATE          RW     311,040        rate gate in core cycles (1 ms), >= 1
@@ -383,7 +508,22 @@ Address     Name               Access Reset          Fields
 0x034       BUSY_TRIGGER       RW     24 / 8         25:16 high, 9:0 low; low <= high <= 32
 0x038       BUSY_FRAGMENT      RW     48 / 16        25:16 high, 9:0 low; low <= high <= 64
 0x03C       BUSY_READOUT       RW     192 / 64       25:16 high, 9:0 low; low <= high <= 256
-0x120-0x13C ACTIVE copies      RO                    active values of 0x020 to 0x03C
+0x040       MODE               RW     0              0 streaming (1) or triggered (0)
+0x044       FRAME_LENGTH       RW     128            10:0 frame length in ticks, 128 to 1,991
+0x048       CALIB_ENABLE       RW     0              0 use the correction tables
+0x04C       CALIB_HITS         RW     16             4:0 N, 2^N edges per histogram, 12 to 20
+0x050+4k    CALIB_START[k]     W1     0              bit i starts channel 32k + i; reads 0
+0x060+4k    CALIB_ABORT[k]     W1     0              bit i aborts channel 32k + i; reads 0
+0x070+4k    CALIB_RUNNING[k]   RO     0              bit i: channel 32k + i is running
+0x080+4k    CALIB_DONE[k]      RO     0              bit i: channel 32k + i complete in the
+                                                     inactive bank
+0x090+4k    CALIB_SKIPPED[k]   RO     0              bit i: channel 32k + i skipped an edge
+0x0A0       CALIB_BANK         RO     0              7:0 active bank, 15:8 swap in progress,
+                                                     23:16 active tables valid, per group
+0x0A4       CALIB_ADDR         RW     0              4:0 bin, 11:5 channel, 12 bank,
+                                                     13 histogram
+0x0A8       CALIB_DATA         RW                    window word, see Calibration
+0x120-0x148 ACTIVE copies      RO                    active values of 0x020 to 0x048
 0x200+4n    counter n          RO     0              32-bit, saturating, below
 0x400+4c    CHAN_CFG[c]        RW     0x00000014     0 enable, 2:1 mode, 8:3 dead time,
                                                      15:9 glitch width
@@ -394,6 +534,9 @@ Address     Name               Access Reset          Fields
 
 ``CHAN_CFG`` fields: ``enable`` (reset 0); ``mode`` 0 LEADING, 1 TRAILING, 2 PAIRED (reset),
 3 OFF; ``dead time`` 2 to 63 ticks (reset 2); ``glitch width`` 0 to 64 bins (reset 0).
+``MODE``, ``FRAME_LENGTH`` and ``CALIB_ENABLE`` are shadow configuration like ``LATENCY``.
+``CALIB_HITS`` takes effect at the next ``CALIB_START``. Bit ``g`` of ``CALIB_BANK``'s
+23:16 field is set while group ``g`` has an active bank holding at least one valid table.
 ``CTRL.CLEAR_COUNTERS`` clears the counters and ``CHAN_LOSSES``. A write of ``RATE_GATE``
 restarts the gate. ``shadow_pending`` is set by any write of shadow configuration and cleared when the shadow is
 copied to the active set. ``time_valid`` is low after a fast-domain reset until the next
@@ -408,7 +551,7 @@ n   Name                  Counts
 1   MALFORMED             messages with a malformed kind
 2   NUMBER_JUMPS          triggers flagged ``number_jump``
 3   RESYNC_ERRORS         messages that failed the resync check
-4   LOST_TRIGGERS         triggers that became part of a lost run
+4   LOST_TRIGGERS         triggers and frames that became part of a lost run
 5   DROPPED_EVENTS        triggers dropped because the run queue was full
 6   EXPIRED               requests that expired
 7   GLITCHES              pulses dropped by the glitch filter
@@ -423,14 +566,20 @@ n   Name                  Counts
 16  EVENTS                events completed by the event builder
 17  TRUNCATED             events flagged ``truncated``
 18  STATUS_ERRORS         events flagged ``status_mismatch`` or ``fragment_error``
+19  FRAMES                frames ended, short and lost frames included
+20  SHORT_FRAMES          frames flagged ``short_frame``
+21  IGNORED_TRIGGERS      trigger messages taken in streaming mode
+22  CALIB_SKIPS           edges skipped by a histogram
+23  CALIB_SWAPS           bank swaps, one per group that swaps
 === ===================== ====================================================================
 
 Sticky bits (``STICKY`` and ``IRQ_MASK``): 0 ``malformed``, 1 ``number_jump``,
 2 ``resync_error``, 3 ``trigger_lost``, 4 ``event_dropped``, 5 ``hit_lost``,
 6 ``ecc_corrected``, 7 ``ecc_uncorrectable``, 8 ``tmr_disagree``, 9 ``expired``,
-10 ``truncated``, 11 ``time_invalid``, 12 ``status_error``. Each is set by the event that
-increments the counter of the same name (``hit_lost`` by queue and ring losses,
-``time_invalid`` by a fast-domain reset). ``irq_o`` is high while any sticky bit is set whose
+10 ``truncated``, 11 ``time_invalid``, 12 ``status_error``, 13 ``calib_done``. Each is set
+by the event that increments the counter of the same name (``hit_lost`` by queue and ring
+losses, ``time_invalid`` by a fast-domain reset, ``calib_done`` when a channel's centers are
+written). ``irq_o`` is high while any sticky bit is set whose
 mask bit is set, one core cycle after the sticky bit. ``time_invalid`` cannot be cleared
 while the fast domain is in reset.
 
@@ -457,6 +606,19 @@ Requests that meet
 * Hits on several channels with the same key leave in channel order.
 * A ring write and a matching read in the same cycle: the write goes first and the read
   waits one cycle. Two matching engines never share a ring.
+* A frame end and a trigger never meet in one request, because triggers make no request in
+  streaming mode. A frame that ends in the cycle of a begin-of-spill is a whole frame; the
+  begin-of-spill then ends no frame.
+* The bin-center engine and an APB write of the same table entry: the engine's write goes
+  first and the APB access waits, so the APB value remains. Software must not load a channel
+  that is running.
+* A channel whose centers are written in the cycle of a begin-of-spill is not part of that
+  swap; its ``CALIB_DONE`` bit stays set for the next one. A center computation that is in
+  progress when a swap takes effect restarts from bin 0 into the new inactive bank.
+* ``CALIB_START`` in the cycle of a begin-of-spill: the start is taken first, so the
+  channel's ``CALIB_DONE`` bit is clear for that swap.
+* A single-bit error found in a table entry by a lookup is written back when the group's
+  table port is free; until then every read of the entry corrects and counts it again.
 
 Errors
 ------
@@ -556,6 +718,26 @@ Errors
      - ``time_invalid`` until begin-of-spill
      - none
      - time_invalid
+   * - trigger in streaming mode
+     - no event
+     - IGNORED_TRIGGERS
+     - none
+   * - frame ended early
+     - ``short_frame``
+     - SHORT_FRAMES
+     - none
+   * - histogram queue full
+     - none (edge not counted)
+     - CALIB_SKIPS
+     - none
+   * - double-bit table error
+     - none (uncalibrated value)
+     - ECC_UNCORRECTABLE
+     - ecc_uncorrectable
+   * - double-bit histogram error
+     - none (histogram stopped)
+     - ECC_UNCORRECTABLE
+     - ecc_uncorrectable
 
 Resets
 ------
@@ -578,17 +760,13 @@ is emptied: pending requests, hits and events are dropped, and an event in progr
 AXI4-Stream is cut off without ``tlast``. A sink must discard a partial event when the next
 word is header word 0. Capture keeps decoding, so tracked levels stay correct, but it
 delivers nothing until the reset ends. The first APB access and the first timing message
-after the reset ends (``pready_o`` high) are taken normally.
+after the reset ends (``pready_o`` high) are taken normally. The mode returns to triggered,
+and calibration state is cleared as Calibration describes.
 
 Fast-domain reset alone. The coarse counter and the tracked levels restart at zero, and
 ``coarse_tag_o`` shows 0 during the reset. The core marks time as invalid and sets the
 sticky bit ``time_invalid``. The rings are emptied. Events whose requests were already taken
 finish, flagged ``incomplete`` where hits may be missing. Every trigger taken while time is
 invalid leaves as an event with the ``time_invalid`` flag and no hits. Time becomes valid at
-the next begin-of-spill.
-
-Not built
----------
-
-Calibration, the streaming framer, and the ``short_frame`` and ``frame`` fields that belong to
-it are not built yet. All fine times follow the uncalibrated rule.
+the next begin-of-spill. In streaming mode the open frame ends as Streaming operation
+describes and no frame starts before the next begin-of-spill. Histograms in progress stop.

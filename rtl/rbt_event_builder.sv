@@ -168,11 +168,13 @@ module rbt_event_builder
 
     header0 = '0;
     header0.tag = TAG_HEADER0;
+    header0.frame = req_i.frame;
     header0.event_type = req_i.event_type;
     header0.event_num = req_i.event_num;
     header0.spill_num = req_i.spill_num;
     header0.window_len = req_i.is_run ? '0 : req_i.window_len;
     if (control_q.state == StHeader0) begin
+      header0.frame      = current_q.frame;
       header0.event_type = current_q.event_type;
       header0.event_num  = control_q.event_num;
       header0.spill_num  = current_q.spill_num;

@@ -236,6 +236,7 @@ package rbt_pkg;
   typedef struct packed {
     logic           uncorrectable;
     logic           is_run;
+    logic           frame;
     logic           expired;
     event_num_t     event_num;
     run_count_t     run_count;
@@ -271,6 +272,44 @@ package rbt_pkg;
     fine_t      fine;
     tot_t       tot;
   } fragment_t;
+
+  // calibration: histogram counts up to 2^CALIB_LOG2_MAX, table entries in fine units
+  localparam int unsigned CALIB_LOG2_MIN = 12;
+  localparam int unsigned CALIB_LOG2_MAX = 20;
+  localparam int unsigned CALIB_LOG2_W = 5;
+  localparam int unsigned CALIB_COUNT_W = CALIB_LOG2_MAX + 1;
+  localparam int unsigned CALIB_BANKS = 2;
+
+  typedef logic [CALIB_LOG2_W-1:0] calib_log2_t;
+  typedef logic [CALIB_COUNT_W-1:0] calib_count_t;
+
+  // APB window access to one group's histograms and correction tables
+  typedef struct packed {
+    logic         valid;
+    logic         write;
+    logic         histogram;
+    logic         bank;
+    slice_t       slice;
+    pos_t         bin;
+    calib_count_t wdata;
+  } calib_access_t;
+
+  // answer of a group to a window access, one cycle wide
+  typedef struct packed {
+    logic         done;
+    logic         error;
+    calib_count_t rdata;
+  } calib_answer_t;
+
+  // calibration state of a group as the registers show it
+  typedef struct packed {
+    logic [GROUP_CHANNELS-1:0] running;
+    logic [GROUP_CHANNELS-1:0] done;
+    logic [GROUP_CHANNELS-1:0] skipped;
+    logic                      active_bank;
+    logic                      active_valid;
+    logic                      swap_pending;
+  } calib_state_t;
 
   // output word tags, bits 63:60
   typedef enum logic [3:0] {

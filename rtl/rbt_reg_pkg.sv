@@ -31,7 +31,23 @@ package rbt_reg_pkg;
   localparam apb_addr_t ADDR_BUSY_TRIGGER = 12'h034;
   localparam apb_addr_t ADDR_BUSY_FRAGMENT = 12'h038;
   localparam apb_addr_t ADDR_BUSY_READOUT = 12'h03C;
+  localparam apb_addr_t ADDR_MODE = 12'h040;
+  localparam apb_addr_t ADDR_FRAME_LENGTH = 12'h044;
+  localparam apb_addr_t ADDR_CALIB_ENABLE = 12'h048;
   localparam apb_addr_t ACTIVE_OFFSET = 12'h100;
+
+  // calibration control, immediate; per-channel masks take four words, channel 32k + i in
+  // bit i of word k
+  localparam apb_addr_t ADDR_CALIB_HITS = 12'h04C;
+  localparam apb_addr_t ADDR_CALIB_START = 12'h050;
+  localparam apb_addr_t ADDR_CALIB_ABORT = 12'h060;
+  localparam apb_addr_t ADDR_CALIB_RUNNING = 12'h070;
+  localparam apb_addr_t ADDR_CALIB_DONE = 12'h080;
+  localparam apb_addr_t ADDR_CALIB_SKIPPED = 12'h090;
+  localparam apb_addr_t ADDR_CALIB_BANK = 12'h0A0;
+  localparam apb_addr_t ADDR_CALIB_ADDR = 12'h0A4;
+  localparam apb_addr_t ADDR_CALIB_DATA = 12'h0A8;
+  localparam int unsigned CHANNEL_MASK_WORDS = NUM_CHANNELS / APB_DATA_W;
 
   // counters, read only, cleared by CTRL.CLEAR_COUNTERS
   localparam apb_addr_t ADDR_COUNTERS = 12'h200;
@@ -54,9 +70,14 @@ package rbt_reg_pkg;
     CNT_TMR_DISAGREE      = 5'd15,
     CNT_EVENTS            = 5'd16,
     CNT_TRUNCATED         = 5'd17,
-    CNT_STATUS_ERRORS     = 5'd18
+    CNT_STATUS_ERRORS     = 5'd18,
+    CNT_FRAMES            = 5'd19,
+    CNT_SHORT_FRAMES      = 5'd20,
+    CNT_IGNORED_TRIGGERS  = 5'd21,
+    CNT_CALIB_SKIPS       = 5'd22,
+    CNT_CALIB_SWAPS       = 5'd23
   } counter_e;
-  localparam int unsigned NUM_COUNTERS = 19;
+  localparam int unsigned NUM_COUNTERS = 24;
 
   // per-channel registers, 4 bytes a channel
   localparam apb_addr_t ADDR_CHAN_CFG = 12'h400;
@@ -70,7 +91,8 @@ package rbt_reg_pkg;
 
   // STATUS
   typedef struct packed {
-    logic [26:0] reserved;
+    logic [25:0] reserved;
+    logic        streaming;
     logic        irq;
     logic        shadow_pending;
     logic        busy;
@@ -80,7 +102,8 @@ package rbt_reg_pkg;
 
   // STICKY and IRQ_MASK bits
   typedef struct packed {
-    logic [18:0] reserved;
+    logic [17:0] reserved;
+    logic        calib_done;
     logic        status_error;
     logic        time_invalid;
     logic        truncated;
@@ -113,6 +136,28 @@ package rbt_reg_pkg;
     logic        enable;
   } chan_cfg_reg_t;
 
+  // run mode
+  typedef enum logic {
+    RUN_TRIGGERED = 1'b0,
+    RUN_STREAMING = 1'b1
+  } run_mode_e;
+
+  // calibration window address, auto-incremented by every CALIB_DATA access
+  typedef struct packed {
+    logic [17:0] reserved;
+    logic        histogram;
+    logic        bank;
+    channel_t    channel;
+    pos_t        bin;
+  } calib_addr_reg_t;
+
+  // active streaming and calibration configuration, applied with the rest at begin-of-spill
+  typedef struct packed {
+    run_mode_e mode;
+    window_t   frame_length;
+    logic      calib_enable;
+  } run_cfg_t;
+
   // reset values
   localparam latency_t LATENCY_RESET = 14'd7963;
   localparam window_t WINDOW_RESET = 11'd62;
@@ -126,6 +171,13 @@ package rbt_reg_pkg;
   localparam fill_t BUSY_READOUT_HIGH_RESET = 10'd192;
   localparam fill_t BUSY_READOUT_LOW_RESET = 10'd64;
   localparam apb_data_t RATE_GATE_RESET = 32'd311_040;
+  localparam window_t FRAME_LENGTH_RESET = 11'd128;
+  localparam calib_log2_t CALIB_HITS_RESET = 5'd16;
+  localparam run_cfg_t RUN_CFG_RESET = '{
+      mode: RUN_TRIGGERED,
+      frame_length: FRAME_LENGTH_RESET,
+      calib_enable: 1'b0
+  };
   localparam chan_cfg_reg_t CHAN_CFG_RESET = '{
       reserved: '0,
       glitch: '0,

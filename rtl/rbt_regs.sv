@@ -430,6 +430,7 @@ module rbt_regs
     status_reg_t status;
     status = '{
         reserved: '0,
+        streaming: 1'b0,
         irq: irq_q,
         shadow_pending: shadow_pending_q,
         busy: busy_i,
