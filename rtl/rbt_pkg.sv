@@ -311,6 +311,17 @@ package rbt_pkg;
     logic                      swap_pending;
   } calib_state_t;
 
+  // a frame that has ended, from the time base's frame markers to the trigger unit
+  typedef struct packed {
+    logic        valid;
+    logic        short_frame;
+    logic        time_invalid;
+    event_num_t  number;
+    coarse_t     start;
+    window_t     length;
+    spill_time_t start_spill_time;
+  } frame_mark_t;
+
   // output word tags, bits 63:60
   typedef enum logic [3:0] {
     TAG_HIT     = 4'h0,
