@@ -152,4 +152,4 @@ Second review
      - silent data corruption
      - Every fragment word carries the low event-number bits of its request. The builder
        finds fragment ends from them, discards stale hits and flags only the affected event.
-     - ``event_builder`` (corrupt status entry with stale hits). The top-level scenario ``top_status_error`` is a known issue: it finds no status entry to corrupt, because the status FIFOs are flops with no error-injection hook.
+     - ``event_builder`` (corrupt status entry with stale hits); ``top_status_error`` (double-bit errors injected into status FIFO entries under traffic at the top level)
