@@ -93,25 +93,44 @@ one period.
 Capture rebuilds the full ``C`` of the capture period from ``tap_cycle_i``. The position of
 a transition is in bins, 0 to 31, and the raw edge time is ``C * 32 + position`` bins.
 
-Each channel keeps a tracked level ``L``, zero after a fast-domain reset. A snapshot is
-decoded as follows.
+Each channel keeps a tracked level ``L`` and a doubt bit ``D``, both zero after a
+fast-domain reset. A snapshot is decoded as follows.
 
-1. The end level ``E`` is the majority of taps 29, 30 and 31.
-2. If ``E`` differs from ``L``, the snapshot holds one edge. Its position is the number of
+1. If ``D`` is 1 and taps 0 and 1 both differ from ``L``, the snapshot is a repair. It
+   begins with an edge at position 0 leading away from ``L`` (rising when ``L`` is 0), and
+   ``L`` flips before rules 2 to 5 are applied. After a repair, rules 2 to 5 add at most
+   one edge: when rule 4 finds two edges, neither is kept.
+2. The end level ``E`` is the majority of taps 29, 30 and 31.
+3. If ``E`` differs from ``L``, the snapshot holds one edge. Its position is the number of
    taps, among all 32, that equal ``L``. The edge is rising when ``E`` is 1, falling when
    ``E`` is 0. ``L`` becomes ``E``.
-3. If ``E`` equals ``L``, let ``first`` be the lowest ``i`` in 0 to 30 for which taps ``i``
+4. If ``E`` equals ``L``, let ``first`` be the lowest ``i`` in 0 to 30 for which taps ``i``
    and ``i + 1`` both differ from ``L``, and ``last`` the highest ``j`` in 1 to 31 for which
    taps ``j - 1`` and ``j`` both differ from ``L``. If such a pair exists, the snapshot holds
    two edges: the first at position ``first``, leading away from ``L`` (rising when ``L`` is
    0), and the second at position ``last + 1``, leading back to ``L``. ``L`` is unchanged.
-4. If ``E`` equals ``L`` and no such pair exists, but tap 31 differs from ``L``, the input
+5. If ``E`` equals ``L`` and no such pair exists, but tap 31 differs from ``L``, the input
    changed in the last bin of the period: the snapshot holds one edge at position 31,
    leading away from ``L``, and ``L`` flips. Otherwise the snapshot holds only bubbles and
-   yields no edge.
+   yields no more edges.
+6. ``D`` becomes 1 when taps 30 and 31 differ, and 0 otherwise.
+
+``L`` and ``D`` are those left by the channel's previous snapshot, and the edges of one
+snapshot are given in time order.
 
 The first edge of a channel after a fast-domain reset is therefore always rising. Snapshots
-of a disabled channel update ``L`` and yield no edge.
+of a disabled channel update ``L`` and ``D`` and yield no edge.
+
+A change seen by tap 31 alone cannot be told from a bubble on tap 31. Rules 3 and 4 take it
+as a bubble and rule 5 as an edge, and the doubt bit lets the channel's next snapshot, whose
+first taps show the true level, correct ``L`` at once (rule 1). This sets the decode's limit
+on short pulses. Every pulse and every gap of 32 bins (one fast period) or more is resolved.
+A shorter pulse or gap with both edges in one period is resolved when it covers at least two
+taps and ends at position 30 or earlier. When it ends at position 31, that ending edge is
+taken for a bubble and is missing from the snapshot, and the channel's next snapshot repairs
+the level with an edge at its own position 0 instead. A pulse or gap that covers a single tap
+reads as a bubble and yields no edge.
+
 
 Pulses, glitch filter and dead time
 -----------------------------------
