@@ -99,6 +99,7 @@ module rbt_capture_group
   logic       [GROUP_CHANNELS-1:0]      pop;
   logic       [GROUP_CHANNELS-1:0]      slice_glitch;
   logic       [GROUP_CHANNELS-1:0]      slice_dead_drop;
+  logic       [GROUP_CHANNELS-1:0]      slice_repair;
   logic       [GROUP_CHANNELS-1:0]      slice_tmr_error;
   logic       [GROUP_CHANNELS-1:0]      queue_tmr_error;
   logic       [GROUP_CHANNELS-1:0]      phase_tmr_error;
@@ -157,6 +158,7 @@ module rbt_capture_group
         .edge_o        (edges),
         .glitch_o      (slice_glitch[c]),
         .dead_drop_o   (slice_dead_drop[c]),
+        .repair_o      (slice_repair[c]),
         .tmr_error_o   (slice_tmr_error[c])
     );
 
@@ -281,5 +283,6 @@ module rbt_capture_group
               clk_fast_i, rst_fast_ni)
   `RBT_ASSERT(NoLanesInReset, flush[0] |=> lanes_o == '0, clk_fast_i, rst_fast_ni)
   `RBT_COVER(CountCarried, glitch_carry_q[0] > CARRY_W'(1), clk_fast_i, rst_fast_ni)
+  `RBT_COVER(LevelRepaired, |slice_repair, clk_fast_i, rst_fast_ni)
 
 endmodule

@@ -22,6 +22,7 @@ module rbt_capture_slice
     output edge_t      [              1:0] edge_o,
     output logic                           glitch_o,
     output logic                           dead_drop_o,
+    output logic                           repair_o,
     output logic                           tmr_error_o
 );
 
@@ -63,6 +64,7 @@ module rbt_capture_slice
     logic   accepted;
     logic   armed;
     logic   fall_pass;
+    logic   doubt;
   } state_t;
 
   state_t     state_d;
@@ -89,6 +91,8 @@ module rbt_capture_slice
   end
 
   // Stage 2: end level, differing taps, partial counts and pair encoders
+  logic                                  repair;
+  logic                                  level_start;
   logic                                  end_level;
   snapshot_t                             differ;
   logic      [ TAPS-1:0]                 pair;
@@ -102,11 +106,18 @@ module rbt_capture_slice
   assign end_level = (s1_snap_q[TAPS-1] & s1_snap_q[TAPS-2]) |
                      (s1_snap_q[TAPS-1] & s1_snap_q[TAPS-3]) |
                      (s1_snap_q[TAPS-2] & s1_snap_q[TAPS-3]);
-  assign differ = s1_snap_q ^ {TAPS{state_q.level}};
+
+  // A lone tap 31 may have been a bubble or an edge. When the next snapshot starts at the
+  // other level, the tracked level was wrong: take the start level and put an edge at tap 0.
+  assign repair = state_q.doubt && (s1_snap_q[0] != state_q.level) &&
+                  (s1_snap_q[1] != state_q.level);
+  assign level_start = state_q.level ^ repair;
+
+  assign differ = s1_snap_q ^ {TAPS{level_start}};
   assign pair = {1'b0, differ[TAPS-1:1] & differ[TAPS-2:0]};
 
   // A lone change of tap 31 is an edge in the last bin, which flips the tracked level
-  assign last_bin = end_level == state_q.level && pair == '0 && differ[TAPS-1];
+  assign last_bin = end_level == level_start && pair == '0 && differ[TAPS-1];
   assign level_next = end_level ^ last_bin;
 
   always_comb begin
@@ -131,6 +142,7 @@ module rbt_capture_slice
   end
 
   logic                                   s2_valid_q;
+  logic                                   s2_repair_q;
   logic                                   s2_one_q;
   logic                                   s2_last_q;
   logic                                   s2_level_q;
@@ -142,14 +154,16 @@ module rbt_capture_slice
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s2_repair_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q  <= s1_valid_q;
+      s2_repair_q <= s1_valid_q && repair;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s2_one_q   <= end_level != state_q.level;
+    s2_one_q   <= end_level != level_start;
     s2_last_q  <= last_bin;
     s2_level_q <= state_q.level;
     s2_any_q   <= part_any;
@@ -199,16 +213,22 @@ module rbt_capture_slice
     if (!rst_ni) begin
       s3_valid_q <= '0;
     end else begin
-      s3_valid_q[0] <= s2_valid_q && (s2_one_q || s2_last_q || any_pair);
-      s3_valid_q[1] <= s2_valid_q && !s2_one_q && any_pair;
+      s3_valid_q[0] <= s2_valid_q && (s2_repair_q || s2_one_q || s2_last_q || any_pair);
+      s3_valid_q[1] <= s2_valid_q && (s2_repair_q ? (s2_one_q || s2_last_q) : (!s2_one_q && any_pair));
     end
   end
 
-  // The first edge always leads away from the tracked level
+  // The first edge always leads away from the tracked level. After a repair at tap 0 only one
+  // more edge fits in the two lanes, so a pulse or gap found behind it is not kept.
   always_ff @(posedge clk_i) begin
     s3_rising_q <= !s2_level_q;
-    s3_pos0_q   <= s2_last_q ? pos_t'(TAPS - 1) : s2_one_q ? level_taps : first;
-    s3_pos1_q   <= last + pos_t'(2);
+    if (s2_repair_q) begin
+      s3_pos0_q <= '0;
+      s3_pos1_q <= s2_last_q ? pos_t'(TAPS - 1) : level_taps;
+    end else begin
+      s3_pos0_q <= s2_last_q ? pos_t'(TAPS - 1) : s2_one_q ? level_taps : first;
+      s3_pos1_q <= last + pos_t'(2);
+    end
     s3_lag_q    <= LAG_W'(s2_lag_q) + LAG_W'(LAG_STAGE4);
   end
 
@@ -526,6 +546,7 @@ module rbt_capture_slice
 
   assign state_d = '{
           level: s1_valid_q ? level_next : state_q.level,
+          doubt: s1_valid_q ? s1_snap_q[TAPS-1] ^ s1_snap_q[TAPS-2] : state_q.doubt,
           pulse: pulse_d,
           accepted: accept,
           armed: armed_d,
@@ -575,6 +596,7 @@ module rbt_capture_slice
   assign edge_o       = s8_edge_q;
   assign glitch_o     = s6_glitch_q;
   assign dead_drop_o  = s8_dead_drop_q;
+  assign repair_o     = s2_repair_q;
 
   // Snapshots come one to eight periods after their capture period
   logic [TAP_CYCLE_W-1:0] lag_now;

@@ -20,6 +20,7 @@ module rbt_capture_tb;
     STIM_PULSES,
     STIM_DR3,
     STIM_LAST_BIN,
+    STIM_LATE_END,
     STIM_BUBBLES
   } stim_e;
 
@@ -37,6 +38,8 @@ module rbt_capture_tb;
     bit        last_only;
     bit        bubbles_only;
     logic      start_level;
+    logic      end_level;
+    bit        settles;
   } snap_rec_t;
 
   // Clocks and reset
@@ -117,6 +120,10 @@ module rbt_capture_tb;
 
   // Reference model state
   logic      ref_level         [CH];
+  bit        ref_doubt         [CH];
+  int        ref_repairs       [CH];
+  int        seen_repairs      [CH];
+  int        late_ends         [CH];
   bit        ref_muted         [CH];
   bit        ref_pending       [CH];
   edge_rec_t ref_rise          [CH];
@@ -132,28 +139,47 @@ module rbt_capture_tb;
   longint    edges_checked;
   int        last_only_seen;
   int        bubbles_only_seen;
+  int        settled_seen;
   int        errors;
 
-  // Decode one snapshot by the port rules, giving the edges and the new tracked level
-  function automatic void decode(input snapshot_t taps, input logic level, output int count,
-                                 output bit rising[2], output int pos[2], output logic next_level);
+  // Decode one snapshot by the port rules, giving the edges, the new tracked level and doubt
+  function automatic void decode(input snapshot_t taps, input logic level, input bit doubt,
+                                 output int count, output bit rising[2], output int pos[2],
+                                 output logic next_level, output bit next_doubt,
+                                 output bit repaired);
     int ones;
     int first;
     int last;
     bit differ[TAPS];
     logic end_level;
+    logic start;
+    count = 0;
+    next_doubt = taps[30] != taps[31];
+
+    // rule 1: a doubtful level is repaired by the start of the next snapshot
+    repaired = doubt && taps[0] != level && taps[1] != level;
+    start = level;
+    if (repaired) begin
+      pos[0] = 0;
+      rising[0] = !level;
+      count = 1;
+      start = !level;
+    end
+
+    // rules 2 and 3: one edge when the end level differs
     end_level = (taps[29] + taps[30] + taps[31]) >= 2;
     next_level = end_level;
-    count = 0;
-    if (end_level != level) begin
+    if (end_level != start) begin
       ones = 0;
-      for (int i = 0; i < TAPS; i++) if (taps[i] == level) ones++;
-      count = 1;
-      pos[0] = ones;
-      rising[0] = end_level;
+      for (int i = 0; i < TAPS; i++) if (taps[i] == start) ones++;
+      pos[count] = ones;
+      rising[count] = end_level;
+      count++;
       return;
     end
-    for (int i = 0; i < TAPS; i++) differ[i] = taps[i] != level;
+
+    // rule 4: a pulse or gap, kept only without a repair
+    for (int i = 0; i < TAPS; i++) differ[i] = taps[i] != start;
     first = -1;
     last  = -1;
     for (int i = 0; i <= 30; i++) begin
@@ -165,17 +191,19 @@ module rbt_capture_tb;
       if (differ[j] && differ[j-1]) last = j;
     end
     if (first >= 0) begin
-      count = 2;
-      pos[0] = first;
-      rising[0] = !level;
-      pos[1] = last + 1;
-      rising[1] = level;
+      if (!repaired) begin
+        count = 2;
+        pos[0] = first;
+        rising[0] = !start;
+        pos[1] = last + 1;
+        rising[1] = start;
+      end
     end else if (differ[TAPS-1]) begin
-      // Change in the last bin
-      count = 1;
-      pos[0] = TAPS - 1;
-      rising[0] = !level;
-      next_level = !level;
+      // rule 5: change in the last bin
+      pos[count] = TAPS - 1;
+      rising[count] = !start;
+      count++;
+      next_level = !start;
     end
   endfunction
 
@@ -226,8 +254,12 @@ module rbt_capture_tb;
     bit rising[2];
     int pos[2];
     logic next_level;
+    bit next_doubt;
+    bit repaired;
     edge_rec_t e;
-    decode(s.taps, ref_level[c], count, rising, pos, next_level);
+    decode(s.taps, ref_level[c], ref_doubt[c], count, rising, pos, next_level, next_doubt,
+           repaired);
+    if (repaired) ref_repairs[c]++;
     if (stim == STIM_DR3 && s.in_period && count != 2) begin
       $error("DR-3: in-period pulse on channel %0d decoded as %0d edges (taps %h)", c, count,
              s.taps);
@@ -252,7 +284,18 @@ module rbt_capture_tb;
       end
     end
 
+    // A snapshot clear of doubt leaves the tracked level at the input's level
+    if (s.settles && !next_doubt) begin
+      settled_seen++;
+      if (next_level != s.end_level) begin
+        $error("channel %0d: tracked level %0d after a clean snapshot, input %0d (taps %h)", c,
+               next_level, s.end_level, s.taps);
+        errors++;
+      end
+    end
+
     ref_level[c] = next_level;
+    ref_doubt[c] = next_doubt;
     for (int k = 0; k < count; k++) begin
       e.rising = rising[k];
       e.tick = s.period;
@@ -360,6 +403,28 @@ module rbt_capture_tb;
           end
         endcase
       end
+      STIM_LATE_END: begin
+        // A pulse or gap that ends in the last bin of the period it began in, then the next
+        // change alone or as a pulse or gap inside a later period
+        base = (last / 32 + 3) * 32;
+        p1 = $urandom_range(29);
+        transitions[c].push_back(base + p1);
+        transitions[c].push_back(base + 31);
+        late_ends[c]++;
+        base = base + 32 * $urandom_range(1, 4);
+        case (idx % 3)
+          0: transitions[c].push_back(base + $urandom_range(2, 30));
+          1: begin
+            p2 = $urandom_range(2, 20);
+            transitions[c].push_back(base + p2);
+            transitions[c].push_back(base + p2 + $urandom_range(2, 9));
+          end
+          default: begin
+            transitions[c].push_back(base + $urandom_range(2, 30));
+            transitions[c].push_back(base + 32 * $urandom_range(1, 3) + $urandom_range(2, 30));
+          end
+        endcase
+      end
       default: begin
         base = last + $urandom_range(gap_min[c], gap_max[c]);
         transitions[c].push_back(base);
@@ -394,6 +459,7 @@ module rbt_capture_tb;
       changed = 0;
       s.last_only = 0;
       s.bubbles_only = 0;
+      s.settles = 0;
       if (stim == STIM_RANDOM) begin
         if (generate_on && $urandom_range(99) < snap_pct) begin
           taps = {$urandom(), $urandom()};
@@ -405,6 +471,7 @@ module rbt_capture_tb;
         if (generate_on && transitions[c].size() < 2) next_pulse(c);
         s.start_level = level_in[c];
         changed = sample_period(c, period, taps);
+        s.end_level = level_in[c];
         s.in_period = taps[0] == taps[TAPS-1] && taps != '0 && taps != '1;
         s.last_only = taps[TAPS-1] != s.start_level
                     && taps[TAPS-2:0] == {(TAPS - 1){s.start_level}};
@@ -414,6 +481,13 @@ module rbt_capture_tb;
           taps  = add_bubbles(taps);
           // A bubble in tap 29 turns the vote, and the rules then read one edge at 30
           if (taps[TAPS-3] != clean[TAPS-3]) s.last_only = 0;
+          s.settles = taps[TAPS-1:TAPS-3] == clean[TAPS-1:TAPS-3];
+          // Flip tap 31 alone now and then, which reads as an edge or hides one
+          if (stim == STIM_LATE_END && $urandom_range(99) < 10 && clean[TAPS-2] == clean[TAPS-1]) begin
+            taps[TAPS-1] = !taps[TAPS-1];
+            s.settles = 0;
+            s.last_only = 0;
+          end
         end
         if (stim == STIM_BUBBLES && !changed && generate_on && $urandom_range(99) < 10) begin
           taps = bubbles_only(level_in[c]);
@@ -516,6 +590,13 @@ module rbt_capture_tb;
     end
   end
 
+  // Level repairs seen at the slices
+  always @(posedge clk_fast) begin
+    if (rst_fast_n) begin
+      for (int c = 0; c < CH; c++) if (dut.slice_repair[c]) seen_repairs[c]++;
+    end
+  end
+
   // Deepest hand-off queue seen
   int max_fill = 0;
 
@@ -588,6 +669,11 @@ module rbt_capture_tb;
                expected[c].size(), delivered[c].size());
         errors++;
       end
+      if (seen_repairs[c] != ref_repairs[c]) begin
+        $error("%s: channel %0d level repairs %0d, expected %0d", name, c, seen_repairs[c],
+               ref_repairs[c]);
+        errors++;
+      end
       if (seen_glitches[c] != ref_glitches[c] || seen_dead_drops[c] != ref_dead_drops[c]) begin
         $error("%s: channel %0d glitches %0d/%0d, dead-time drops %0d/%0d (seen/expected)", name,
                c, seen_glitches[c], ref_glitches[c], seen_dead_drops[c], ref_dead_drops[c]);
@@ -653,6 +739,7 @@ module rbt_capture_tb;
   // Sequence
   initial begin
     errors = 0;
+    settled_seen = 0;
     edges_checked = 0;
     last_only_seen = 0;
     bubbles_only_seen = 0;
@@ -666,6 +753,10 @@ module rbt_capture_tb;
       delay_step[c] = c;
       level_in[c] = 0;
       ref_level[c] = 0;
+      ref_doubt[c] = 0;
+      ref_repairs[c] = 0;
+      seen_repairs[c] = 0;
+      late_ends[c] = 0;
       ref_muted[c] = 0;
       ref_pending[c] = 0;
       ref_accepted_once[c] = 0;
@@ -786,6 +877,29 @@ module rbt_capture_tb;
     if (last_only_seen == 0) begin
       $error("no snapshot with a lone change of tap 31 was sent");
       errors++;
+    end
+
+    // Pulses and gaps that end in the last bin of their own period, at every delay, with
+    // bubbles and with tap 31 flipped alone now and then
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    run_phase("pulses and gaps ending in the last bin", STIM_LATE_END, 4000);
+    set_all(1, MODE_TRAILING, 2, 3, 1, 8);
+    run_phase("pulses and gaps ending in the last bin, glitch width 3", STIM_LATE_END, 3000);
+    begin
+      int repairs;
+      int late;
+      repairs = 0;
+      late = 0;
+      for (int c = 0; c < CH; c++) begin
+        repairs += ref_repairs[c];
+        late += late_ends[c];
+      end
+      $display("  %0d pulses and gaps ended in the last bin, %0d level repairs, %0d clean snapshots checked",
+               late, repairs, settled_seen);
+      if (repairs == 0 || late == 0) begin
+        $error("no level repair was exercised");
+        errors++;
+      end
     end
 
     // Snapshots of a steady level with isolated bubbles, between wide pulses
