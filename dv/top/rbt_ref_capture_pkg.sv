@@ -82,6 +82,8 @@ package rbt_ref_capture_pkg;
   class rbt_ref_channel;
     int channel;
     bit level;
+    bit doubt;
+    longint repairs;
 
     // pulse waiting for its falling edge
     bit in_pulse;
@@ -129,6 +131,7 @@ package rbt_ref_capture_pkg;
 
     function void reset_fast();
       level      = 1'b0;
+      doubt      = 1'b0;
       in_pulse   = 1'b0;
       decided    = 1'b0;
       accepted   = 1'b0;
@@ -181,19 +184,30 @@ package rbt_ref_capture_pkg;
     // Decode one snapshot of the period at absolute tick 'period'
     function void snapshot(longint period, snapshot_t taps, chan_cfg_reg_t cfg, int timeout);
       bit end_level;
+      bit repaired;
       int count;
       int first;
       int last;
       bit saw_fall;
 
-      saw_fall  = 1'b0;
+      // a doubtful level meets a snapshot that starts at the other level: edge at 0
+      saw_fall = 1'b0;
+      repaired = doubt && taps[0] != level && taps[1] != level;
+      doubt    = taps[30] != taps[31];
+      if (repaired) begin
+        repairs++;
+        level = !level;
+        edge_in(level, period, 0, cfg, timeout);
+        saw_fall = !level;
+      end
+
       end_level = (taps[29] & taps[30]) | (taps[29] & taps[31]) | (taps[30] & taps[31]);
       if (end_level != level) begin
         count = 0;
         for (int i = 0; i < TAPS; i++) if (taps[i] == level) count++;
         level = end_level;
         edge_in(end_level, period, count, cfg, timeout);
-        saw_fall = !end_level;
+        if (!end_level) saw_fall = 1'b1;
       end else begin
         first = -1;
         last  = -1;
@@ -204,14 +218,17 @@ package rbt_ref_capture_pkg;
           end
         end
         if (first >= 0) begin
-          edge_in(!level, period, first, cfg, timeout);
-          edge_in(level, period, last + 1, cfg, timeout);
-          saw_fall = 1'b1;
+          // after a repair only one more edge is kept, so a pulse or gap is not
+          if (!repaired) begin
+            edge_in(!level, period, first, cfg, timeout);
+            edge_in(level, period, last + 1, cfg, timeout);
+            saw_fall = 1'b1;
+          end
         end else if (taps[TAPS-1] != level) begin
           // a lone last tap is an edge in the last bin, leading away from the level
           level = taps[TAPS-1];
           edge_in(level, period, TAPS - 1, cfg, timeout);
-          saw_fall = !level;
+          if (!level) saw_fall = 1'b1;
         end
       end
 
