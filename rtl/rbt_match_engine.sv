@@ -68,8 +68,18 @@ module rbt_match_engine
   localparam int unsigned STATUS_DATA_W = $bits(status_t) - 1;
   localparam int unsigned STATUS_CODE_W = STATUS_DATA_W + secded_check_w(STATUS_DATA_W);
   localparam int unsigned LINGER_CYCLES = 3;
+  localparam int unsigned FRAG_DATA_W = $bits(fragment_t);
+  localparam int unsigned FRAG_CODE_W = FRAG_DATA_W + secded_check_w(FRAG_DATA_W);
+  localparam int unsigned BACKLOG_W = 6;
 
   typedef logic [PTR_W-1:0] ptr_t;
+
+  // decoded fragment head; dropped marks the cycle after an unreadable word was thrown away
+  typedef struct packed {
+    logic      valid;
+    logic      dropped;
+    fragment_t data;
+  } frag_head_t;
 
   typedef enum logic [2:0] {
     ENG_IDLE   = 3'd0,
@@ -144,9 +154,19 @@ module rbt_match_engine
   logic                          last_scan;
 
   fragment_t                     frag_in;
+  logic      [  FRAG_CODE_W-1:0] frag_code_in;
+  logic      [  FRAG_CODE_W-1:0] frag_code;
+  fragment_t                     frag_data;
+  logic                          frag_corrected;
+  logic                          frag_uncorrectable;
+  logic                          frag_fifo_pop;
+  frag_head_t                    frag_head_d;
+  frag_head_t                    frag_head_q;
+  logic                          frag_head_mismatch;
   logic                          frag_full;
   logic                          frag_empty;
   logic      [  FRAG_FILL_W-1:0] frag_fill;
+  logic      [  FRAG_FILL_W-1:0] frag_held;
   logic                          frag_tmr_error;
 
   // The uncorrectable bit of a new entry is not stored.
@@ -164,7 +184,13 @@ module rbt_match_engine
   logic                          status_head_d;
   logic                          status_head_q;
   logic                          status_head_mismatch;
+  status_t                       status_d;
   status_t                       status_q;
+  logic                          status_data_mismatch;
+  logic      [    BACKLOG_W-1:0] corrected_backlog_d;
+  logic      [    BACKLOG_W-1:0] corrected_backlog_q;
+  logic      [    BACKLOG_W-1:0] uncorrectable_backlog_d;
+  logic      [    BACKLOG_W-1:0] uncorrectable_backlog_q;
   logic                          status_push;
   logic                          status_full;
   logic                          status_empty;
@@ -181,7 +207,7 @@ module rbt_match_engine
   // Read window
   assign at_head = ctrl_q.rd_ptr == head_i;
   assign in_ring = (ctrl_q.rd_ptr - tail_i) < (head_i - tail_i);
-  assign credit  = (FRAG_FILL_W + 1)'(frag_fill) + (FRAG_FILL_W + 1)'(ctrl_q.inflight) <
+  assign credit  = (FRAG_FILL_W + 1)'(frag_held) + (FRAG_FILL_W + 1)'(ctrl_q.inflight) <
                    (FRAG_FILL_W + 1)'(FRAG_FIFO_DEPTH);
   assign issue   = (ctrl_q.state == ENG_READ) && !ctrl_q.stop && !abort && in_ring && credit &&
                    ring_rd_gnt_i;
@@ -391,25 +417,71 @@ module rbt_match_engine
           tot: s2_hit_q.tot
       };
 
+  // Store fragment words with SECDED
+  rbt_secded_enc #(
+      .DATA_W(FRAG_DATA_W)
+  ) u_frag_encode (
+      .data_i(frag_in),
+      .code_o(frag_code_in)
+  );
+
   rbt_fifo #(
-      .WIDTH($bits(fragment_t)),
+      .WIDTH(FRAG_CODE_W),
       .DEPTH(FRAG_FIFO_DEPTH)
   ) u_frag_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
       .push_i     (emit),
-      .wdata_i    (frag_in),
+      .wdata_i    (frag_code_in),
       .full_o     (frag_full),
-      .pop_i      (frag_pop_i),
-      .rdata_o    (frag_o),
+      .pop_i      (frag_fifo_pop),
+      .rdata_o    (frag_code),
       .empty_o    (frag_empty),
       .fill_o     (frag_fill),
       .tmr_error_o(frag_tmr_error)
   );
 
-  assign frag_valid_o = !frag_empty;
-  assign frag_fill_o = fill_t'(frag_fill);
+  rbt_secded_dec #(
+      .DATA_W(FRAG_DATA_W)
+  ) u_frag_decode (
+      .code_i         (frag_code),
+      .data_o         (frag_data),
+      .corrected_o    (frag_corrected),
+      .uncorrectable_o(frag_uncorrectable)
+  );
+
+  // Decoded head register, refilled in the cycle the builder pops it like the status head. A
+  // word with a double-bit error is dropped here, so the builder finds its group one word
+  // short of the status count and flags the event.
+  assign frag_fifo_pop = !frag_empty && (!frag_head_q.valid || frag_pop_i);
+
+  always_comb begin
+    frag_head_d         = frag_head_q;
+    frag_head_d.dropped = frag_fifo_pop && frag_uncorrectable;
+    if (frag_fifo_pop) begin
+      frag_head_d.valid = !frag_uncorrectable;
+      frag_head_d.data  = frag_data;
+    end else if (frag_pop_i) begin
+      frag_head_d.valid = 1'b0;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(frag_head_t)),
+      .RESET_VALUE('0)
+  ) u_frag_head (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (frag_head_d),
+      .q_o       (frag_head_q),
+      .mismatch_o(frag_head_mismatch)
+  );
+
+  assign frag_held    = frag_fill + FRAG_FILL_W'(frag_head_q.valid);
+  assign frag_valid_o = frag_head_q.valid;
+  assign frag_o       = frag_head_q.data;
+  assign frag_fill_o  = fill_t'(frag_held);
 
   // Status FIFO, one entry per request after its last fragment word
   assign status_push = (ctrl_q.state == ENG_STATUS) && !status_full;
@@ -474,24 +546,48 @@ module rbt_match_engine
       .mismatch_o(status_head_mismatch)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (status_fifo_pop) begin
-      status_q <= status_t'({status_uncorrectable, status_data});
-    end
+  // The decoded head is triplicated, so that no decoder sits on the builder's paths
+  assign status_d = status_fifo_pop ? status_t'({status_uncorrectable, status_data}) : status_q;
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(status_t)),
+      .RESET_VALUE('0)
+  ) u_status_data (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (status_d),
+      .q_o       (status_q),
+      .mismatch_o(status_data_mismatch)
+  );
+
+  // Count errors when an entry leaves a FIFO. Status and fragment errors share each count
+  // output, so one met in the same cycle as another waits in a backlog.
+  always_comb begin
+    corrected_backlog_d = corrected_backlog_q + BACKLOG_W'(status_fifo_pop && status_corrected)
+                        + BACKLOG_W'(frag_fifo_pop && frag_corrected);
+    uncorrectable_backlog_d = uncorrectable_backlog_q
+                            + BACKLOG_W'(status_fifo_pop && status_uncorrectable)
+                            + BACKLOG_W'(frag_fifo_pop && frag_uncorrectable);
   end
 
-  // Count errors when an entry is taken from the FIFO
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_corrected_q     <= 1'b0;
-      status_uncorrectable_q <= 1'b0;
+      status_corrected_q      <= 1'b0;
+      status_uncorrectable_q  <= 1'b0;
+      corrected_backlog_q     <= '0;
+      uncorrectable_backlog_q <= '0;
     end else begin
-      status_corrected_q     <= status_fifo_pop && status_corrected;
-      status_uncorrectable_q <= status_fifo_pop && status_uncorrectable;
+      status_corrected_q      <= corrected_backlog_d != '0;
+      status_uncorrectable_q  <= uncorrectable_backlog_d != '0;
+      corrected_backlog_q     <= corrected_backlog_d - BACKLOG_W'(corrected_backlog_d != '0);
+      uncorrectable_backlog_q <= uncorrectable_backlog_d
+                               - BACKLOG_W'(uncorrectable_backlog_d != '0);
     end
   end
 
-  assign status_valid_o         = status_head_q;
+  // A status waits while a fragment word is being refilled after a drop, so that its group is
+  // not passed with words of the request still in the FIFO
+  assign status_valid_o         = status_head_q && !frag_head_q.dropped;
   assign status_o               = status_q;
   assign status_corrected_o     = status_corrected_q;
   assign status_uncorrectable_o = status_uncorrectable_q;
@@ -507,7 +603,8 @@ module rbt_match_engine
   assign hold_valid_o = head_reads || ctrl_q.armed;
   assign hold_start_o = head_reads ? req_i.window_start : ctrl_q.hold_start;
 
-  assign tmr_error_o = ctrl_mismatch || frag_tmr_error || status_tmr_error || status_head_mismatch;
+  assign tmr_error_o = ctrl_mismatch || frag_tmr_error || status_tmr_error || status_head_mismatch ||
+                       status_data_mismatch || frag_head_mismatch;
 
   // Assertions
   `RBT_ASSERT(RequestHeld, busy || ctrl_q.state == ENG_STATUS |-> req_valid_i, clk_i, rst_ni)
@@ -521,6 +618,10 @@ module rbt_match_engine
   `RBT_ASSERT(StatusHeadStable, status_valid_o && !status_pop_i |=> $stable(status_o), clk_i,
               rst_ni)
   `RBT_ASSERT(FragmentHasRoom, emit |-> !frag_full, clk_i, rst_ni)
+  `RBT_ASSERT(FragPopOnlyValid, frag_pop_i |-> frag_valid_o, clk_i, rst_ni)
+  `RBT_ASSERT(FragHeadStable, frag_valid_o && !frag_pop_i |=> $stable(frag_o), clk_i, rst_ni)
+  `RBT_ASSERT(ErrorBacklogBounded,
+              !(&corrected_backlog_q) && !(&uncorrectable_backlog_q), clk_i, rst_ni)
   `RBT_ASSERT(InflightBound, ctrl_q.inflight <= INFLIGHT_W'(PIPE_READS + 1), clk_i, rst_ni)
   `RBT_ASSERT(InflightSettled,
               ctrl_q.state inside {ENG_IDLE, ENG_STATUS, ENG_WAIT} |-> ctrl_q.inflight == '0,

@@ -204,6 +204,10 @@ module tb_rbt_match_engine;
   int unsigned status_corrected_seen;
   int unsigned status_uncorrectable_seen;
   logic [$bits(status_t)-1:0] status_flipped[event_num_t];
+  // fragment words with injected errors: SECDED code width and the words dropped, by event
+  localparam int unsigned FragDataW = $bits(fragment_t);
+  localparam int unsigned FragCodeW = FragDataW + secded_check_w(FragDataW);
+  int unsigned frag_dropped[event_low_t];
   bit stale_valid;
   coarse_t stale_before;
 
@@ -379,6 +383,7 @@ module tb_rbt_match_engine;
     bit loss_allowed;
     int unsigned n;
     int unsigned k;
+    int unsigned drops;
     if (issued.size() == 0) begin
       fail("status entry with no request");
       return;
@@ -396,8 +401,11 @@ module tb_rbt_match_engine;
       fail($sformatf(
            "status event %0d, expected %0d", st.event_low, p.req.event_num[EVENT_LOW_W-1:0]));
     end
-    while (got_frags.size() < st.hit_count) @(posedge clk);
-    for (int i = 0; i < st.hit_count; i++) words.push_back(got_frags.pop_front());
+    // words with a double-bit error never reach the builder
+    drops = frag_dropped.exists(st.event_low) ? frag_dropped[st.event_low] : 0;
+    if (drops != 0) frag_dropped.delete(st.event_low);
+    while (got_frags.size() < st.hit_count - drops) @(posedge clk);
+    for (int i = 0; i < st.hit_count - drops; i++) words.push_back(got_frags.pop_front());
     foreach (words[i]) if ($isunknown(words[i])) fail("fragment word holds unknown bits");
     foreach (words[i]) begin
       if (words[i].event_low != st.event_low) fail("fragment word of another event");
@@ -468,7 +476,7 @@ module tb_rbt_match_engine;
           found = 1'b1;
           break;
         end
-        if (!st.incomplete && !st.ecc_error) break;
+        if (!st.incomplete && !st.ecc_error && drops == 0) break;
       end
       if (!found) begin
         fail($sformatf(
@@ -856,6 +864,74 @@ module tb_rbt_match_engine;
           fail($sformatf("status errors counted: %0d corrected, %0d uncorrectable",
                          status_corrected_seen, status_uncorrectable_seen));
         end
+      end
+
+      // Errors in stored fragment words: one bit is corrected, a word with two is dropped. One
+      // copy of each decoded head register is upset as well and voted out.
+      "frag_ecc": begin
+        int unsigned singles;
+        int unsigned doubles;
+        int unsigned held;
+        int unsigned base;
+        int unsigned address;
+        int unsigned first;
+        int unsigned waited;
+        fragment_t victim;
+        $display("[match] single- and double-bit errors in the fragment FIFO, head upsets");
+        latency = 14'd100;
+        run(2_000, 30, 200, 2047);
+        drain();
+        singles = 0;
+        doubles = 0;
+        repeat (8) begin
+          // let words collect behind a held head, with no event being checked
+          status_hold = 1'b1;
+          while (checking) beat();
+          frag_hold = 1'b1;
+          waited = 0;
+          while (int'(dut.u_frag_fifo.fill_o) < 24 && waited < 20_000) begin
+            beat();
+            waited++;
+            if ($urandom_range(0, 99) < 5 && fifo.size() < TRIG_FIFO_DEPTH - 2) begin
+              trigger(window_t'($urandom_range(20, 200)), '1, 1'b0, 1'b0, 1'b0);
+            end
+          end
+          // still at the falling edge of the last beat, so the hit stream stays as it left it
+          status_injected = 1'b1;
+          held = int'(dut.u_frag_fifo.fill_o);
+          base = int'(dut.u_frag_fifo.read_ptr_q);
+          for (int unsigned k = 0; k < held; k += $urandom_range(2, 4)) begin
+            address = (base + k) % FRAG_FIFO_DEPTH;
+            first = $urandom_range(0, FragCodeW - 1);
+            dut.u_frag_fifo.flip_bit(address, first);
+            if ($urandom_range(0, 1) == 0) begin
+              singles++;
+            end else begin
+              victim = fragment_t'(dut.u_frag_fifo.mem_q[address][FragDataW-1:0]);
+              if (first < FragDataW) victim[first] = !victim[first];
+              if (!frag_dropped.exists(victim.event_low)) frag_dropped[victim.event_low] = 0;
+              frag_dropped[victim.event_low]++;
+              dut.u_frag_fifo.flip_bit(address, (first + $urandom_range(1, FragCodeW - 1)) % FragCodeW);
+              doubles++;
+            end
+          end
+          upsets_done += 2;
+          dut.u_frag_head.upset($urandom_range(0, 2), $urandom_range(0, FragDataW + 1));
+          dut.u_status_data.upset($urandom_range(0, 2), $urandom_range(0, $bits(status_t) - 1));
+          frag_hold = 1'b0;
+          status_hold = 1'b0;
+          repeat (200) beat();
+        end
+        drain();
+        report("frag_ecc");
+        $display("[match] %0d single-bit and %0d double-bit fragment errors, %0d and %0d counted",
+                 singles, doubles, status_corrected_seen, status_uncorrectable_seen);
+        if (singles == 0 || doubles == 0) fail("no fragment error injected");
+        if (status_corrected_seen != singles || status_uncorrectable_seen != doubles) begin
+          fail("fragment errors miscounted");
+        end
+        if (frag_dropped.num() != 0) fail("a dropped word was never missed by its event");
+        if (tmr_seen == 0) fail("head register upsets not reported");
       end
 
       // Upsets in one copy of the triplicated state under traffic are voted out and counted
