@@ -82,10 +82,130 @@
                                               repairs));
   endtask
 
+  // flip one or two bits in one word or every word of a fragment FIFO
+  task automatic upset_frag_words(int unsigned target, int unsigned address,
+                                  int unsigned bit_index, bit double, bit all_words);
+    upset_ram = 0;
+    upset_status = 0;
+    upset_target = (1 << 20) + target;
+    upset_address = address;
+    upset_bit = bit_index;
+    upset_double = double;
+    upset_all_words = all_words;
+    upset_serial++;
+    $display("[%0.0f ns] %s-bit error in %s of %s", $realtime / 1000.0, double ? "two" : "one",
+             all_words ? "every word" : $sformatf("word %0d", address % frag_depths[target]),
+             frag_paths[target]);
+    wait_core(4);
+  endtask
+
+  // flip one bit, or two, of one copy of a matching engine's decoded status head
+`define RBT_STATUS_HEAD(g) u_dut.gen_group[g].u_group.u_match_engine.u_status_data
+  task automatic upset_status_head(int g, int copy, int first, int second);
+    @(negedge clk_core_i);
+    case (g)
+      0: begin
+        `RBT_STATUS_HEAD(0).upset(copy, first);
+        if (second >= 0) `RBT_STATUS_HEAD(0).upset(copy, second);
+      end
+      1: begin
+        `RBT_STATUS_HEAD(1).upset(copy, first);
+        if (second >= 0) `RBT_STATUS_HEAD(1).upset(copy, second);
+      end
+      2: begin
+        `RBT_STATUS_HEAD(2).upset(copy, first);
+        if (second >= 0) `RBT_STATUS_HEAD(2).upset(copy, second);
+      end
+      3: begin
+        `RBT_STATUS_HEAD(3).upset(copy, first);
+        if (second >= 0) `RBT_STATUS_HEAD(3).upset(copy, second);
+      end
+      4: begin
+        `RBT_STATUS_HEAD(4).upset(copy, first);
+        if (second >= 0) `RBT_STATUS_HEAD(4).upset(copy, second);
+      end
+      5: begin
+        `RBT_STATUS_HEAD(5).upset(copy, first);
+        if (second >= 0) `RBT_STATUS_HEAD(5).upset(copy, second);
+      end
+      6: begin
+        `RBT_STATUS_HEAD(6).upset(copy, first);
+        if (second >= 0) `RBT_STATUS_HEAD(6).upset(copy, second);
+      end
+      default: begin
+        `RBT_STATUS_HEAD(7).upset(copy, first);
+        if (second >= 0) `RBT_STATUS_HEAD(7).upset(copy, second);
+      end
+    endcase
+    $display("[%0.0f ns] %s upset in copy %0d of group %0d's status head", $realtime / 1000.0,
+             second >= 0 ? "two-bit" : "one-bit", copy, g);
+  endtask
+`undef RBT_STATUS_HEAD
+
+  // errors in held fragment words and upsets of the status heads under traffic
+  task automatic run_frag_error();
+    apb_data_t value;
+    int unsigned singles;
+    int unsigned doubles;
+    int unsigned status_bits;
+    upset_traffic();
+    check(frag_paths.size() == NUM_GROUPS,
+          $sformatf("%0d fragment FIFOs found", frag_paths.size()));
+    status_bits = $bits(status_t);
+
+    // one bit in every held word of each fragment FIFO, with the output held so words wait
+    frag_words_hit = 0;
+    foreach (frag_paths[i]) begin
+      u_sink.hold_low = 1;
+      u_timing.burst(20);
+      wait_ns(4000.0);
+      upset_frag_words(i, 0, $urandom, 0, 1);
+      upset_status_head(i, $urandom_range(2), $urandom_range(status_bits - 1), -1);
+      wait_core(8);
+      u_sink.hold_low = 0;
+      wait_ns(8000.0);
+    end
+    singles = frag_words_hit;
+
+    // then two bits in one held word, or in every word, and two bits of one head copy
+    frag_words_hit = 0;
+    foreach (frag_paths[i]) begin
+      u_sink.hold_low = 1;
+      u_timing.burst(20);
+      wait_ns(4000.0);
+      upset_frag_words(i, $urandom, $urandom, 1, i % 2 == 1);
+      upset_status_head(i, $urandom_range(2), 0, 1 + $urandom_range(status_bits - 2));
+      wait_core(8);
+      u_sink.hold_low = 0;
+      wait_ns(8000.0);
+    end
+    doubles = frag_words_hit;
+    u_macro.set_rate(0, 32, 0.0);
+    drain(40.0);
+
+    // single errors were corrected, and each dropped word flagged its own event
+    $display("  %0d held fragment words with one-bit errors, %0d with two-bit errors", singles,
+             doubles);
+    check(singles > 0 && doubles > 0, "held fragment words corrupted");
+    read_counter(CNT_ECC_CORRECTED, value);
+    check(value == apb_data_t'(singles),
+          $sformatf("ECC_CORRECTED %0d, expected %0d", value, singles));
+    read_counter(CNT_ECC_UNCORRECTABLE, value);
+    check(value == apb_data_t'(doubles),
+          $sformatf("ECC_UNCORRECTABLE %0d, expected %0d", value, doubles));
+    read_counter(CNT_STATUS_ERRORS, value);
+    check(value > 0 && value <= apb_data_t'(doubles),
+          $sformatf("STATUS_ERRORS %0d for %0d dropped words", value, doubles));
+    read_counter(CNT_TMR_DISAGREE, value);
+    check(value >= apb_data_t'(2 * NUM_GROUPS),
+          $sformatf("TMR_DISAGREE %0d after %0d head upsets", value, 2 * NUM_GROUPS));
+  endtask
+
   task automatic dispatch_hardening(input string name, output bit found);
     found = 1'b1;
     case (name)
       "capture_last_bin": run_capture_last_bin();
+      "frag_error": run_frag_error();
       default: found = 1'b0;
     endcase
   endtask

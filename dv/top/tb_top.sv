@@ -185,6 +185,14 @@ module tb_top;
       .clk_i(clk_i)
   );
 
+  // and in the fragment FIFO of every matching engine
+  bind rbt_match_engine rbt_drv_upset_frag #(
+      .DEPTH(FRAG_FIFO_DEPTH),
+      .WIDTH(FRAG_CODE_W)
+  ) u_upset_frag (
+      .clk_i(clk_i)
+  );
+
   // agent registry and the current request
   string       tmr_paths      [$];
   int unsigned tmr_widths     [$];
@@ -193,6 +201,9 @@ module tb_top;
   string       status_paths   [$];
   int unsigned status_depths  [$];
   int unsigned status_words_hit;
+  string       frag_paths     [$];
+  int unsigned frag_depths    [$];
+  int unsigned frag_words_hit;
   bit          upset_status;
   int unsigned upset_serial;
   bit          upset_ram;

@@ -12,4 +12,5 @@ rbt_drv_apb.sv
 rbt_drv_upset_tmr.sv
 rbt_drv_upset_ram.sv
 rbt_drv_upset_status.sv
+rbt_drv_upset_frag.sv
 tb_top.sv
