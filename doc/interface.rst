@@ -131,7 +131,6 @@ taken for a bubble and is missing from the snapshot, and the channel's next snap
 the level with an edge at its own position 0 instead. A pulse or gap that covers a single tap
 reads as a bubble and yields no edge.
 
-
 Pulses, glitch filter and dead time
 -----------------------------------
 
@@ -342,10 +341,17 @@ Data flags in detail:
   hit present is correct.
 * ``expired``: see Expiry above. Hits may be missing; every hit present is correct.
 * ``ecc_error``: an uncorrectable RAM error touched this event, either a hit of the window
-  or the request itself. A hit whose ring entry had a double-bit error is dropped. A request
-  read with a double-bit error leaves as a single event with no hits, and its header fields
-  are sent as read, so its number, type and spill number may be wrong. A lost run read that
-  way leaves as that one event.
+  or the request itself. A hit whose ring entry had a double-bit error is dropped. None of
+  the fields of a request read with a double-bit error is used. With ``P`` the number of the
+  event sent before it, the request leaves as event ``P + 1`` with no hits, the ``lost``
+  flag, window length and spill time 0, and the type, spill number and request flags
+  ``time_invalid``, ``resync_error`` and ``no_spill`` of event ``P``. When the next request
+  read without error has number ``N`` and ``k = (N - P - 2) mod 2^24`` is less than 65,536,
+  the events ``P + 2`` to ``P + 1 + k`` follow in the same form, with ``ecc_error`` as their
+  only data flag, before event ``N``. A lost run read with a double-bit error therefore still
+  leaves every one of its events, in order and with consecutive numbers, unless the numbers
+  jumped after it. If no event has left since the core reset, the request leaves as a single
+  event with its header fields as read, so its number, type and spill number may be wrong.
 * ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
   engines and the event builder disagreed (an upset or an uncorrectable error). Hits of the
   affected group may be missing from this event; other events are unaffected.

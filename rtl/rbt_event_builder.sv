@@ -31,19 +31,31 @@ module rbt_event_builder
     StHeader0 = 3'd1,
     StHeader1 = 3'd2,
     StGroups  = 3'd3,
-    StTrailer = 3'd4
+    StTrailer = 3'd4,
+    StFill    = 3'd5
   } state_e;
+
+  // Largest number of events an unreadable request can stand for after its first, one run
+  localparam int unsigned FILL_W = RUN_COUNT_W;
 
   // sequencing state, triplicated
   typedef struct packed {
     state_e                state;
     logic                  first_event;
+    logic                  counted;
+    logic                  filling;
     logic [NUM_GROUPS-1:0] done;
     event_num_t            event_num;
     run_count_t            left;
   } control_t;
 
   localparam control_t CONTROL_RESET = '{state: StIdle, default: '0};
+
+  // gap to the next readable request, one cycle after it was seen, triplicated
+  typedef struct packed {
+    logic       ready;
+    event_num_t gap;
+  } fill_check_t;
 
   control_t                        control_d;
   control_t                        control_q;
@@ -61,6 +73,14 @@ module rbt_event_builder
   logic           [NUM_GROUPS-1:0] loss_q;
 
   event_low_t                      current_low;
+  logic                            unreadable;
+  logic                            renumber;
+  event_num_t                      next_num;
+  event_num_t                      fill_gap;
+  fill_check_t                     fill_check_d;
+  fill_check_t                     fill_check_q;
+  logic                            fill_mismatch;
+  logic                            control_mismatch;
   event_low_t                      low_diff      [NUM_GROUPS];
   logic           [NUM_GROUPS-1:0] ours;
   logic           [NUM_GROUPS-1:0] older;
@@ -98,12 +118,34 @@ module rbt_event_builder
   assign current_low = current_q.event_num[EVENT_LOW_W-1:0];
   assign in_groups   = (control_q.state == StGroups) && out_ready_i;
 
+  // A request read with a double-bit error reads no hits, so its fragment words are left alone
+  assign unreadable  = current_q.uncorrectable;
+
+  // Number it from the builder's own count, once an event has left since the reset
+  assign next_num    = control_q.event_num + 1'b1;
+  assign renumber    = req_i.uncorrectable && control_q.counted;
+
+  // Events still missing before the next readable request
+  assign fill_gap    = req_i.event_num - next_num;
+  assign fill_check_d = '{ready: (control_q.state == StFill) && req_valid_i, gap: fill_gap};
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(fill_check_t)),
+      .RESET_VALUE('0)
+  ) u_fill_check (
+      .clk_i,
+      .rst_ni,
+      .d_i(fill_check_d),
+      .q_o(fill_check_q),
+      .mismatch_o(fill_mismatch)
+  );
+
   // classify each group's next fragment word against the current request
   always_comb begin
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       low_diff[g] = frag_i[g].event_low - current_low;
-      ours[g] = frag_valid_i[g] && (low_diff[g] == '0);
-      older[g] = frag_valid_i[g] && low_diff[g][EVENT_LOW_W-1];
+      ours[g] = frag_valid_i[g] && !unreadable && (low_diff[g] == '0);
+      older[g] = frag_valid_i[g] && !unreadable && low_diff[g][EVENT_LOW_W-1];
       garbage[g] = older[g] || (ours[g] && current_q.is_run);
       done[g] = status_valid_i[g] && !ours[g] && !older[g];
     end
@@ -172,6 +214,12 @@ module rbt_event_builder
     header0.event_num = req_i.event_num;
     header0.spill_num = req_i.spill_num;
     header0.window_len = req_i.is_run ? '0 : req_i.window_len;
+    if (renumber) begin
+      header0.event_type = current_q.event_type;
+      header0.event_num  = next_num;
+      header0.spill_num  = current_q.spill_num;
+      header0.window_len = '0;
+    end
     if (control_q.state == StHeader0) begin
       header0.event_type = current_q.event_type;
       header0.event_num  = control_q.event_num;
@@ -231,11 +279,39 @@ module rbt_event_builder
           budget_d = req_i.hit_limit;
           taken_d = '0;
           flags_d = '0;
-          flags_d.expired = req_i.expired && !req_i.is_run;
+          flags_d.expired = req_i.expired && !req_i.is_run && !req_i.uncorrectable;
           loss_d = '0;
           word_valid_d = 1'b1;
           word_d = header0;
           word_first_d = 1'b1;
+
+          // An unreadable request keeps the previous event's type, spill number and flags and
+          // leaves as lost, and more events may follow it until the numbers meet again.
+          control_d.filling = renumber;
+          if (renumber) begin
+            control_d.event_num = next_num;
+            current_d.event_type = current_q.event_type;
+            current_d.spill_num = current_q.spill_num;
+            current_d.flags = current_q.flags;
+            current_d.flags.lost = 1'b1;
+            current_d.flags.number_jump = 1'b0;
+            current_d.spill_time = '0;
+          end
+        end
+      end
+
+      StFill: begin
+        if (req_valid_i && fill_check_q.ready) begin
+          if (!req_i.uncorrectable && fill_check_q.gap != '0 && (fill_check_q.gap >> FILL_W) == '0) begin
+            control_d.state = StHeader0;
+            control_d.event_num = next_num;
+            flags_d = '0;
+            flags_d.ecc_error = 1'b1;
+            loss_d = '0;
+          end else begin
+            control_d.state = StIdle;
+            control_d.filling = 1'b0;
+          end
         end
       end
 
@@ -317,10 +393,13 @@ module rbt_event_builder
           count_truncated_o = flags_q.truncated;
           count_status_error_o = flags_q.status_mismatch || flags_q.fragment_error;
           control_d.first_event = 1'b0;
+          control_d.counted = 1'b1;
           if (control_q.left != '0) begin
             control_d.left = control_q.left - 1'b1;
             control_d.event_num = control_q.event_num + 1'b1;
             control_d.state = StHeader0;
+          end else if (control_q.filling) begin
+            control_d.state = StFill;
           end else begin
             control_d.state = StIdle;
           end
@@ -341,8 +420,10 @@ module rbt_event_builder
       .rst_ni,
       .d_i(control_d),
       .q_o(control_q),
-      .mismatch_o(tmr_error_o)
+      .mismatch_o(control_mismatch)
   );
+
+  assign tmr_error_o = control_mismatch || fill_mismatch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,8 +470,9 @@ module rbt_event_builder
 
   // assertions
   `RBT_ASSERT(StateLegal,
-              control_q.state inside {StIdle, StHeader0, StHeader1, StGroups, StTrailer}, clk_i,
-              rst_ni)
+              control_q.state inside {StIdle, StHeader0, StHeader1, StGroups, StTrailer, StFill},
+              clk_i, rst_ni)
+  `RBT_ASSERT(NoFragmentsUnreadable, unreadable |-> (frag_pop_o == '0), clk_i, rst_ni)
   `RBT_ASSERT(PopOnlyValid, req_pop_o |-> req_valid_i, clk_i, rst_ni)
   `RBT_ASSERT(StatusPopOnlyValid, (status_pop_o & ~status_valid_i) == '0, clk_i, rst_ni)
   `RBT_ASSERT(FragPopOnlyValid, (frag_pop_o & ~frag_valid_i) == '0, clk_i, rst_ni)
@@ -402,6 +484,8 @@ module rbt_event_builder
   `RBT_COVER(EmptyGroupsSkipped, in_groups && ($countones(finish) > 1), clk_i, rst_ni)
   `RBT_COVER(HitDiscarded, take_hit && !keep_hit, clk_i, rst_ni)
   `RBT_COVER(UnreadableRequest, control_q.state == StTrailer && current_q.uncorrectable, clk_i,
+             rst_ni)
+  `RBT_COVER(UnreadableRunFilled, control_q.state == StFill && control_d.state == StHeader0, clk_i,
              rst_ni)
 
 endmodule

@@ -146,6 +146,15 @@ module tb_event_builder;
   int unsigned ready_percent;
 
   int unsigned m_events, m_truncated, m_status_errors;
+
+  // Numbering state of the model: the last event sent, and the fields an unreadable request
+  // takes from it
+  bit             m_counted;
+  bit             m_filling;
+  event_num_t     m_last;
+  event_type_t    m_last_type;
+  spill_num_t     m_last_spill;
+  request_flags_t m_last_flags;
   int unsigned seen_events, seen_truncated, seen_status_errors, seen_corrected, seen_uncorrectable;
   int unsigned words_out, events_out;
   int unsigned seen_tmr, upsets;
@@ -198,6 +207,47 @@ module tb_event_builder;
     return s;
   endfunction
 
+  // Expected words of one event with no hits
+  task automatic expect_empty(header0_word_t h0, header1_word_t h1, data_flags_t flags);
+    logic [DATA_W-1:0] words[$];
+    trailer_word_t t;
+    words = {h0, h1};
+    t = '0;
+    t.tag = TAG_TRAILER;
+    t.word_count = word_count_t'(3);
+    t.flags = flags;
+    words.push_back(t);
+    t.crc = crc_of(words);
+    words[2] = t;
+    foreach (words[i]) expected.push_back('{data: words[i], last: i == 2});
+    m_events++;
+  endtask
+
+  // Events still missing after an unreadable request, numbered on from the last one up to the
+  // next readable request
+  task automatic expect_fill(event_num_t next);
+    header0_word_t h0;
+    header1_word_t h1;
+    data_flags_t flags;
+    event_num_t gap;
+    gap = next - (m_last + 1'b1);
+    if (gap == '0 || gap >= event_num_t'(1 << RUN_COUNT_W)) return;
+    for (event_num_t k = 0; k < gap; k++) begin
+      m_last++;
+      h0 = '0;
+      h0.tag = TAG_HEADER0;
+      h0.event_type = m_last_type;
+      h0.event_num = m_last;
+      h0.spill_num = m_last_spill;
+      h1 = '0;
+      h1.tag = TAG_HEADER1;
+      h1.flags = m_last_flags;
+      flags = '0;
+      flags.ecc_error = 1'b1;
+      expect_empty(h0, h1, flags);
+    end
+  endtask
+
   // Script the engine streams and the expected words of one request
   task automatic add_request(request_t r, share_t shares[NUM_GROUPS]);
     logic [DATA_W-1:0] words[$];
@@ -209,6 +259,10 @@ module tb_event_builder;
 
     req_script.push_back(r);
     low = r.event_num[EVENT_LOW_W-1:0];
+
+    // an unreadable request leaves its numbers open until the next readable one
+    if (m_filling && !r.uncorrectable) expect_fill(r.event_num);
+    m_filling = r.uncorrectable && m_counted;
 
     // engine streams: stale words first, then the hits, then the status entry
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -242,7 +296,7 @@ module tb_event_builder;
     // data flags from every status entry, taken in order
     flags = '0;
     loss = '0;
-    flags.expired = r.expired && !r.is_run;
+    flags.expired = r.expired && !r.is_run && !r.uncorrectable;
     flags.ecc_error = r.uncorrectable;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       status_t s;
@@ -279,13 +333,30 @@ module tb_event_builder;
       h0.event_num = r.event_num + event_num_t'(n);
       h0.spill_num = r.spill_num;
       h0.window_len = r.is_run ? '0 : r.window_len;
-      words.push_back(h0);
       h1 = '0;
       h1.tag = TAG_HEADER1;
       h1.flags = r.flags;
       h1.flags.lost = r.is_run;
       h1.flags.number_jump = r.flags.number_jump && (n == 0);
       h1.spill_time = r.is_run ? '0 : r.spill_time;
+      // an unreadable request is numbered on from the last event and takes its fields
+      if (r.uncorrectable && m_counted) begin
+        h0.event_type = m_last_type;
+        h0.event_num = m_last + 1'b1;
+        h0.spill_num = m_last_spill;
+        h0.window_len = '0;
+        h1.flags = m_last_flags;
+        h1.spill_time = '0;
+      end else begin
+        m_last_type = r.event_type;
+        m_last_spill = r.spill_num;
+        m_last_flags = r.flags;
+        m_last_flags.lost = 1'b1;
+        m_last_flags.number_jump = 1'b0;
+      end
+      m_counted = 1'b1;
+      m_last = h0.event_num;
+      words.push_back(h0);
       words.push_back(h1);
       kept = 0;
       if (!r.is_run) begin
@@ -625,6 +696,38 @@ module tb_event_builder;
     end
     wait_drained();
 
+    // Unreadable lost runs: their events are numbered on from the last event up to the next
+    // readable request, whatever the unreadable entry's own fields read
+    $display("[%0d] phase 5c: unreadable lost runs", cycle);
+    for (int n = 0; n < 9; n++) begin
+      int unsigned count;
+      bit bad;
+      bad = n inside {1, 3, 4, 6};
+      count = (n == 1) ? 5 : (n == 4) ? 3 : (n == 6) ? 2 : 1;
+      // a jump past the run limit, kept a multiple of 256 so the low event bits keep their order
+      if (n == 7) number += 1 << 17;
+      r = base_request(number);
+      number += count;
+      if (count > 1) begin
+        r.is_run = 1'b1;
+        r.run_count = 16'(count);
+        r.spill_time = '0;
+        r.window_len = '0;
+      end
+      if (bad) begin
+        // fields as read after a double-bit error
+        r.uncorrectable = 1'b1;
+        r.event_num = event_num_t'($urandom());
+        r.run_count = 16'($urandom());
+        r.event_type = event_type_t'($urandom());
+        r.spill_num = spill_num_t'($urandom());
+        r.is_run = 1'($urandom());
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, bad ? 0 : 2);
+      add_request(r, shares);
+    end
+    wait_drained();
+
     // Status flags, loss mask and hit-count checks with everything random
     $display("[%0d] phase 6: random requests, engine timing and backpressure", cycle);
     for (int n = 0; n < RandomRequests; n++) begin
@@ -755,6 +858,8 @@ module tb_event_builder;
     m_events = seen_events;
     m_truncated = seen_truncated;
     m_status_errors = seen_status_errors;
+    m_counted = 1'b0;
+    m_filling = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
