@@ -201,11 +201,109 @@
           $sformatf("TMR_DISAGREE %0d after %0d head upsets", value, 2 * NUM_GROUPS));
   endtask
 
+  // A held trigger FIFO entry ahead of every consumer's read position, a run entry if asked;
+  // -1 when there is none
+`define RBT_TRIGGER_FIFO u_dut.u_trigger_unit.u_fifo
+  function automatic int held_entry(bit run);
+    int unsigned depth;
+    int unsigned write;
+    int unsigned tail;
+    int unsigned span;
+    int unsigned ahead;
+    bit clear;
+    depth = TRIG_FIFO_DEPTH;
+    span  = 2 * depth;
+    write = int'(`RBT_TRIGGER_FIFO.pointers_q.write);
+    tail  = int'(`RBT_TRIGGER_FIFO.pointers_q.tail);
+    for (int unsigned offset = 0; offset < (write + span - tail) % span; offset++) begin
+      int unsigned slot;
+      slot = (tail + offset) % span;
+      if (`RBT_TRIGGER_FIFO.is_run_q[slot % depth] != run) continue;
+      clear = 1'b1;
+      foreach (`RBT_TRIGGER_FIFO.pointers_q.read[c]) begin
+        ahead = (slot + span - int'(`RBT_TRIGGER_FIFO.pointers_q.read[c])) % span;
+        if (ahead < 2 || ahead >= depth) clear = 1'b0;
+      end
+      if (clear) return int'(slot % depth);
+    end
+    return -1;
+  endfunction
+`undef RBT_TRIGGER_FIFO
+
+  // double-bit errors in a held request and in a held lost-run entry of the trigger FIFO
+  task automatic run_lost_run_error();
+    apb_data_t value;
+    int target;
+    int entry;
+    int unsigned hit_entries;
+    int unsigned flagged;
+    bring_up(7963, 62);
+    set_channels(0, 16, 1, MODE_PAIRED, 2, 0);
+    start_run();
+    u_macro.set_rate(0, 16, 2.0);
+    wait_ns(2000.0);
+    target = -1;
+    foreach (ram_paths[i]) if (path_has(ram_paths[i], "u_trigger_unit.u_fifo")) target = i;
+    check(target >= 0, "trigger FIFO RAM found");
+    if (target < 0) return;
+
+    // corrupt one plain request, then one lost run, each held behind earlier requests
+    hit_entries = 0;
+    for (int k = 0; k < 2; k++) begin
+      $display("[%0.0f ns] burst of 45", $realtime / 1000.0);
+      u_timing.burst(45);
+      entry = -1;
+      for (int wait_step = 0; wait_step < 400 && entry < 0; wait_step++) begin
+        @(negedge clk_core_i);
+        entry = held_entry(k == 1);
+        if (entry < 0) begin
+          wait_ns(20.0);
+        end else begin
+          // let the entry's write reach the RAM, and take it only if it is still held
+          wait_core(4);
+          @(negedge clk_core_i);
+          if (held_entry(k == 1) != entry) entry = -1;
+        end
+      end
+      check(entry >= 0, $sformatf("held %s entry found", k == 1 ? "lost-run" : "request"));
+      if (entry >= 0) begin
+        upset_words(target, entry, $urandom, 1, 0);
+        hit_entries++;
+      end
+      wait_ns(40_000.0);
+    end
+
+    // the events of an unreadable run wait for the next request that can be read
+    for (int k = 0; k < 3; k++) begin
+      u_timing.trigger();
+      wait_ns(1000.0);
+    end
+    u_macro.set_rate(0, 16, 0.0);
+    drain(60.0);
+
+    // every reader of each entry saw the error, and the events it stands for all left
+    read_counter(CNT_ECC_UNCORRECTABLE, value);
+    check(value == apb_data_t'(hit_entries * (NUM_GROUPS + 1)),
+          $sformatf("ECC_UNCORRECTABLE %0d, expected %0d", value, hit_entries * (NUM_GROUPS + 1)));
+    flagged = 0;
+    foreach (u_sink.events[e]) begin
+      if (u_sink.events[e].data_flags.ecc_error) begin
+        flagged++;
+        check(u_sink.events[e].request_flags.lost && u_sink.events[e].hit_count == 0,
+              $sformatf("event %0d of an unreadable request is lost and empty",
+                        u_sink.events[e].number));
+      end
+    end
+    $display("  %0d events flagged ecc_error", flagged);
+    check(flagged >= hit_entries + 1, "the unreadable run left more than one event");
+  endtask
+
   task automatic dispatch_hardening(input string name, output bit found);
     found = 1'b1;
     case (name)
       "capture_last_bin": run_capture_last_bin();
       "frag_error": run_frag_error();
+      "lost_run_error": run_lost_run_error();
       default: found = 1'b0;
     endcase
   endtask
