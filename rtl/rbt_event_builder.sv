@@ -36,7 +36,7 @@ module rbt_event_builder
   } state_e;
 
   // Largest number of events an unreadable request can stand for after its first, one run
-  localparam int unsigned FILL_W = RUN_COUNT_W;
+  localparam int unsigned FILL_SPAN_W = RUN_COUNT_W;
 
   // sequencing state, triplicated
   typedef struct packed {
@@ -81,7 +81,7 @@ module rbt_event_builder
   fill_check_t                     fill_check_q;
   logic                            fill_mismatch;
   logic                            control_mismatch;
-  event_low_t                      low_diff      [NUM_GROUPS];
+  event_low_t                      low_diff         [NUM_GROUPS];
   logic           [NUM_GROUPS-1:0] ours;
   logic           [NUM_GROUPS-1:0] older;
   logic           [NUM_GROUPS-1:0] garbage;
@@ -302,14 +302,14 @@ module rbt_event_builder
 
       StFill: begin
         if (req_valid_i && fill_check_q.ready) begin
-          if (!req_i.uncorrectable && fill_check_q.gap != '0 && (fill_check_q.gap >> FILL_W) == '0) begin
+          if (!req_i.uncorrectable && fill_check_q.gap != '0 && (fill_check_q.gap >> FILL_SPAN_W) == '0) begin
             control_d.state = StHeader0;
             control_d.event_num = next_num;
             flags_d = '0;
             flags_d.ecc_error = 1'b1;
             loss_d = '0;
           end else begin
-            control_d.state = StIdle;
+            control_d.state   = StIdle;
             control_d.filling = 1'b0;
           end
         end

@@ -124,81 +124,81 @@ module rbt_match_engine
     return time_before({a, BUCKET_SHIFT'(0)}, {b, BUCKET_SHIFT'(0)});
   endfunction
 
-  eng_ctrl_t                     ctrl_d;
-  eng_ctrl_t                     ctrl_q;
-  logic                          ctrl_mismatch;
+  eng_ctrl_t                      ctrl_d;
+  eng_ctrl_t                      ctrl_q;
+  logic                           ctrl_mismatch;
 
-  logic                          wm_ok_q;
-  logic                          indexed_q;
-  logic                          behind_q;
+  logic                           wm_ok_q;
+  logic                           indexed_q;
+  logic                           behind_q;
 
-  logic                          s1_valid_q;
-  logic                          s1_error_q;
-  hit_t                          s1_hit_q;
-  coarse_t                       s1_diff_q;
-  logic                          s2_valid_q;
-  logic                          s2_error_q;
-  hit_t                          s2_hit_q;
-  window_t                       s2_rel_q;
-  logic                          s2_before_q;
-  logic                          s2_inside_q;
+  logic                           s1_valid_q;
+  logic                           s1_error_q;
+  hit_t                           s1_hit_q;
+  coarse_t                        s1_diff_q;
+  logic                           s2_valid_q;
+  logic                           s2_error_q;
+  hit_t                           s2_hit_q;
+  window_t                        s2_rel_q;
+  logic                           s2_before_q;
+  logic                           s2_inside_q;
 
-  logic                          busy;
-  logic                          abort;
-  logic                          at_head;
-  logic                          in_ring;
-  logic                          credit;
-  logic                          issue;
-  logic                          consume;
-  logic                          emit;
-  logic                          last_scan;
+  logic                           busy;
+  logic                           abort;
+  logic                           at_head;
+  logic                           in_ring;
+  logic                           credit;
+  logic                           issue;
+  logic                           consume;
+  logic                           emit;
+  logic                           last_scan;
 
-  fragment_t                     frag_in;
-  logic      [  FRAG_CODE_W-1:0] frag_code_in;
-  logic      [  FRAG_CODE_W-1:0] frag_code;
-  fragment_t                     frag_data;
-  logic                          frag_corrected;
-  logic                          frag_uncorrectable;
-  logic                          frag_fifo_pop;
-  frag_head_t                    frag_head_d;
-  frag_head_t                    frag_head_q;
-  logic                          frag_head_mismatch;
-  logic                          frag_full;
-  logic                          frag_empty;
-  logic      [  FRAG_FILL_W-1:0] frag_fill;
-  logic      [  FRAG_FILL_W-1:0] frag_held;
-  logic                          frag_tmr_error;
+  fragment_t                      frag_in;
+  logic       [  FRAG_CODE_W-1:0] frag_code_in;
+  logic       [  FRAG_CODE_W-1:0] frag_code;
+  fragment_t                      frag_data;
+  logic                           frag_corrected;
+  logic                           frag_uncorrectable;
+  logic                           frag_fifo_pop;
+  frag_head_t                     frag_head_d;
+  frag_head_t                     frag_head_q;
+  logic                           frag_head_mismatch;
+  logic                           frag_full;
+  logic                           frag_empty;
+  logic       [  FRAG_FILL_W-1:0] frag_fill;
+  logic       [  FRAG_FILL_W-1:0] frag_held;
+  logic                           frag_tmr_error;
 
   // The uncorrectable bit of a new entry is not stored.
   /* verilator lint_off UNUSEDSIGNAL */
-  status_t                       status_in;
+  status_t                        status_in;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [STATUS_CODE_W-1:0] status_code_in;
-  logic      [STATUS_CODE_W-1:0] status_code;
-  logic      [STATUS_DATA_W-1:0] status_data;
-  logic                          status_corrected;
-  logic                          status_uncorrectable;
-  logic                          status_corrected_q;
-  logic                          status_uncorrectable_q;
-  logic                          status_fifo_pop;
-  logic                          status_head_d;
-  logic                          status_head_q;
-  logic                          status_head_mismatch;
-  status_t                       status_d;
-  status_t                       status_q;
-  logic                          status_data_mismatch;
-  logic      [    BACKLOG_W-1:0] corrected_backlog_d;
-  logic      [    BACKLOG_W-1:0] corrected_backlog_q;
-  logic      [    BACKLOG_W-1:0] uncorrectable_backlog_d;
-  logic      [    BACKLOG_W-1:0] uncorrectable_backlog_q;
-  logic                          status_push;
-  logic                          status_full;
-  logic                          status_empty;
+  logic       [STATUS_CODE_W-1:0] status_code_in;
+  logic       [STATUS_CODE_W-1:0] status_code;
+  logic       [STATUS_DATA_W-1:0] status_data;
+  logic                           status_corrected;
+  logic                           status_uncorrectable;
+  logic                           status_corrected_q;
+  logic                           status_uncorrectable_q;
+  logic                           status_fifo_pop;
+  logic                           status_head_d;
+  logic                           status_head_q;
+  logic                           status_head_mismatch;
+  status_t                        status_d;
+  status_t                        status_q;
+  logic                           status_data_mismatch;
+  logic       [    BACKLOG_W-1:0] corrected_backlog_d;
+  logic       [    BACKLOG_W-1:0] corrected_backlog_q;
+  logic       [    BACKLOG_W-1:0] uncorrectable_backlog_d;
+  logic       [    BACKLOG_W-1:0] uncorrectable_backlog_q;
+  logic                           status_push;
+  logic                           status_full;
+  logic                           status_empty;
   // The status FIFO is as deep as the trigger FIFO, so its level is unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [STATUS_FILL_W-1:0] status_fill;
+  logic       [STATUS_FILL_W-1:0] status_fill;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          status_tmr_error;
+  logic                           status_tmr_error;
 
   // Request in progress
   assign busy = ctrl_q.state inside {ENG_WAIT, ENG_LOCATE, ENG_INDEX, ENG_READ};
@@ -478,10 +478,10 @@ module rbt_match_engine
       .mismatch_o(frag_head_mismatch)
   );
 
-  assign frag_held    = frag_fill + FRAG_FILL_W'(frag_head_q.valid);
+  assign frag_held = frag_fill + FRAG_FILL_W'(frag_head_q.valid);
   assign frag_valid_o = frag_head_q.valid;
-  assign frag_o       = frag_head_q.data;
-  assign frag_fill_o  = fill_t'(frag_held);
+  assign frag_o = frag_head_q.data;
+  assign frag_fill_o = fill_t'(frag_held);
 
   // Status FIFO, one entry per request after its last fragment word
   assign status_push = (ctrl_q.state == ENG_STATUS) && !status_full;
@@ -577,9 +577,9 @@ module rbt_match_engine
       corrected_backlog_q     <= '0;
       uncorrectable_backlog_q <= '0;
     end else begin
-      status_corrected_q      <= corrected_backlog_d != '0;
-      status_uncorrectable_q  <= uncorrectable_backlog_d != '0;
-      corrected_backlog_q     <= corrected_backlog_d - BACKLOG_W'(corrected_backlog_d != '0);
+      status_corrected_q <= corrected_backlog_d != '0;
+      status_uncorrectable_q <= uncorrectable_backlog_d != '0;
+      corrected_backlog_q <= corrected_backlog_d - BACKLOG_W'(corrected_backlog_d != '0);
       uncorrectable_backlog_q <= uncorrectable_backlog_d
                                - BACKLOG_W'(uncorrectable_backlog_d != '0);
     end
@@ -620,8 +620,8 @@ module rbt_match_engine
   `RBT_ASSERT(FragmentHasRoom, emit |-> !frag_full, clk_i, rst_ni)
   `RBT_ASSERT(FragPopOnlyValid, frag_pop_i |-> frag_valid_o, clk_i, rst_ni)
   `RBT_ASSERT(FragHeadStable, frag_valid_o && !frag_pop_i |=> $stable(frag_o), clk_i, rst_ni)
-  `RBT_ASSERT(ErrorBacklogBounded,
-              !(&corrected_backlog_q) && !(&uncorrectable_backlog_q), clk_i, rst_ni)
+  `RBT_ASSERT(ErrorBacklogBounded, !(&corrected_backlog_q) && !(&uncorrectable_backlog_q), clk_i,
+              rst_ni)
   `RBT_ASSERT(InflightBound, ctrl_q.inflight <= INFLIGHT_W'(PIPE_READS + 1), clk_i, rst_ni)
   `RBT_ASSERT(InflightSettled,
               ctrl_q.state inside {ENG_IDLE, ENG_STATUS, ENG_WAIT} |-> ctrl_q.inflight == '0,
