@@ -214,7 +214,8 @@ module rbt_capture_slice
       s3_valid_q <= '0;
     end else begin
       s3_valid_q[0] <= s2_valid_q && (s2_repair_q || s2_one_q || s2_last_q || any_pair);
-      s3_valid_q[1] <= s2_valid_q && (s2_repair_q ? (s2_one_q || s2_last_q) : (!s2_one_q && any_pair));
+      s3_valid_q[1] <= s2_valid_q &&
+                       (s2_repair_q ? (s2_one_q || s2_last_q) : (!s2_one_q && any_pair));
     end
   end
 

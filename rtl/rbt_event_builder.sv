@@ -35,7 +35,7 @@ module rbt_event_builder
     StFill    = 3'd5
   } state_e;
 
-  // Largest number of events an unreadable request can stand for after its first, one run
+  // An unreadable request adds at most one run's worth of events after its first
   localparam int unsigned FILL_SPAN_W = RUN_COUNT_W;
 
   // sequencing state, triplicated
@@ -80,6 +80,7 @@ module rbt_event_builder
   fill_check_t                     fill_check_d;
   fill_check_t                     fill_check_q;
   logic                            fill_mismatch;
+  logic                            fill_more;
   logic                            control_mismatch;
   event_low_t                      low_diff         [NUM_GROUPS];
   logic           [NUM_GROUPS-1:0] ours;
@@ -116,18 +117,21 @@ module rbt_event_builder
   request_flags_t                  request_flags;
 
   assign current_low = current_q.event_num[EVENT_LOW_W-1:0];
-  assign in_groups   = (control_q.state == StGroups) && out_ready_i;
+  assign in_groups = (control_q.state == StGroups) && out_ready_i;
 
   // A request read with a double-bit error reads no hits, so its fragment words are left alone
-  assign unreadable  = current_q.uncorrectable;
+  assign unreadable = current_q.uncorrectable;
 
   // Number it from the builder's own count, once an event has left since the reset
-  assign next_num    = control_q.event_num + 1'b1;
-  assign renumber    = req_i.uncorrectable && control_q.counted;
+  assign next_num = control_q.event_num + 1'b1;
+  assign renumber = req_i.uncorrectable && control_q.counted;
 
   // Events still missing before the next readable request
-  assign fill_gap    = req_i.event_num - next_num;
+  assign fill_gap = req_i.event_num - next_num;
   assign fill_check_d = '{ready: (control_q.state == StFill) && req_valid_i, gap: fill_gap};
+
+  assign fill_more = !req_i.uncorrectable && fill_check_q.gap != '0 &&
+      (fill_check_q.gap >> FILL_SPAN_W) == '0;
 
   rbt_tmr_reg #(
       .WIDTH($bits(fill_check_t)),
@@ -302,7 +306,7 @@ module rbt_event_builder
 
       StFill: begin
         if (req_valid_i && fill_check_q.ready) begin
-          if (!req_i.uncorrectable && fill_check_q.gap != '0 && (fill_check_q.gap >> FILL_SPAN_W) == '0) begin
+          if (fill_more) begin
             control_d.state = StHeader0;
             control_d.event_num = next_num;
             flags_d = '0;

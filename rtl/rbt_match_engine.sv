@@ -603,8 +603,8 @@ module rbt_match_engine
   assign hold_valid_o = head_reads || ctrl_q.armed;
   assign hold_start_o = head_reads ? req_i.window_start : ctrl_q.hold_start;
 
-  assign tmr_error_o = ctrl_mismatch || frag_tmr_error || status_tmr_error || status_head_mismatch ||
-                       status_data_mismatch || frag_head_mismatch;
+  assign tmr_error_o = ctrl_mismatch || frag_tmr_error || status_tmr_error ||
+                       status_head_mismatch || status_data_mismatch || frag_head_mismatch;
 
   // Assertions
   `RBT_ASSERT(RequestHeld, busy || ctrl_q.state == ENG_STATUS |-> req_valid_i, clk_i, rst_ni)

@@ -43,8 +43,11 @@
       added = u_macro.add_pulse(c, first, last);
       if (added) begin
         // then a pulse wider than a period, or one inside a later period
-        if ($urandom_range(1)) added = u_macro.add_pulse(c, next, next + 1.0 + 4.0 * u_macro.uniform());
-        else added = u_macro.add_pulse(c, next, real'(longint'(next)) + bin_middle(c, 30));
+        if ($urandom_range(1)) begin
+          added = u_macro.add_pulse(c, next, next + 1.0 + 4.0 * u_macro.uniform());
+        end else begin
+          added = u_macro.add_pulse(c, next, real'(longint'(next)) + bin_middle(c, 30));
+        end
       end
     end else begin
       // the level is high before the gap and after it, until a fall later on
