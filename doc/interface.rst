@@ -128,8 +128,9 @@ on short pulses. Every pulse and every gap of 32 bins (one fast period) or more 
 A shorter pulse or gap with both edges in one period is resolved when it covers at least two
 taps and ends at position 30 or earlier. When it ends at position 31, that ending edge is
 taken for a bubble and is missing from the snapshot, and the channel's next snapshot repairs
-the level with an edge at its own position 0 instead. A pulse or gap that covers a single tap
-reads as a bubble and yields no edge.
+the level with an edge at its own position 0 instead. A bubble on tap 31 that rule 5 takes
+for an edge is undone the same way. A pulse or gap that covers a single tap reads as a bubble
+and yields no edge.
 
 Pulses, glitch filter and dead time
 -----------------------------------
