@@ -350,10 +350,10 @@ Data flags in detail:
   read without error has number ``N`` and ``k = (N - P - 2) mod 2^24`` is less than 65,536,
   the events ``P + 2`` to ``P + 1 + k`` follow in the same form, with ``ecc_error`` as their
   only data flag, before event ``N``. They wait until that request is read. A lost run read
-  with a double-bit error therefore still
-  leaves every one of its events, in order and with consecutive numbers, unless the numbers
-  jumped after it. If no event has left since the core reset, the request leaves as a single
-  event with its header fields as read, so its number, type and spill number may be wrong.
+  with a double-bit error therefore still leaves every one of its events, in order and with
+  consecutive numbers, unless the numbers jumped after it. If no event has left since the
+  core reset, the request leaves as a single event with its header fields as read, so its
+  number, type and spill number may be wrong.
 * ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
   engines and the event builder disagreed (an upset or an uncorrectable error). Hits of the
   affected group may be missing from this event; other events are unaffected.
