@@ -4,41 +4,58 @@ module rbt_regs
   import rbt_pkg::*;
   import rbt_reg_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // APB4 slave
-    input  logic                                             psel_i,
-    input  logic                                             penable_i,
-    input  logic                                             pwrite_i,
-    input  apb_addr_t                                        paddr_i,
-    input  apb_data_t                                        pwdata_i,
-    input  logic        [             3:0]                   pstrb_i,
-    input  logic        [             2:0]                   pprot_i,
-    output apb_data_t                                        prdata_o,
-    output logic                                             pready_o,
-    output logic                                             pslverr_o,
+    input  logic                                               psel_i,
+    input  logic                                               penable_i,
+    input  logic                                               pwrite_i,
+    input  apb_addr_t                                          paddr_i,
+    input  apb_data_t                                          pwdata_i,
+    input  logic          [             3:0]                   pstrb_i,
+    input  logic          [             2:0]                   pprot_i,
+    output apb_data_t                                          prdata_o,
+    output logic                                               pready_o,
+    output logic                                               pslverr_o,
     // spill and time state
-    input  logic                                             bos_i,
-    input  logic                                             spill_open_i,
-    input  logic                                             time_valid_i,
-    input  logic                                             fast_in_reset_i,
-    input  logic                                             busy_i,
+    input  logic                                               bos_i,
+    input  logic                                               spill_open_i,
+    input  logic                                               time_valid_i,
+    input  logic                                               fast_in_reset_i,
+    input  logic                                               busy_i,
+    input  coarse_t                                            now_i,
+    input  coarse_t                                            bos_time_i,
     // counter pulses, one row per counter_e
-    input  logic        [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse_i,
-    input  logic        [NUM_CHANNELS-1:0]                   chan_hit_i,
-    input  logic        [NUM_CHANNELS-1:0]                   chan_queue_loss_i,
-    input  logic        [NUM_CHANNELS-1:0]                   chan_ring_loss_i,
+    input  logic          [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse_i,
+    input  logic          [NUM_CHANNELS-1:0]                   chan_hit_i,
+    input  logic          [NUM_CHANNELS-1:0]                   chan_queue_loss_i,
+    input  logic          [NUM_CHANNELS-1:0]                   chan_ring_loss_i,
     // active configuration
-    output global_cfg_t                                      global_cfg_o,
-    output chan_cfg_t   [NUM_CHANNELS-1:0]                   chan_cfg_o,
-    output logic                                             irq_o
+    output global_cfg_t                                        global_cfg_o,
+    output chan_cfg_t     [NUM_CHANNELS-1:0]                   chan_cfg_o,
+    output run_cfg_t                                           run_cfg_o,
+    output logic                                               cfg_copy_o,
+    output coarse_t                                            cfg_time_o,
+    // calibration
+    output calib_log2_t                                        calib_log2_o,
+    output logic          [NUM_CHANNELS-1:0]                   calib_start_o,
+    output logic          [NUM_CHANNELS-1:0]                   calib_abort_o,
+    output coarse_t                                            calib_start_time_o,
+    output calib_access_t [  NUM_GROUPS-1:0]                   calib_access_o,
+    input  calib_answer_t [  NUM_GROUPS-1:0]                   calib_answer_i,
+    input  calib_state_t  [  NUM_GROUPS-1:0]                   calib_state_i,
+    input  logic          [  NUM_GROUPS-1:0]                   calib_done_i,
+    output logic                                               irq_o
 );
 
   `include "rbt_assert.svh"
 
 
   localparam apb_addr_t ADDR_ACTIVE_BASE = ADDR_LATENCY + ACTIVE_OFFSET;
-  localparam int unsigned STICKY_BITS = 13;
+  localparam int unsigned STICKY_BITS = 14;
+
+  // The copy by APPLY takes effect at the next core edge, two ticks after now
+  localparam coarse_t CORE_TICKS = coarse_t'(2);
 
   localparam global_cfg_t GLOBAL_CFG_RESET = '{
       latency: LATENCY_RESET,
@@ -87,6 +104,15 @@ module rbt_regs
     endcase
   endfunction
 
+  // Register word of a run configuration field: MODE, FRAME_LENGTH, CALIB_ENABLE
+  function automatic apb_data_t run_word(run_cfg_t cfg, logic [1:0] index);
+    case (index)
+      2'd0: return apb_data_t'(cfg.mode);
+      2'd1: return apb_data_t'(cfg.frame_length);
+      default: return apb_data_t'(cfg.calib_enable);
+    endcase
+  endfunction
+
   // Busy thresholds without their reserved bits
   function automatic busy_reg_t busy_fields(apb_data_t word);
     busy_reg_t value;
@@ -130,6 +156,8 @@ module rbt_regs
   apb_data_t rate_gate_d, rate_gate_q;
   logic [NUM_CHANNELS-1:0] chan_shadow_mismatch, chan_active_mismatch;
   logic shadow_mismatch, active_mismatch, irq_mask_mismatch, rate_gate_mismatch;
+  run_cfg_t run_shadow_d, run_shadow_q, run_active_d, run_active_q;
+  logic run_shadow_mismatch, run_active_mismatch;
   logic tmr_mismatch;
 
   // Status and APB state
@@ -139,6 +167,7 @@ module rbt_regs
   logic [STICKY_BITS-1:0] sticky_d, sticky_q, sticky_set;
   logic shadow_pending_q;
   logic irq_q;
+  logic calib_done_q;
 
   // Decoded access
   logic access, write_ok;
@@ -146,15 +175,26 @@ module rbt_regs
   logic sel_id, sel_version, sel_ctrl, sel_status, sel_sticky, sel_irq_mask, sel_rate_gate;
   logic sel_shadow, sel_active, sel_counter, sel_chan_cfg, sel_chan_active;
   logic sel_chan_hits, sel_chan_losses;
+  logic sel_run, sel_run_active;
   logic mapped, read_only, range_error, apply_refused, error;
   logic early_error, early_error_q;
   logic [2:0] global_index;
   logic [6:0] chan_index;
   logic [5:0] counter_index;
+  logic [1:0] run_index;
   apb_data_t strobe_mask, old_word, merged;
   logic apply, clear_counters, copy;
   global_cfg_t shadow_written;
   chan_cfg_t chan_written;
+  run_cfg_t run_written;
+  logic run_range_error;
+
+  // Calibration registers
+  logic calib_mapped, calib_read_only, calib_range_error;
+  apb_data_t calib_rdata;
+  logic calib_ready, calib_answer_valid, calib_answer_error;
+  apb_data_t calib_answer_rdata;
+  logic calib_tmr_error;
 
   // Counters and monitors
   logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] pulse;
@@ -190,12 +230,17 @@ module rbt_regs
   assign global_index = paddr_i[4:2];
   assign chan_index = paddr_i[8:2];
   assign counter_index = paddr_i[7:2];
+  assign sel_run = aligned && paddr_i >= ADDR_MODE && paddr_i <= ADDR_CALIB_ENABLE;
+  assign sel_run_active = aligned && paddr_i >= ADDR_MODE + ACTIVE_OFFSET &&
+      paddr_i <= ADDR_CALIB_ENABLE + ACTIVE_OFFSET;
+  assign run_index = paddr_i[3:2];
 
   assign mapped = sel_id || sel_version || sel_ctrl || sel_status || sel_sticky ||
       sel_irq_mask || sel_rate_gate || sel_shadow || sel_active || sel_counter ||
-      sel_chan_cfg || sel_chan_active || sel_chan_hits || sel_chan_losses;
+      sel_chan_cfg || sel_chan_active || sel_chan_hits || sel_chan_losses || sel_run ||
+      sel_run_active || calib_mapped;
   assign read_only = sel_id || sel_version || sel_status || sel_active || sel_counter ||
-      sel_chan_active || sel_chan_hits || sel_chan_losses;
+      sel_chan_active || sel_chan_hits || sel_chan_losses || sel_run_active || calib_read_only;
 
   // Merge the strobed lanes into the old value
   always_comb begin
@@ -210,6 +255,7 @@ module rbt_regs
     if (sel_chan_cfg) old_word = chan_word(chan_shadow_q[chan_index]);
     if (sel_irq_mask) old_word = apb_data_t'(irq_mask_q);
     if (sel_rate_gate) old_word = rate_gate_q;
+    if (sel_run) old_word = run_word(run_shadow_q, run_index);
   end
 
   assign merged = (old_word & ~strobe_mask) | (pwdata_i & strobe_mask);
@@ -267,13 +313,31 @@ module rbt_regs
           chan_written.glitch > glitch_t'(GLITCH_MAX_BINS);
     end
     if (sel_rate_gate) range_error = merged == '0;
+    if (sel_run) range_error = run_range_error;
+    if (calib_mapped) range_error = calib_range_error;
+  end
+
+  // Build the new run configuration and check the frame length
+  always_comb begin
+    run_written = run_shadow_q;
+    run_range_error = 1'b0;
+    case (run_index)
+      2'd0: run_written.mode = run_mode_e'(merged[0]);
+      2'd1: begin
+        run_written.frame_length = window_t'(merged);
+        run_range_error = run_written.frame_length < window_t'(FRAME_MIN) ||
+            run_written.frame_length > window_t'(FRAME_MAX);
+      end
+      default: run_written.calib_enable = merged[0];
+    endcase
   end
 
   // Refuse the access or carry it out
   assign apply_refused = sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] && spill_open_i;
   assign early_error = !mapped || (pwrite_i && (read_only || range_error));
-  assign error = early_error_q || (pwrite_i && apply_refused);
-  assign access = psel_i && penable_i && ready_q;
+  assign error = early_error_q || (pwrite_i && apply_refused) ||
+      (calib_answer_valid && calib_answer_error);
+  assign access = psel_i && penable_i && pready_o;
   assign write_ok = access && pwrite_i && !error;
   assign apply = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY];
   assign clear_counters = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_CLEAR_COUNTERS];
@@ -288,8 +352,10 @@ module rbt_regs
           chan_shadow_q[c];
       chan_active_d[c] = copy ? chan_shadow_q[c] : chan_active_q[c];
     end
-    irq_mask_d  = (write_ok && sel_irq_mask) ? merged[STICKY_BITS-1:0] : irq_mask_q;
-    rate_gate_d = (write_ok && sel_rate_gate) ? merged : rate_gate_q;
+    irq_mask_d   = (write_ok && sel_irq_mask) ? merged[STICKY_BITS-1:0] : irq_mask_q;
+    rate_gate_d  = (write_ok && sel_rate_gate) ? merged : rate_gate_q;
+    run_shadow_d = (write_ok && sel_run) ? run_written : run_shadow_q;
+    run_active_d = copy ? run_shadow_q : run_active_q;
   end
 
   rbt_tmr_reg #(
@@ -339,6 +405,28 @@ module rbt_regs
   end
 
   rbt_tmr_reg #(
+      .WIDTH($bits(run_cfg_t)),
+      .RESET_VALUE(RUN_CFG_RESET)
+  ) u_run_shadow (
+      .clk_i,
+      .rst_ni,
+      .d_i       (run_shadow_d),
+      .q_o       (run_shadow_q),
+      .mismatch_o(run_shadow_mismatch)
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(run_cfg_t)),
+      .RESET_VALUE(RUN_CFG_RESET)
+  ) u_run_active (
+      .clk_i,
+      .rst_ni,
+      .d_i       (run_active_d),
+      .q_o       (run_active_q),
+      .mismatch_o(run_active_mismatch)
+  );
+
+  rbt_tmr_reg #(
       .WIDTH(STICKY_BITS),
       .RESET_VALUE('0)
   ) u_irq_mask (
@@ -361,7 +449,39 @@ module rbt_regs
   );
 
   assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
-      rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch);
+      rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch) ||
+      run_shadow_mismatch || run_active_mismatch || calib_tmr_error;
+
+  // Calibration controls and the window onto the groups' tables and histograms
+  rbt_regs_calib u_calib (
+      .clk_i,
+      .rst_ni,
+      .psel_i,
+      .penable_i,
+      .pwrite_i,
+      .paddr_i,
+      .pwdata_i,
+      .pstrb_i,
+      .write_i       (write_ok),
+      .complete_i    (access),
+      .now_i,
+      .mapped_o      (calib_mapped),
+      .read_only_o   (calib_read_only),
+      .range_error_o (calib_range_error),
+      .rdata_o       (calib_rdata),
+      .ready_o       (calib_ready),
+      .answer_valid_o(calib_answer_valid),
+      .answer_rdata_o(calib_answer_rdata),
+      .answer_error_o(calib_answer_error),
+      .calib_log2_o,
+      .calib_start_o,
+      .calib_abort_o,
+      .calib_start_time_o,
+      .calib_access_o,
+      .calib_answer_i,
+      .calib_state_i,
+      .tmr_error_o   (calib_tmr_error)
+  );
 
   // Count; a disagreement anywhere counts once per cycle
   always_comb begin
@@ -415,6 +535,7 @@ module rbt_regs
     set.truncated = count_event[CNT_TRUNCATED];
     set.time_invalid = fast_in_reset_i;
     set.status_error = count_event[CNT_STATUS_ERRORS];
+    set.calib_done = calib_done_q;
     sticky_set = set[STICKY_BITS-1:0];
     sticky_d = sticky_q;
     if (write_ok && sel_sticky) begin
@@ -430,7 +551,7 @@ module rbt_regs
     status_reg_t status;
     status = '{
         reserved: '0,
-        streaming: 1'b0,
+        streaming: run_active_q.mode == RUN_STREAMING,
         irq: irq_q,
         shadow_pending: shadow_pending_q,
         busy: busy_i,
@@ -451,6 +572,9 @@ module rbt_regs
     if (sel_chan_active) rdata_d = chan_word(chan_active_q[chan_index]);
     if (sel_chan_hits) rdata_d = chan_hits[chan_index];
     if (sel_chan_losses) rdata_d = chan_losses[chan_index];
+    if (sel_run) rdata_d = run_word(run_shadow_q, run_index);
+    if (sel_run_active) rdata_d = run_word(run_active_q, run_index);
+    if (calib_mapped) rdata_d = calib_rdata;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -462,6 +586,7 @@ module rbt_regs
       sticky_q         <= '0;
       shadow_pending_q <= 1'b0;
       irq_q            <= 1'b0;
+      calib_done_q     <= 1'b0;
     end else begin
       ready_q <= 1'b1;
       gate_restart_q <= write_ok && sel_rate_gate;
@@ -470,20 +595,25 @@ module rbt_regs
         early_error_q <= early_error;
       end
       sticky_q <= sticky_d;
-      if (write_ok && (sel_shadow || sel_chan_cfg)) begin
+      if (write_ok && (sel_shadow || sel_chan_cfg || sel_run)) begin
         shadow_pending_q <= 1'b1;
       end else if (copy) begin
         shadow_pending_q <= 1'b0;
       end
       irq_q <= |(sticky_q & irq_mask_q);
+      calib_done_q <= |calib_done_i;
     end
   end
 
-  assign prdata_o = rdata_q;
-  assign pready_o = ready_q;
+  // Window answers come from their own flops, after the wait states
+  assign prdata_o = calib_answer_valid ? calib_answer_rdata : rdata_q;
+  assign pready_o = ready_q && calib_ready;
   assign pslverr_o = access && error;
   assign global_cfg_o = active_q;
   assign chan_cfg_o = chan_active_q;
+  assign run_cfg_o = run_active_q;
+  assign cfg_copy_o = copy;
+  assign cfg_time_o = bos_i ? bos_time_i : now_i + CORE_TICKS;
   assign irq_o = irq_q;
 
   // APB4 protocol
@@ -491,7 +621,10 @@ module rbt_regs
   `RBT_ASSERT(AddressStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i), clk_i,
               rst_ni)
   `RBT_ASSERT(NoErrorOutsideAccess, pslverr_o |-> psel_i && penable_i && pready_o, clk_i, rst_ni)
-  `RBT_ASSERT(ActiveHoldsInSpill, spill_open_i && !bos_i |=> $stable(active_q), clk_i, rst_ni)
+  `RBT_ASSERT(ActiveHoldsInSpill, spill_open_i && !bos_i |=> $stable(active_q) && $stable
+                                  (run_active_q), clk_i, rst_ni)
+  `RBT_ASSERT(WaitOnlyOnWindow, !pready_o && ready_q |-> psel_i && paddr_i == ADDR_CALIB_DATA,
+              clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
   `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)
   `RBT_COVER(WriteMeetsCopy, write_ok && sel_shadow && bos_i, clk_i, rst_ni)

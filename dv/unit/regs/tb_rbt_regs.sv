@@ -33,7 +33,13 @@ module tb_rbt_regs;
   localparam int unsigned BUSY_DEPTH[8] = '{0, 0, 0, 0, 0, 32, 64, 256};
   localparam logic [31:0] CHAN_RESET = 32'h0000_0014;
   localparam logic [31:0] RATE_RESET = 32'd311_040;
-  localparam int unsigned STICKY_W = 13;
+  localparam logic [31:0] STICKY_ALL = 32'h0000_3FFF;
+  localparam logic [31:0] RUN_RESET[3] = '{32'd0, 32'd128, 32'd0};
+  localparam logic [31:0] RUN_FIELDS[3] = '{32'h1, 32'h7FF, 32'h1};
+  localparam logic [31:0] CALIB_HITS_RESET_VALUE = 32'd16;
+  localparam logic [31:0] CALIB_ADDR_FIELDS = 32'h0000_3FFF;
+  localparam int unsigned BINS = 32;
+  localparam int unsigned ANSWER_BOUND = 16;
 
   logic clk;
   logic rst_n;
@@ -47,51 +53,192 @@ module tb_rbt_regs;
   logic bos, spill_open, time_valid, fast_in_reset, busy;
   logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse;
   logic [NUM_CHANNELS-1:0] chan_hit, chan_queue_loss, chan_ring_loss;
-  global_cfg_t                        global_cfg;
-  chan_cfg_t       [NUM_CHANNELS-1:0] chan_cfg;
-  logic                               irq;
+  global_cfg_t                    global_cfg;
+  chan_cfg_t   [NUM_CHANNELS-1:0] chan_cfg;
+  logic                           irq;
+  coarse_t now, bos_time;
+  run_cfg_t run_cfg;
+  logic cfg_copy;
+  coarse_t cfg_time;
+  calib_log2_t calib_log2;
+  logic [NUM_CHANNELS-1:0] calib_start, calib_abort;
+  coarse_t calib_start_time;
+  calib_access_t [NUM_GROUPS-1:0] calib_access;
+  calib_answer_t [NUM_GROUPS-1:0] calib_answer;
+  calib_state_t [NUM_GROUPS-1:0] calib_state;
+  logic [NUM_GROUPS-1:0] calib_done;
 
-  int unsigned                        cycle;
-  int unsigned                        errors;
+  int unsigned cycle;
+  int unsigned errors;
 
   // Reference model of the register contents
-  logic            [            31:0] m_shadow     [           8];
-  logic            [            31:0] m_active     [           8];
-  logic            [            31:0] m_chan       [NUM_CHANNELS];
-  logic            [            31:0] m_chan_active[NUM_CHANNELS];
-  logic            [            31:0] m_irq_mask;
-  logic            [            31:0] m_rate_gate;
-  logic            [            31:0] m_sticky;
-  logic                               m_pending;
-  longint unsigned                    m_count      [NUM_COUNTERS];
-  longint unsigned                    m_losses     [NUM_CHANNELS];
+  logic [31:0] m_shadow[8];
+  logic [31:0] m_active[8];
+  logic [31:0] m_chan[NUM_CHANNELS];
+  logic [31:0] m_chan_active[NUM_CHANNELS];
+  logic [31:0] m_irq_mask;
+  logic [31:0] m_rate_gate;
+  logic [31:0] m_sticky;
+  logic m_pending;
+  longint unsigned m_count[NUM_COUNTERS];
+  longint unsigned m_losses[NUM_CHANNELS];
+  logic [31:0] m_run[3];
+  logic [31:0] m_run_active[3];
+  logic [31:0] m_calib_hits;
+  logic [31:0] m_calib_addr;
+  logic [8:0] m_table[NUM_GROUPS][2][GROUP_CHANNELS][BINS];
+  logic [20:0] m_hist[NUM_GROUPS][GROUP_CHANNELS][BINS];
+  logic [NUM_CHANNELS-1:0] m_exp_start, m_exp_abort;
+  bit                 m_exp_copy;
+
+  // Group model: its own table and histogram contents, answer latency and read errors
+  logic        [ 8:0] g_table             [NUM_GROUPS] [             2][GROUP_CHANNELS] [BINS];
+  logic        [20:0] g_hist              [NUM_GROUPS] [GROUP_CHANNELS][          BINS];
+  int unsigned        g_latency_max;
+  bit                 g_read_error        [NUM_GROUPS];
+  int unsigned        g_answers;
+  int unsigned        g_last_answer_cycle;
+
+  // Pulses seen by the monitor since the last write
+  logic [NUM_CHANNELS-1:0] seen_start, seen_abort;
+  int unsigned pulse_cycles;
+  int unsigned copy_count;
+  int unsigned last_waits;
 
   rbt_regs dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .psel_i           (psel),
-      .penable_i        (penable),
-      .pwrite_i         (pwrite),
-      .paddr_i          (paddr),
-      .pwdata_i         (pwdata),
-      .pstrb_i          (pstrb),
-      .pprot_i          (pprot),
-      .prdata_o         (prdata),
-      .pready_o         (pready),
-      .pslverr_o        (pslverr),
-      .bos_i            (bos),
-      .spill_open_i     (spill_open),
-      .time_valid_i     (time_valid),
-      .fast_in_reset_i  (fast_in_reset),
-      .busy_i           (busy),
-      .cnt_pulse_i      (cnt_pulse),
-      .chan_hit_i       (chan_hit),
-      .chan_queue_loss_i(chan_queue_loss),
-      .chan_ring_loss_i (chan_ring_loss),
-      .global_cfg_o     (global_cfg),
-      .chan_cfg_o       (chan_cfg),
-      .irq_o            (irq)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .psel_i            (psel),
+      .penable_i         (penable),
+      .pwrite_i          (pwrite),
+      .paddr_i           (paddr),
+      .pwdata_i          (pwdata),
+      .pstrb_i           (pstrb),
+      .pprot_i           (pprot),
+      .prdata_o          (prdata),
+      .pready_o          (pready),
+      .pslverr_o         (pslverr),
+      .bos_i             (bos),
+      .spill_open_i      (spill_open),
+      .time_valid_i      (time_valid),
+      .fast_in_reset_i   (fast_in_reset),
+      .busy_i            (busy),
+      .now_i             (now),
+      .bos_time_i        (bos_time),
+      .cnt_pulse_i       (cnt_pulse),
+      .chan_hit_i        (chan_hit),
+      .chan_queue_loss_i (chan_queue_loss),
+      .chan_ring_loss_i  (chan_ring_loss),
+      .global_cfg_o      (global_cfg),
+      .chan_cfg_o        (chan_cfg),
+      .run_cfg_o         (run_cfg),
+      .cfg_copy_o        (cfg_copy),
+      .cfg_time_o        (cfg_time),
+      .calib_log2_o      (calib_log2),
+      .calib_start_o     (calib_start),
+      .calib_abort_o     (calib_abort),
+      .calib_start_time_o(calib_start_time),
+      .calib_access_o    (calib_access),
+      .calib_answer_i    (calib_answer),
+      .calib_state_i     (calib_state),
+      .calib_done_i      (calib_done),
+      .irq_o             (irq)
   );
+
+  // Time base: now shows C of the fast period that began at the last core edge, two ticks a
+  // core cycle
+  always @(posedge clk) now <= now + coarse_t'(2);
+
+  // Monitor the pulses to the groups: sample in mid-cycle, check after the edge that takes
+  // them, when now shows the C of the period that edge begins
+  initial begin
+    logic [NUM_CHANNELS-1:0] start_v, abort_v;
+    coarse_t start_time_v, copy_time_v, bos_time_v;
+    logic copy_v, bos_v;
+    forever begin
+      @(negedge clk);
+      start_v = calib_start;
+      abort_v = calib_abort;
+      start_time_v = calib_start_time;
+      copy_v = cfg_copy;
+      copy_time_v = cfg_time;
+      bos_v = bos;
+      bos_time_v = bos_time;
+      @(posedge clk);
+      #1;
+      if (!rst_n) continue;
+      if (|start_v || |abort_v) begin
+        pulse_cycles++;
+        seen_start |= start_v;
+        seen_abort |= abort_v;
+        if (|start_v && start_time_v !== now) begin
+          fail($sformatf("start time %0d, expected %0d", start_time_v, now));
+        end
+      end
+      if (copy_v) begin
+        copy_count++;
+        if (copy_time_v !== (bos_v ? bos_time_v : now)) begin
+          fail($sformatf(
+               "copy time %0d, expected %0d (begin-of-spill %b)",
+               copy_time_v,
+               bos_v ? bos_time_v : now,
+               bos_v
+               ));
+        end
+      end
+    end
+  end
+
+  // Group model: answer every window access after a random latency
+  initial begin
+    calib_access_t req;
+    int g;
+    int unsigned latency;
+    calib_answer = '0;
+    g_answers = 0;
+    forever begin
+      @(negedge clk);
+      g = -1;
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        if (calib_access[k].valid) begin
+          if (g >= 0) fail("window access to two groups at once");
+          g = k;
+        end
+      end
+      if (g < 0 || !rst_n) continue;
+      req = calib_access[g];
+      latency = $urandom_range(0, g_latency_max);
+      if (latency > 0) begin
+        repeat (latency) @(posedge clk);
+        #1;
+      end
+      calib_answer[g].done  = 1'b1;
+      calib_answer[g].error = 1'b0;
+      calib_answer[g].rdata = '0;
+      if (req.write) begin
+        if (req.histogram) begin
+          fail("a histogram write reached a group");
+          calib_answer[g].error = 1'b1;
+        end else if (req.bank == calib_state[g].active_bank || calib_state[g].swap_pending) begin
+          calib_answer[g].error = 1'b1;
+        end else begin
+          g_table[g][req.bank][req.slice][req.bin] = req.wdata[8:0];
+        end
+      end else if (g_read_error[g]) begin
+        calib_answer[g].error = 1'b1;
+        calib_answer[g].rdata = calib_count_t'($urandom);
+      end else if (req.histogram) begin
+        calib_answer[g].rdata = g_hist[g][req.slice][req.bin];
+      end else begin
+        calib_answer[g].rdata = {12'($urandom), g_table[g][req.bank][req.slice][req.bin]};
+      end
+      g_answers++;
+      g_last_answer_cycle = cycle;
+      @(posedge clk);
+      #1;
+      calib_answer[g] = '0;
+    end
+  end
 
   // Clock and watchdog
   initial begin
@@ -131,9 +278,11 @@ module tb_rbt_regs;
     pprot = 3'($urandom);
     cycles(1);
     penable = 1'b1;
+    last_waits = 0;
     forever begin
       @(negedge clk);
       if (pready) break;
+      last_waits++;
       @(posedge clk);
     end
     rdata = prdata;
@@ -200,11 +349,69 @@ module tb_rbt_regs;
     return value[8:3] >= 2 && value[15:9] <= 64;
   endfunction
 
+  // Model: group and channel of the window pointer
+  function automatic int pointer_group();
+    return m_calib_addr[11:9];
+  endfunction
+
+  function automatic int pointer_slice();
+    return m_calib_addr[8:5];
+  endfunction
+
+  function automatic void pointer_step();
+    m_calib_addr[11:0] = m_calib_addr[11:0] + 12'd1;
+  endfunction
+
   // Model: write; returns the expected pslverr
   function automatic logic model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
     logic [31:0] value;
     int index;
+    m_exp_start = '0;
+    m_exp_abort = '0;
+    m_exp_copy  = 1'b0;
     if (addr[1:0] != 0) return 1'b1;
+    if (addr >= 12'h040 && addr <= 12'h048) begin
+      index = (addr - 12'h040) / 4;
+      value = merge(m_run[index], data, strb) & RUN_FIELDS[index];
+      if (index == 1 && (value < 128 || value > 1991)) return 1'b1;
+      m_run[index] = value;
+      m_pending = 1'b1;
+      return 1'b0;
+    end
+    if (addr >= 12'h050 && addr <= 12'h06C) begin
+      index = (addr & 12'h00C) / 4;
+      value = data & merge('0, '1, strb);
+      if (addr < 12'h060) m_exp_start[32*index+:32] = value;
+      else m_exp_abort[32*index+:32] = value;
+      return 1'b0;
+    end
+    if (addr >= 12'h070 && addr <= 12'h0A0) return 1'b1;
+    if (addr == 12'h04C) begin
+      value = merge(m_calib_hits, data, strb) & 32'h1F;
+      if (value < 12 || value > 20) return 1'b1;
+      m_calib_hits = value;
+      return 1'b0;
+    end
+    if (addr == 12'h0A4) begin
+      m_calib_addr = merge(m_calib_addr, data, strb) & CALIB_ADDR_FIELDS;
+      return 1'b0;
+    end
+    if (addr == 12'h0A8) begin
+      int g;
+      int slice;
+      int bank;
+      int bin;
+      g = pointer_group();
+      slice = pointer_slice();
+      bank = m_calib_addr[12];
+      bin = m_calib_addr[4:0];
+      if (m_calib_addr[13] || bank == calib_state[g].active_bank || calib_state[g].swap_pending)
+        return 1'b1;
+      value = merge(32'(m_table[g][bank][slice][bin]), data, strb);
+      m_table[g][bank][slice][bin] = value[8:0];
+      pointer_step();
+      return 1'b0;
+    end
     if (addr >= 12'h020 && addr <= 12'h03C) begin
       index = (addr - 12'h020) / 4;
       value = merge(m_shadow[index], data, strb) & SHADOW_FIELDS[index];
@@ -224,7 +431,10 @@ module tb_rbt_regs;
     case (addr)
       12'h008: begin
         if (strb[0] && data[0] && spill_open) return 1'b1;
-        if (strb[0] && data[0]) model_copy();
+        if (strb[0] && data[0]) begin
+          model_copy();
+          m_exp_copy = 1'b1;
+        end
         if (strb[0] && data[1]) model_clear();
         return 1'b0;
       end
@@ -233,7 +443,7 @@ module tb_rbt_regs;
         return 1'b0;
       end
       12'h014: begin
-        m_irq_mask = merge(m_irq_mask, data, strb) & 32'h1FFF;
+        m_irq_mask = merge(m_irq_mask, data, strb) & STICKY_ALL;
         return 1'b0;
       end
       12'h018: begin
@@ -249,7 +459,34 @@ module tb_rbt_regs;
   function automatic void model_copy();
     m_active = m_shadow;
     m_chan_active = m_chan;
+    m_run_active = m_run;
     m_pending = 1'b0;
+  endfunction
+
+  // Model: a state word of four channel masks, channel 32k + i in bit i of word k
+  function automatic logic [31:0] state_word(int kind, int k);
+    logic [31:0] word;
+    for (int i = 0; i < 32; i++) begin
+      int c;
+      c = 32 * k + i;
+      case (kind)
+        0: word[i] = calib_state[c/16].running[c%16];
+        1: word[i] = calib_state[c/16].done[c%16];
+        default: word[i] = calib_state[c/16].skipped[c%16];
+      endcase
+    end
+    return word;
+  endfunction
+
+  function automatic logic [31:0] bank_word();
+    logic [31:0] word;
+    word = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      word[g] = calib_state[g].active_bank;
+      word[8+g] = calib_state[g].swap_pending;
+      word[16+g] = calib_state[g].active_valid;
+    end
+    return word;
   endfunction
 
   function automatic void model_clear();
@@ -269,6 +506,10 @@ module tb_rbt_regs;
     end
     if (addr >= 12'h020 && addr <= 12'h03C) return m_shadow[(addr-12'h020)/4];
     if (addr >= 12'h120 && addr <= 12'h13C) return m_active[(addr-12'h120)/4];
+    if (addr >= 12'h040 && addr <= 12'h048) return m_run[(addr-12'h040)/4];
+    if (addr >= 12'h140 && addr <= 12'h148) return m_run_active[(addr-12'h140)/4];
+    if (addr >= 12'h050 && addr <= 12'h06C) return '0;
+    if (addr >= 12'h070 && addr <= 12'h09C) return state_word((addr - 12'h070) / 16, addr[3:2]);
     if (addr >= 12'h200 && addr < 12'h200 + 4 * NUM_COUNTERS) begin
       return m_count[(addr-12'h200)/4] > 32'hFFFF_FFFF ? 32'hFFFF_FFFF :
           32'(m_count[(addr-12'h200)/4]);
@@ -289,10 +530,16 @@ module tb_rbt_regs;
       12'h000: return 32'h5254_4443;
       12'h004: return 32'h0001_0000;
       12'h008: return '0;
-      12'h00C: return {27'd0, |(m_sticky & m_irq_mask), m_pending, busy, time_valid, spill_open};
+      12'h00C:
+      return {
+        26'd0, m_run_active[0][0], |(m_sticky & m_irq_mask), m_pending, busy, time_valid, spill_open
+      };
       12'h010: return m_sticky;
       12'h014: return m_irq_mask;
       12'h018: return m_rate_gate;
+      12'h04C: return m_calib_hits;
+      12'h0A0: return bank_word();
+      12'h0A4: return m_calib_addr;
       default: begin
         mapped = 1'b0;
         return '0;
@@ -315,6 +562,63 @@ module tb_rbt_regs;
     m_rate_gate = RATE_RESET;
     m_sticky = '0;
     m_pending = 1'b0;
+    m_run = RUN_RESET;
+    m_run_active = RUN_RESET;
+    m_calib_hits = CALIB_HITS_RESET_VALUE;
+    m_calib_addr = '0;
+  endtask
+
+  // Fill the group model and the spec model with the same random contents
+  task automatic fill_windows();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int s = 0; s < GROUP_CHANNELS; s++) begin
+        for (int b = 0; b < BINS; b++) begin
+          g_hist[g][s][b] = 21'($urandom);
+          m_hist[g][s][b] = g_hist[g][s][b];
+          for (int k = 0; k < 2; k++) begin
+            g_table[g][k][s][b] = 9'($urandom);
+            m_table[g][k][s][b] = g_table[g][k][s][b];
+          end
+        end
+      end
+    end
+  endtask
+
+  // Random calibration state of every group
+  task automatic random_calib_state();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      calib_state[g] = '{
+          running: 16'($urandom),
+          done: 16'($urandom),
+          skipped: 16'($urandom),
+          active_bank: 1'($urandom),
+          active_valid: 1'($urandom),
+          swap_pending: $urandom_range(0, 3) == 0
+      };
+    end
+  endtask
+
+  // Read CALIB_DATA and compare with the spec model; the pointer steps after every read
+  task automatic data_read();
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic err;
+    int g;
+    int start;
+    g = pointer_group();
+    expected = m_calib_addr[13] ? 32'(m_hist[g][pointer_slice()][m_calib_addr[4:0]]) :
+        32'(m_table[g][m_calib_addr[12]][pointer_slice()][m_calib_addr[4:0]]);
+    start = g_answers;
+    apb(1'b0, 12'h0A8, '0, '0, rdata, err);
+    if (g_answers != start + 1) fail($sformatf("window read asked %0d times", g_answers - start));
+    if (err !== g_read_error[g]) begin
+      fail($sformatf("window read at 0x%04h: pslverr %b", m_calib_addr, err));
+    end else if (!err && rdata !== expected) begin
+      fail($sformatf("window read at 0x%04h: 0x%08h, expected 0x%08h", m_calib_addr, rdata, expected
+           ));
+    end
+    if (cycle <= g_last_answer_cycle) fail("window read completed before the answer");
+    pointer_step();
   endtask
 
   // Read one address and compare with the model
@@ -322,6 +626,10 @@ module tb_rbt_regs;
     logic [31:0] expected;
     bit mapped;
     bit modelled;
+    if (addr == 12'h0A8) begin
+      data_read();
+      return;
+    end
     expected = model_read(addr, mapped, modelled);
     if (!modelled) begin
       logic [31:0] rdata;
@@ -364,12 +672,40 @@ module tb_rbt_regs;
         fail($sformatf("active channel %0d: 0x%04h, expected 0x%04h", c, word, m_chan_active[c]));
       end
     end
+    if (32'(run_cfg.mode) !== m_run_active[0]) fail("active mode");
+    if (32'(run_cfg.frame_length) !== m_run_active[1]) fail("active frame length");
+    if (32'(run_cfg.calib_enable) !== m_run_active[2]) fail("active calibration enable");
+    if (32'(calib_log2) !== m_calib_hits) fail("calibration hit count");
+  endtask
+
+  // Compare the whole window contents of the group model with the spec model
+  task automatic check_windows();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int s = 0; s < GROUP_CHANNELS; s++) begin
+        for (int b = 0; b < BINS; b++) begin
+          for (int k = 0; k < 2; k++) begin
+            if (g_table[g][k][s][b] !== m_table[g][k][s][b]) begin
+              fail($sformatf(
+                   "table of group %0d bank %0d channel %0d entry %0d: 0x%03h, expected 0x%03h",
+                   g,
+                   k,
+                   s,
+                   b,
+                   g_table[g][k][s][b],
+                   m_table[g][k][s][b]
+                   ));
+            end
+          end
+          if (g_hist[g][s][b] !== m_hist[g][s][b]) fail("a histogram changed");
+        end
+      end
+    end
   endtask
 
   // Read every register
   task automatic check_all();
-    for (int a = 0; a <= 12'h03C; a += 4) check_addr(12'(a));
-    for (int a = 12'h120; a <= 12'h13C; a += 4) check_addr(12'(a));
+    for (int a = 0; a <= 12'h0A4; a += 4) check_addr(12'(a));
+    for (int a = 12'h120; a <= 12'h148; a += 4) check_addr(12'(a));
     for (int n = 0; n < NUM_COUNTERS; n++) check_addr(12'(12'h200 + 4 * n));
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       check_addr(12'(12'h400 + 4 * c));
@@ -382,8 +718,34 @@ module tb_rbt_regs;
   // Write through the model and the host
   task automatic write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic expect_err;
+    int answers;
+    logic [13:0] pointer;
+    pointer = m_calib_addr[13:0];
     expect_err = model_write(addr, data, strb);
+    seen_start = '0;
+    seen_abort = '0;
+    pulse_cycles = 0;
+    copy_count = 0;
+    answers = g_answers;
     write_check(addr, data, strb, expect_err);
+    #1;
+    if (seen_start !== m_exp_start || seen_abort !== m_exp_abort) begin
+      fail($sformatf("write 0x%03h = 0x%08h: start or abort pulses differ", addr, data));
+    end
+    if ((|m_exp_start || |m_exp_abort) && pulse_cycles != 1) begin
+      fail($sformatf("pulses of one write in %0d cycles", pulse_cycles));
+    end
+    if (m_exp_copy && copy_count != 1) fail($sformatf("APPLY copied %0d times", copy_count));
+    if (addr == 12'h0A8) begin
+      // Only a partial entry write asks twice; a histogram write is refused without asking
+      if (pointer[13] && g_answers != answers) fail("histogram write asked a group");
+      if (!pointer[13] && g_answers != answers + (strb[1:0] == 2'b11 ? 1 : 2)) begin
+        fail($sformatf("window write asked %0d times", g_answers - answers));
+      end
+      if (!pointer[13] && cycle <= g_last_answer_cycle) begin
+        fail("window write completed before the answer");
+      end
+    end
   endtask
 
   // Random address, mostly mapped ones
@@ -391,7 +753,16 @@ module tb_rbt_regs;
     case ($urandom_range(
         0, 9
     ))
-      0: return 12'($urandom);
+      0: begin
+        case ($urandom_range(
+            0, 3
+        ))
+          0: return 12'($urandom);
+          1: return 12'h040 + 12'(4 * $urandom_range(0, 27));
+          2: return 12'h140 + 12'(4 * $urandom_range(0, 3));
+          default: return 12'h0A8;
+        endcase
+      end
       1: return 12'h000 + 12'(4 * $urandom_range(0, 6));
       2, 3: return 12'h020 + 12'(4 * $urandom_range(0, 7));
       4: return 12'h120 + 12'(4 * $urandom_range(0, 7));
@@ -427,6 +798,9 @@ module tb_rbt_regs;
           12'h038: return ($urandom_range(60, 66) << 16) | $urandom_range(60, 66);
           12'h03C: return ($urandom_range(250, 258) << 16) | $urandom_range(250, 258);
           12'h018: return $urandom_range(0, 3);
+          12'h044:
+          return $urandom_range(0, 1) ? $urandom_range(126, 129) : $urandom_range(1989, 1993);
+          12'h04C: return $urandom_range(0, 1) ? $urandom_range(10, 13) : $urandom_range(19, 22);
           default: return value;
         endcase
       end
@@ -504,6 +878,14 @@ module tb_rbt_regs;
     chan_hit = '0;
     chan_queue_loss = '0;
     chan_ring_loss = '0;
+    now = coarse_t'($urandom);
+    bos_time = '0;
+    calib_done = '0;
+    g_latency_max = 8;
+    g_last_answer_cycle = 0;
+    foreach (g_read_error[g]) g_read_error[g] = 1'b0;
+    random_calib_state();
+    fill_windows();
     model_reset();
 
     // Hold a transfer while in reset: pready stays low and nothing is written
@@ -783,6 +1165,196 @@ module tb_rbt_regs;
     m_losses[64] = 64'hFFFF_FFFF;
     cycles(3);
     check_addr(12'h800 + 4 * 64);
+    write(12'h008, 32'h2);
+    check_all();
+
+    // Streaming and calibration configuration: shadow, range, copies and STATUS.streaming
+    $display("tb_rbt_regs: run configuration");
+    write(12'h040, 32'h0000_0003);
+    write(12'h044, 32'd127);
+    write(12'h044, 32'd128);
+    write(12'h044, 32'd1992);
+    write(12'h044, 32'd1991);
+    write(12'h044, 32'h0000_0900, 4'b0010);
+    write(12'h044, 32'h0000_0000, 4'b0010);
+    write(12'h048, 32'hFFFF_FFFF);
+    check_addr(12'h00C);
+    check_outputs();
+    write(12'h008, 32'h1);
+    check_addr(12'h00C);
+    check_all();
+    write(12'h040, 32'h0);
+    write(12'h048, 32'h0);
+    write(12'h044, 32'd700);
+    spill_open = 1'b1;
+    write(12'h008, 32'h1);
+    copy_count = 0;
+    #1 bos = 1'b1;
+    bos_time = coarse_t'($urandom);
+    model_copy();
+    cycles(1);
+    bos = 1'b0;
+    #1;
+    if (copy_count != 1) fail($sformatf("begin-of-spill copied %0d times", copy_count));
+    check_addr(12'h00C);
+    check_all();
+    // A begin-of-spill and APPLY in one cycle copy once, at the begin-of-spill time
+    spill_open = 1'b0;
+    write(12'h040, 32'h1);
+    fork
+      write(12'h008, 32'h1);
+      begin
+        cycles(1);
+        bos = 1'b1;
+        bos_time = coarse_t'($urandom);
+        cycles(1);
+        bos = 1'b0;
+      end
+    join
+    check_all();
+
+    // CALIB_HITS range and the start and abort pulses with their start time
+    $display("tb_rbt_regs: calibration start and abort");
+    write(12'h04C, 32'd11);
+    write(12'h04C, 32'd12);
+    write(12'h04C, 32'd21);
+    write(12'h04C, 32'd20);
+    write(12'h04C, 32'h0000_0100, 4'b0010);
+    write(12'h04C, 32'h0000_00F0, 4'b0001);
+    write(12'h04C, 32'd16);
+    check_outputs();
+    for (int t = 0; t < 40; t++) begin
+      logic [11:0] addr;
+      addr = 12'h050 + 12'(4 * $urandom_range(0, 7));
+      write(addr, $urandom, t < 8 ? 4'hF : 4'($urandom));
+      if (t % 5 == 0) cycles($urandom_range(0, 3));
+    end
+    check_all();
+
+    // State words follow the groups
+    $display("tb_rbt_regs: calibration state words");
+    for (int t = 0; t < 6; t++) begin
+      random_calib_state();
+      for (int a = 12'h070; a <= 12'h0A0; a += 4) check_addr(12'(a));
+    end
+
+    // Window: reads, writes, strobes, refusals, wraps and wait states
+    $display("tb_rbt_regs: calibration window");
+    random_calib_state();
+    for (int g = 0; g < NUM_GROUPS; g++) calib_state[g].swap_pending = 1'b0;
+    write(12'h0A4, 32'hFFFF_FFFF);
+    check_addr(12'h0A4);
+    // Entries across a channel boundary, written into the inactive bank and read back
+    write(12'h0A4, {18'd0, 1'b0, !calib_state[3].active_bank, 7'd53, 5'd29});
+    for (int t = 0; t < 6; t++) write(12'h0A8, $urandom);
+    check_addr(12'h0A4);
+    write(12'h0A4, {18'd0, 1'b0, !calib_state[3].active_bank, 7'd53, 5'd29});
+    for (int t = 0; t < 6; t++) data_read();
+    check_windows();
+    // Strobes merge with the stored entry
+    write(12'h0A4, {18'd0, 1'b0, !calib_state[0].active_bank, 7'd2, 5'd7});
+    write(12'h0A8, 32'hFFFF_FF5A, 4'b0001);
+    write(12'h0A8, 32'hFFFF_FFFF, 4'b0010);
+    write(12'h0A8, 32'h0000_0000, 4'b0010);
+    write(12'h0A8, 32'h0000_0000, 4'b0000);
+    write(12'h0A8, 32'h1234_5678, 4'b1100);
+    write(12'h0A8, 32'h1234_5678, 4'b1111);
+    check_windows();
+    // Active bank and histogram writes are refused and keep the pointer
+    write(12'h0A4, {18'd0, 1'b0, calib_state[6].active_bank, 7'd100, 5'd3});
+    write(12'h0A8, 32'h0000_0055);
+    write(12'h0A8, 32'h0000_0055, 4'b0001);
+    check_addr(12'h0A4);
+    write(12'h0A4, {18'd0, 1'b1, 1'b0, 7'd100, 5'd3});
+    write(12'h0A8, 32'h0000_0055);
+    check_addr(12'h0A4);
+    // Writes during a swap are refused
+    calib_state[6].swap_pending = 1'b1;
+    write(12'h0A4, {18'd0, 1'b0, !calib_state[6].active_bank, 7'd100, 5'd3});
+    write(12'h0A8, 32'h0000_0055);
+    check_addr(12'h0A4);
+    calib_state[6].swap_pending = 1'b0;
+    write(12'h0A8, 32'h0000_0055);
+    check_addr(12'h0A4);
+    // Histogram reads return 21 bits; the pointer wraps from channel 127 to 0, bank kept
+    write(12'h0A4, {18'd0, 1'b1, 1'b1, 7'd127, 5'd30});
+    for (int t = 0; t < 4; t++) data_read();
+    check_addr(12'h0A4);
+    write(12'h0A4, {18'd0, 1'b0, 1'b1, 7'd127, 5'd31});
+    data_read();
+    check_addr(12'h0A4);
+    // A read error is reported and the pointer still steps
+    g_read_error[0] = 1'b1;
+    data_read();
+    data_read();
+    g_read_error[0] = 1'b0;
+    check_addr(12'h0A4);
+    // Answers in the same cycle and at the bound
+    for (int limit = 0; limit <= ANSWER_BOUND; limit += ANSWER_BOUND / 2) begin
+      g_latency_max = limit;
+      for (int t = 0; t < 60; t++) begin
+        if ($urandom_range(0, 1)) begin
+          data_read();
+          if (limit < ANSWER_BOUND && last_waits > limit + 1) begin
+            fail($sformatf(
+                 "window read took %0d wait states for a %0d-cycle group", last_waits, limit));
+          end
+        end else begin
+          write(12'h0A8, $urandom, $urandom_range(0, 1) ? 4'hF : 4'($urandom));
+        end
+        if (t % 7 == 0) write(12'h0A4, $urandom);
+      end
+    end
+    g_latency_max = 8;
+    check_windows();
+    check_all();
+
+    // calib_done sets its sticky bit and raises irq
+    $display("tb_rbt_regs: calib_done sticky bit");
+    write(12'h010, STICKY_ALL);
+    write(12'h014, 32'h0000_2000);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq before calib_done");
+    calib_done[5] = 1'b1;
+    calib_done[2] = 1'b1;
+    cycles(1);
+    calib_done = '0;
+    m_sticky |= 32'h2000;
+    cycles(3);
+    if (irq !== 1'b1) fail("no irq for calib_done");
+    check_addr(12'h010);
+    check_addr(12'h00C);
+    write(12'h010, 32'h0000_2000);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq stays after clearing calib_done");
+    check_addr(12'h010);
+    write(12'h014, 32'h0);
+
+    // New counters take several pulses of a row in one cycle
+    $display("tb_rbt_regs: streaming and calibration counters");
+    write(12'h008, 32'h2);
+    pulse_counters(CNT_FRAMES, 1, 7);
+    pulse_counters(CNT_SHORT_FRAMES, 1, 3);
+    pulse_counters(CNT_IGNORED_TRIGGERS, 1, 5);
+    pulse_counters(CNT_CALIB_SKIPS, 16, 3);
+    pulse_counters(CNT_CALIB_SWAPS, 8, 2);
+    pulse_counters(CNT_ECC_CORRECTED, 34, 2);
+    pulse_counters(CNT_ECC_UNCORRECTABLE, 34, 1);
+    cycles(4);
+    check_all();
+
+    // Upsets in the new triplicated registers are corrected and counted
+    $display("tb_rbt_regs: upset of the new triplicated registers");
+    write(12'h008, 32'h2);
+    dut.u_run_active.upset(0, 1);
+    dut.u_run_shadow.upset(2, 0);
+    cycles(2);
+    dut.u_calib.u_pointer.upset(1, 4);
+    dut.u_calib.u_hits.upset(0, 2);
+    cycles(4);
+    m_count[CNT_TMR_DISAGREE] = 2;
+    m_sticky |= sticky_of(CNT_TMR_DISAGREE);
+    check_all();
     write(12'h008, 32'h2);
     check_all();
 
