@@ -26,7 +26,29 @@
 #define RBT_ADDR_BUSY_TRIGGER   0x034u
 #define RBT_ADDR_BUSY_FRAGMENT  0x038u
 #define RBT_ADDR_BUSY_READOUT   0x03Cu
+#define RBT_ADDR_MODE           0x040u
+#define RBT_ADDR_FRAME_LENGTH   0x044u
+#define RBT_ADDR_CALIB_ENABLE   0x048u
 #define RBT_ACTIVE_OFFSET       0x100u
+
+/* Calibration control, immediate; channel 32k + i is bit i of word k */
+#define RBT_ADDR_CALIB_HITS     0x04Cu
+#define RBT_ADDR_CALIB_START    0x050u
+#define RBT_ADDR_CALIB_ABORT    0x060u
+#define RBT_ADDR_CALIB_RUNNING  0x070u
+#define RBT_ADDR_CALIB_DONE     0x080u
+#define RBT_ADDR_CALIB_SKIPPED  0x090u
+#define RBT_ADDR_CALIB_BANK     0x0A0u
+#define RBT_ADDR_CALIB_ADDR     0x0A4u
+#define RBT_ADDR_CALIB_DATA     0x0A8u
+#define RBT_CALIB_MASK_WORDS    4u
+#define RBT_CALIB_START(k)      (RBT_ADDR_CALIB_START + 4u * (uint32_t)(k))
+#define RBT_CALIB_ABORT(k)      (RBT_ADDR_CALIB_ABORT + 4u * (uint32_t)(k))
+#define RBT_CALIB_RUNNING(k)    (RBT_ADDR_CALIB_RUNNING + 4u * (uint32_t)(k))
+#define RBT_CALIB_DONE(k)       (RBT_ADDR_CALIB_DONE + 4u * (uint32_t)(k))
+#define RBT_CALIB_SKIPPED(k)    (RBT_ADDR_CALIB_SKIPPED + 4u * (uint32_t)(k))
+#define RBT_CALIB_WORD(c)       ((uint32_t)(c) >> 5)
+#define RBT_CALIB_BIT(c)        (1u << ((uint32_t)(c) & 0x1Fu))
 
 /* Counters, read only, cleared by CTRL.CLEAR_COUNTERS */
 #define RBT_ADDR_COUNTERS 0x200u
@@ -51,9 +73,14 @@ enum rbt_counter {
   RBT_CNT_TMR_DISAGREE = 15,
   RBT_CNT_EVENTS = 16,
   RBT_CNT_TRUNCATED = 17,
-  RBT_CNT_STATUS_ERRORS = 18
+  RBT_CNT_STATUS_ERRORS = 18,
+  RBT_CNT_FRAMES = 19,
+  RBT_CNT_SHORT_FRAMES = 20,
+  RBT_CNT_IGNORED_TRIGGERS = 21,
+  RBT_CNT_CALIB_SKIPS = 22,
+  RBT_CNT_CALIB_SWAPS = 23
 };
-#define RBT_NUM_COUNTERS 19u
+#define RBT_NUM_COUNTERS 24u
 
 /* Per-channel registers, 4 bytes a channel */
 #define RBT_NUM_CHANNELS        128u
@@ -76,6 +103,7 @@ enum rbt_counter {
 #define RBT_STATUS_BUSY           (1u << 2)
 #define RBT_STATUS_SHADOW_PENDING (1u << 3)
 #define RBT_STATUS_IRQ            (1u << 4)
+#define RBT_STATUS_STREAMING      (1u << 5)
 
 /* STICKY and IRQ_MASK bits */
 #define RBT_STICKY_MALFORMED         (1u << 0)
@@ -91,7 +119,8 @@ enum rbt_counter {
 #define RBT_STICKY_TRUNCATED         (1u << 10)
 #define RBT_STICKY_TIME_INVALID      (1u << 11)
 #define RBT_STICKY_STATUS_ERROR      (1u << 12)
-#define RBT_STICKY_ALL               0x00001FFFu
+#define RBT_STICKY_CALIB_DONE        (1u << 13)
+#define RBT_STICKY_ALL               0x00003FFFu
 
 /* Field limits */
 #define RBT_LATENCY_MIN        16u
@@ -107,6 +136,13 @@ enum rbt_counter {
 #define RBT_TRIG_FIFO_DEPTH    32u
 #define RBT_FRAG_FIFO_DEPTH    64u
 #define RBT_READOUT_FIFO_DEPTH 256u
+#define RBT_FRAME_LENGTH_MIN   128u
+#define RBT_FRAME_LENGTH_MAX   1991u
+#define RBT_CALIB_HITS_MIN     12u
+#define RBT_CALIB_HITS_MAX     20u
+#define RBT_CALIB_BINS         32u
+#define RBT_CALIB_TABLE_MASK   0x000001FFu
+#define RBT_CALIB_COUNT_MASK   0x001FFFFFu
 
 /* Busy thresholds: high in 25:16, low in 9:0 */
 #define RBT_BUSY(high, low) ((((uint32_t)(high) & 0x3FFu) << 16) | ((uint32_t)(low) & 0x3FFu))
@@ -123,6 +159,28 @@ enum rbt_edge_mode {
 #define RBT_CHAN_DEAD_TIME(t)   (((uint32_t)(t) & 0x3Fu) << 3)
 #define RBT_CHAN_GLITCH(g)      (((uint32_t)(g) & 0x7Fu) << 9)
 
+/* MODE */
+#define RBT_MODE_TRIGGERED 0u
+#define RBT_MODE_STREAMING 1u
+
+/* CALIB_ENABLE */
+#define RBT_CALIB_ENABLE_TABLES (1u << 0)
+
+/* CALIB_BANK, one bit per group g in each field */
+#define RBT_CALIB_BANK_ACTIVE(g)       (1u << (uint32_t)(g))
+#define RBT_CALIB_BANK_SWAP_PENDING(g) (1u << (8u + (uint32_t)(g)))
+#define RBT_CALIB_BANK_VALID(g)        (1u << (16u + (uint32_t)(g)))
+
+/* CALIB_ADDR: bin 4:0, channel 11:5, bank 12, histogram 13 */
+#define RBT_CALIB_ADDR_BIN(b)     ((uint32_t)(b) & 0x1Fu)
+#define RBT_CALIB_ADDR_CHANNEL(c) (((uint32_t)(c) & 0x7Fu) << 5)
+#define RBT_CALIB_ADDR_BANK(k)    (((uint32_t)(k) & 0x1u) << 12)
+#define RBT_CALIB_ADDR_HISTOGRAM  (1u << 13)
+#define RBT_CALIB_ADDR_TABLE(c, k, b) \
+  (RBT_CALIB_ADDR_CHANNEL(c) | RBT_CALIB_ADDR_BANK(k) | RBT_CALIB_ADDR_BIN(b))
+#define RBT_CALIB_ADDR_HIST(c, b) \
+  (RBT_CALIB_ADDR_HISTOGRAM | RBT_CALIB_ADDR_CHANNEL(c) | RBT_CALIB_ADDR_BIN(b))
+
 /* Reset values */
 #define RBT_LATENCY_RESET        7963u
 #define RBT_WINDOW_RESET         62u
@@ -134,5 +192,9 @@ enum rbt_edge_mode {
 #define RBT_BUSY_READOUT_RESET   RBT_BUSY(192u, 64u)
 #define RBT_RATE_GATE_RESET      311040u
 #define RBT_CHAN_CFG_RESET       0x00000014u
+#define RBT_MODE_RESET           RBT_MODE_TRIGGERED
+#define RBT_FRAME_LENGTH_RESET   128u
+#define RBT_CALIB_ENABLE_RESET   0u
+#define RBT_CALIB_HITS_RESET     16u
 
 #endif
