@@ -623,6 +623,9 @@ module rbt_regs
   `RBT_ASSERT(NoErrorOutsideAccess, pslverr_o |-> psel_i && penable_i && pready_o, clk_i, rst_ni)
   `RBT_ASSERT(ActiveHoldsInSpill, spill_open_i && !bos_i |=> $stable(active_q) && $stable
                                   (run_active_q), clk_i, rst_ni)
+  `RBT_ASSERT(HeldInWait, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                          (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
+              clk_i, rst_ni)
   `RBT_ASSERT(WaitOnlyOnWindow, !pready_o && ready_q |-> psel_i && paddr_i == ADDR_CALIB_DATA,
               clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)

@@ -22,6 +22,7 @@ rbt_ram_1p.sv
 rbt_ram_macro.sv
 rbt_readout.sv
 rbt_regs.sv
+rbt_regs_calib.sv
 rbt_regs_counters.sv
 rbt_reset_ctrl.sv
 rbt_reset_sync.sv

@@ -96,6 +96,16 @@ module rbt_top
   logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse;
   logic [NUM_CHANNELS-1:0] chan_hit, chan_queue_loss, chan_ring_loss;
   logic bos, spill_open;
+  run_cfg_t run_cfg;
+  logic cfg_copy;
+  coarse_t cfg_time, bos_time;
+  calib_log2_t calib_log2;
+  logic [NUM_CHANNELS-1:0] calib_start, calib_abort;
+  coarse_t calib_start_time;
+  calib_access_t [NUM_GROUPS-1:0] calib_access;
+  calib_answer_t [NUM_GROUPS-1:0] calib_answer;
+  calib_state_t [NUM_GROUPS-1:0] calib_state;
+  logic [NUM_GROUPS-1:0] calib_done;
 
   // Trigger unit
   logic [CONSUMERS-1:0] req_valid, req_pop;
@@ -287,6 +297,17 @@ module rbt_top
     cnt_pulse[CNT_STATUS_ERRORS][0] = count_status_error;
   end
 
+  // Placeholders until the groups and the time base have their new ports
+  assign bos_time = now;
+  assign calib_answer = '0;
+  assign calib_state = '0;
+  assign calib_done = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_new;
+  assign unused_new = ^{run_cfg, cfg_copy, cfg_time, calib_log2, calib_start, calib_abort,
+      calib_start_time, calib_access};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rbt_regs u_regs (
       .clk_i            (clk_core_i),
       .rst_ni           (rst_core_n),
@@ -305,12 +326,25 @@ module rbt_top
       .time_valid_i     (time_valid),
       .fast_in_reset_i  (fast_in_reset),
       .busy_i           (busy),
+      .now_i            (now),
+      .bos_time_i       (bos_time),
       .cnt_pulse_i      (cnt_pulse),
       .chan_hit_i       (chan_hit),
       .chan_queue_loss_i(chan_queue_loss),
       .chan_ring_loss_i (chan_ring_loss),
       .global_cfg_o     (global_cfg),
       .chan_cfg_o       (chan_cfg),
+      .run_cfg_o        (run_cfg),
+      .cfg_copy_o       (cfg_copy),
+      .cfg_time_o       (cfg_time),
+      .calib_log2_o     (calib_log2),
+      .calib_start_o    (calib_start),
+      .calib_abort_o    (calib_abort),
+      .calib_start_time_o(calib_start_time),
+      .calib_access_o   (calib_access),
+      .calib_answer_i   (calib_answer),
+      .calib_state_i    (calib_state),
+      .calib_done_i     (calib_done),
       .irq_o            (irq_o)
   );
 
