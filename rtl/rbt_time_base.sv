@@ -4,6 +4,7 @@
 
 module rbt_time_base
   import rbt_pkg::*;
+  import rbt_reg_pkg::*;
 (
     input  logic                         clk_fast_i,
     input  logic                         rst_fast_ni,
@@ -21,6 +22,14 @@ module rbt_time_base
     output coarse_t                      now_o,
     output spill_time_t                  spill_time_o,
     output logic                         time_valid_o,
+    // Only the mode and the frame length are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  run_cfg_t                     run_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output coarse_t                      bos_time_o,
+    output frame_mark_t                  frame_mark_o,
+    output logic                         frame_open_o,
+    output coarse_t                      frame_open_start_o,
     output logic                         tmr_error_o
 );
 
@@ -149,13 +158,148 @@ module rbt_time_base
   assign spill_time_o = core_q.spill_time;
   assign time_valid_o = core_q.time_valid;
 
+  // Frame markers. Begin-of-spill and end-of-spill are acted on in the cycle after their sampling
+  // edge, when now is their trigger time. The new mode is visible one cycle later, so a
+  // begin-of-spill opens frame 0 at once and the next cycle keeps it only in streaming mode.
+  typedef struct packed {
+    coarse_t     bos_time;
+    logic        open;
+    logic        confirm;
+    event_num_t  number;
+    coarse_t     start;
+    coarse_t     finish;
+    window_t     length;
+    spill_time_t start_spill_time;
+  } frame_state_t;
+
+  logic         eos;
+  logic         bos_seen_q;
+  logic         eos_seen_q;
+  frame_state_t frame_d;
+  frame_state_t frame_q;
+  logic         frame_mismatch;
+  frame_mark_t  mark_d;
+  frame_mark_t  mark_q;
+  logic         streaming;
+  logic         kept;
+  logic         cut;
+  logic         due;
+  logic         whole;
+  coarse_t      to_end;
+  coarse_t      elapsed;
+
+  assign eos = timing_valid_i && timing_msg_i.kind == MSG_EOS;
+
+  // Register spill boundaries taken with a running coarse count
+  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      bos_seen_q <= 1'b0;
+      eos_seen_q <= 1'b0;
+    end else begin
+      bos_seen_q <= bos && !fast_in_reset_i;
+      eos_seen_q <= eos && !fast_in_reset_i;
+    end
+  end
+
+  assign streaming = run_cfg_i.mode == RUN_STREAMING;
+  assign kept = frame_q.open && (!frame_q.confirm || streaming);
+  assign cut = bos_seen_q || eos_seen_q;
+  assign to_end = frame_q.finish - core_q.now;
+  assign elapsed = core_q.now - frame_q.start;
+
+  // The end falls on now or now + 1, so C passes it within this cycle
+  assign due = frame_q.open && !frame_q.confirm && to_end[COARSE_W-1:1] == '0;
+
+  // A boundary cuts the frame unless the frame ends exactly there
+  assign whole = due && !(cut && to_end[0]);
+
+  always_comb begin
+    frame_d = frame_q;
+    mark_d  = '0;
+    if (bos) frame_d.bos_time = core_d.now;
+
+    // Keep or drop the frame opened by the last begin-of-spill
+    if (frame_q.confirm) begin
+      frame_d.confirm = 1'b0;
+      frame_d.open = streaming;
+      frame_d.length = run_cfg_i.frame_length;
+      frame_d.finish = frame_q.start + coarse_t'(run_cfg_i.frame_length);
+    end
+
+    // Common fields of the frame that ends
+    mark_d.number = frame_q.number;
+    mark_d.start = frame_q.start;
+    mark_d.start_spill_time = frame_q.start_spill_time;
+
+    if (fast_in_reset_i) begin
+      // End the frame at once, flagged and without hits
+      mark_d.valid = kept;
+      mark_d.short_frame = 1'b1;
+      mark_d.time_invalid = 1'b1;
+      frame_d.open = 1'b0;
+      frame_d.confirm = 1'b0;
+    end else begin
+      if (whole) begin
+        // Send the whole frame and open the next one at its end
+        mark_d.valid = 1'b1;
+        mark_d.length = frame_q.length;
+        frame_d.number = frame_q.number + 1'b1;
+        frame_d.start = frame_q.finish;
+        frame_d.finish = frame_q.finish + coarse_t'(frame_q.length);
+        frame_d.start_spill_time = frame_q.start_spill_time + spill_time_t'(frame_q.length);
+      end else if (cut && kept) begin
+        // Send the part before the boundary
+        mark_d.valid = 1'b1;
+        mark_d.short_frame = 1'b1;
+        mark_d.length = window_t'(elapsed);
+      end
+
+      // Close at end-of-spill, open frame 0 at begin-of-spill
+      if (eos_seen_q) begin
+        frame_d.open = 1'b0;
+        frame_d.confirm = 1'b0;
+      end
+      if (bos_seen_q) begin
+        frame_d.open = 1'b1;
+        frame_d.confirm = 1'b1;
+        frame_d.number = '0;
+        frame_d.start = core_q.now;
+        frame_d.start_spill_time = '0;
+      end
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(frame_state_t))
+  ) u_frame (
+      .clk_i     (clk_core_i),
+      .rst_ni    (rst_core_ni),
+      .d_i       (frame_d),
+      .q_o       (frame_q),
+      .mismatch_o(frame_mismatch)
+  );
+
+  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= mark_d;
+    end
+  end
+
+  assign bos_time_o         = frame_q.bos_time;
+  assign frame_mark_o       = mark_q;
+  assign frame_open_o       = frame_q.open;
+  assign frame_open_start_o = frame_q.start;
+
   logic tmr_error_q;
 
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
       tmr_error_q <= 1'b0;
     end else begin
-      tmr_error_q <= core_mismatch || toggle_mismatch || (fast_error_q && !fast_in_reset_i);
+      tmr_error_q <= core_mismatch || toggle_mismatch || frame_mismatch ||
+          (fast_error_q && !fast_in_reset_i);
     end
   end
 
@@ -178,5 +322,26 @@ module rbt_time_base
   `RBT_ASSERT(NowHeldWhileBlocked, $past(rst_core_ni) && $past(fast_in_reset_i) |-> $stable(now_o),
               clk_core_i, rst_core_ni)
   `RBT_ASSERT(ValidOnlyAfterBos, $rose(time_valid_o) |-> $past(bos), clk_core_i, rst_core_ni)
+
+  // Frames stay in the programmed range, end after they start and open only in valid time
+  `RBT_ASSERT(
+      FrameLengthInRange,
+      frame_q.open && !frame_q.confirm |-> frame_q.length >= window_t'(FRAME_MIN) && frame_q.length <= window_t'(FRAME_MAX),
+      clk_core_i, rst_core_ni)
+  `RBT_ASSERT(
+      FinishFollowsStart,
+      frame_q.open && !frame_q.confirm |-> frame_q.finish == frame_q.start + coarse_t'(frame_q.length),
+      clk_core_i, rst_core_ni)
+  `RBT_ASSERT(FrameInsideLength,
+              frame_q.open && !frame_q.confirm |-> elapsed <= coarse_t'(frame_q.length),
+              clk_core_i, rst_core_ni)
+  `RBT_ASSERT(MarkNotEmpty, mark_q.valid && !mark_q.time_invalid |-> mark_q.length != '0,
+              clk_core_i, rst_core_ni)
+  `RBT_ASSERT(OpenOnlyInValidTime, frame_q.open && !frame_q.confirm |-> time_valid_o, clk_core_i,
+              rst_core_ni)
+  `RBT_ASSERT(BosTimeIsNow, bos_seen_q |-> bos_time_o == now_o, clk_core_i, rst_core_ni)
+  `RBT_COVER(FrameCutByBos, mark_d.valid && mark_d.short_frame && bos_seen_q, clk_core_i,
+             rst_core_ni)
+  `RBT_COVER(FrameEndsAtBos, whole && bos_seen_q, clk_core_i, rst_core_ni)
 
 endmodule
