@@ -29,6 +29,7 @@ rbt_secded_dec.sv
 rbt_secded_enc.sv
 rbt_throttle.sv
 rbt_time_base.sv
+rbt_stream_framer.sv
 rbt_time_phase.sv
 rbt_tmr_reg.sv
 rbt_top.sv

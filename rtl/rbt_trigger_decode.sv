@@ -16,15 +16,18 @@ module rbt_trigger_decode
     input  window_t     window_i,
     input  hit_limit_t  hit_limit_i,
     input  ref_tick_t   resync_offset_i,
+    input  logic        streaming_i,
     output logic        trigger_valid_o,
     output request_t    trigger_o,
     output logic        seal_o,
     output logic        bos_o,
     output logic        spill_open_o,
+    output logic        resync_bad_o,
     output logic        count_trigger_o,
     output logic        count_malformed_o,
     output logic        count_number_jump_o,
     output logic        count_resync_error_o,
+    output logic        count_ignored_o,
     output logic        tmr_error_o
 );
 
@@ -44,6 +47,7 @@ module rbt_trigger_decode
     window_t     window_len;
     hit_limit_t  hit_limit;
     logic        time_valid;
+    logic        ignored;
   } message_t;
 
   // check state kept across messages
@@ -116,6 +120,7 @@ module rbt_trigger_decode
     message_d.window_len = window_i;
     message_d.hit_limit = hit_limit_i;
     message_d.time_valid = time_valid_i;
+    message_d.ignored = streaming_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,7 +141,7 @@ module rbt_trigger_decode
     end
   end
 
-  // check event number and resync
+  // Check event number and resync. Triggers ignored in streaming mode take part as well.
   assign time_valid_fell = time_valid_prev_q && !message_q.time_valid;
   assign resync_checked = message_valid_q
       && (message_q.bos || (state_q.resync_armed && !time_valid_fell));
@@ -203,7 +208,7 @@ module rbt_trigger_decode
       trigger_valid_q <= 1'b0;
       seal_q <= 1'b0;
     end else begin
-      trigger_valid_q <= message_valid_q && message_q.trigger;
+      trigger_valid_q <= message_valid_q && message_q.trigger && !message_q.ignored;
       seal_q <= message_valid_q && message_q.bos;
     end
   end
@@ -219,12 +224,14 @@ module rbt_trigger_decode
   assign seal_o = seal_q;
   assign bos_o = sample_valid_q && is_bos;
   assign spill_open_o = state_q.spill_open;
+  assign resync_bad_o = state_q.resync_bad;
 
   // counter pulses
   assign count_trigger_o = message_valid_q && message_q.trigger;
   assign count_malformed_o = sample_valid_q && !well_formed;
   assign count_number_jump_o = message_valid_q && number_jump;
   assign count_resync_error_o = resync_fail;
+  assign count_ignored_o = message_valid_q && message_q.trigger && message_q.ignored;
 
   // assertions
   `RBT_ASSERT(KindOneHot, message_valid_q |-> $onehot({message_q.trigger, message_q.bos,

@@ -19,6 +19,13 @@ module rbt_trigger_unit
     /* verilator lint_off UNUSEDSIGNAL */
     input  global_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Only the mode is read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  run_cfg_t                     run_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  frame_mark_t                  frame_mark_i,
+    input  logic                         frame_open_i,
+    input  coarse_t                      frame_open_start_i,
     output logic        [ Consumers-1:0] req_valid_o,
     output request_t                     req_o                    [ Consumers],
     input  logic        [ Consumers-1:0] req_pop_i,
@@ -36,6 +43,9 @@ module rbt_trigger_unit
     output logic                         count_expired_o,
     output logic                         count_ecc_corrected_o,
     output logic                         count_ecc_uncorrectable_o,
+    output logic                         count_frame_o,
+    output logic                         count_short_frame_o,
+    output logic                         count_ignored_o,
     output logic                         tmr_error_o
 );
 
@@ -50,19 +60,31 @@ module rbt_trigger_unit
     logic expired;
     logic ecc_corrected;
     logic ecc_uncorrectable;
+    logic frame;
+    logic short_frame;
+    logic ignored;
   } counts_t;
 
-  logic     trigger_valid;
-  request_t trigger;
-  logic     seal;
-  logic     fifo_full;
-  logic     push;
-  request_t push_entry;
-  logic     decode_tmr_error;
-  logic     runs_tmr_error;
-  logic     fifo_tmr_error;
-  counts_t  counts_d;
-  counts_t  counts_q;
+  logic                      trigger_valid;
+  request_t                  trigger;
+  logic                      resync_bad;
+  logic                      frame_valid;
+  request_t                  frame;
+  logic                      request_valid;
+  request_t                  request;
+  logic                      seal;
+  logic                      fifo_full;
+  logic                      push;
+  request_t                  push_entry;
+  logic                      decode_tmr_error;
+  logic                      framer_tmr_error;
+  logic                      runs_tmr_error;
+  logic                      fifo_tmr_error;
+  counts_t                   counts_d;
+  counts_t                   counts_q;
+
+  logic     [NUM_GROUPS-1:0] fifo_oldest_valid;
+  coarse_t                   fifo_oldest_start [NUM_GROUPS];
 
   // decode and check messages
   rbt_trigger_decode u_decode (
@@ -77,24 +99,55 @@ module rbt_trigger_unit
       .window_i(cfg_i.window),
       .hit_limit_i(cfg_i.hit_limit),
       .resync_offset_i(cfg_i.resync_offset),
+      .streaming_i(run_cfg_i.mode == RUN_STREAMING),
       .trigger_valid_o(trigger_valid),
       .trigger_o(trigger),
       .seal_o(seal),
       .bos_o,
       .spill_open_o,
+      .resync_bad_o(resync_bad),
       .count_trigger_o(counts_d.trigger),
       .count_malformed_o(counts_d.malformed),
       .count_number_jump_o(counts_d.number_jump),
       .count_resync_error_o(counts_d.resync_error),
+      .count_ignored_o(counts_d.ignored),
       .tmr_error_o(decode_tmr_error)
   );
+
+  // turn frame marks into requests and hold age-out at the open frame
+  rbt_stream_framer u_framer (
+      .clk_i,
+      .rst_ni,
+      .timing_valid_i,
+      .timing_msg_i,
+      .now_i,
+      .hit_limit_i(cfg_i.hit_limit),
+      .resync_bad_i(resync_bad),
+      .frame_mark_i,
+      .frame_open_i,
+      .frame_open_start_i,
+      .request_valid_o(frame_valid),
+      .request_o(frame),
+      .fifo_oldest_valid_i(fifo_oldest_valid),
+      .fifo_oldest_start_i(fifo_oldest_start),
+      .oldest_valid_o,
+      .oldest_start_o,
+      .count_frame_o(counts_d.frame),
+      .count_short_frame_o(counts_d.short_frame),
+      .tmr_error_o(framer_tmr_error)
+  );
+
+  // Frames and triggers never meet, as triggers make no request in streaming mode and the
+  // mode changes only at begin-of-spill.
+  assign request_valid = trigger_valid || frame_valid;
+  assign request = frame_valid ? frame : trigger;
 
   // enter the FIFO or a lost run
   rbt_trigger_runs u_runs (
       .clk_i,
       .rst_ni,
-      .trigger_valid_i(trigger_valid),
-      .trigger_i(trigger),
+      .trigger_valid_i(request_valid),
+      .trigger_i(request),
       .seal_i(seal),
       .fifo_full_i(fifo_full),
       .push_o(push),
@@ -116,8 +169,8 @@ module rbt_trigger_unit
       .req_valid_o,
       .req_o,
       .req_pop_i,
-      .oldest_valid_o,
-      .oldest_start_o,
+      .oldest_valid_o(fifo_oldest_valid),
+      .oldest_start_o(fifo_oldest_start),
       .count_expired_o(counts_d.expired),
       .count_ecc_corrected_o(counts_d.ecc_corrected),
       .count_ecc_uncorrectable_o(counts_d.ecc_uncorrectable),
@@ -142,11 +195,15 @@ module rbt_trigger_unit
   assign count_expired_o = counts_q.expired;
   assign count_ecc_corrected_o = counts_q.ecc_corrected;
   assign count_ecc_uncorrectable_o = counts_q.ecc_uncorrectable;
+  assign count_frame_o = counts_q.frame;
+  assign count_short_frame_o = counts_q.short_frame;
+  assign count_ignored_o = counts_q.ignored;
 
-  assign tmr_error_o = decode_tmr_error || runs_tmr_error || fifo_tmr_error;
+  assign tmr_error_o = decode_tmr_error || framer_tmr_error || runs_tmr_error || fifo_tmr_error;
 
   `RBT_ASSERT_KNOWN(TimingValidKnown, timing_valid_i, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReqValidKnown, req_valid_o, clk_i, rst_ni)
   `RBT_ASSERT(ConfigInRange, cfg_i.latency >= latency_t'(LATENCY_MIN), clk_i, rst_ni)
+  `RBT_ASSERT(FrameOrTrigger, !(trigger_valid && frame_valid), clk_i, rst_ni)
 
 endmodule

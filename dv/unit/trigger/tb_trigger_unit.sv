@@ -49,7 +49,14 @@ module tb_trigger_unit;
   logic                        count_expired;
   logic                        count_ecc_corrected;
   logic                        count_ecc_uncorrectable;
+  logic                        count_frame;
+  logic                        count_short_frame;
+  logic                        count_ignored;
   logic                        tmr_error;
+  run_cfg_t                    run_cfg;
+  frame_mark_t                 frame_mark;
+  logic                        frame_open;
+  coarse_t                     frame_open_start;
 
   rbt_trigger_unit dut (
       .clk_i                    (clk),
@@ -60,6 +67,10 @@ module tb_trigger_unit;
       .spill_time_i             (spill_time),
       .time_valid_i             (time_valid),
       .cfg_i                    (cfg),
+      .run_cfg_i                (run_cfg),
+      .frame_mark_i             (frame_mark),
+      .frame_open_i             (frame_open),
+      .frame_open_start_i       (frame_open_start),
       .req_valid_o              (req_valid),
       .req_o                    (req),
       .req_pop_i                (req_pop),
@@ -77,6 +88,9 @@ module tb_trigger_unit;
       .count_expired_o          (count_expired),
       .count_ecc_corrected_o    (count_ecc_corrected),
       .count_ecc_uncorrectable_o(count_ecc_uncorrectable),
+      .count_frame_o            (count_frame),
+      .count_short_frame_o      (count_short_frame),
+      .count_ignored_o          (count_ignored),
       .tmr_error_o              (tmr_error)
   );
 
@@ -559,6 +573,10 @@ module tb_trigger_unit;
   initial begin
     timing_valid = 1'b0;
     timing_msg = '0;
+    run_cfg = RUN_CFG_RESET;
+    frame_mark = '0;
+    frame_open = 1'b0;
+    frame_open_start = '0;
     now = coarse_t'($urandom());
     spill_time = $urandom();
     time_valid_next = 1'b1;

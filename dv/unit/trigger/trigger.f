@@ -5,5 +5,6 @@
 ../../../rtl/rbt_trigger_runs.sv
 ../../../rtl/rbt_trigger_sweep.sv
 ../../../rtl/rbt_trigger_fifo.sv
+../../../rtl/rbt_stream_framer.sv
 ../../../rtl/rbt_trigger_unit.sv
 tb_trigger_unit.sv

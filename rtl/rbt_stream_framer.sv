@@ -1,0 +1,179 @@
+// Streaming framer
+
+`include "rbt_assert.svh"
+
+module rbt_stream_framer
+  import rbt_pkg::*;
+#(
+    localparam int unsigned Engines = NUM_GROUPS
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      timing_valid_i,
+    // Only the kind and the spill number are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  timing_msg_t               timing_msg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  coarse_t                   now_i,
+    input  hit_limit_t                hit_limit_i,
+    input  logic                      resync_bad_i,
+    input  frame_mark_t               frame_mark_i,
+    input  logic                      frame_open_i,
+    input  coarse_t                   frame_open_start_i,
+    output logic                      request_valid_o,
+    output request_t                  request_o,
+    input  logic        [Engines-1:0] fifo_oldest_valid_i,
+    input  coarse_t                   fifo_oldest_start_i[Engines],
+    output logic        [Engines-1:0] oldest_valid_o,
+    output coarse_t                   oldest_start_o     [Engines],
+    output logic                      count_frame_o,
+    output logic                      count_short_frame_o,
+    output logic                      tmr_error_o
+);
+
+  // A frame request reaches the trigger FIFO one cycle after its mark, and the FIFO exports
+  // its window start two cycles after the push. The mark's start is held over those cycles.
+  localparam int unsigned HOLD_CYCLES = 2;
+
+  typedef logic [$clog2(HOLD_CYCLES+1)-1:0] hold_count_t;
+
+  typedef struct packed {
+    spill_num_t  spill;
+    hit_limit_t  hit_limit;
+    hold_count_t hold_count;
+    coarse_t     hold_start;
+  } framer_state_t;
+
+  // begin-of-spill in the two cycles after its sampling edge
+  typedef struct packed {
+    logic       valid;
+    spill_num_t spill;
+  } bos_stage_t;
+
+  framer_state_t               state_d;
+  framer_state_t               state_q;
+  bos_stage_t                  bos_d;
+  bos_stage_t                  bos_q;
+  bos_stage_t                  bos_2q;
+  request_t                    request_d;
+  logic                        request_valid_q;
+  request_t                    request_q;
+  logic                        hold_valid;
+  coarse_t                     hold_start;
+  logic          [Engines-1:0] fifo_older;
+
+  // Delay the new spill number past the mark of the frame that the begin-of-spill cut. That
+  // mark arrives one cycle after the begin-of-spill and still belongs to the old spill.
+  assign bos_d.valid = timing_valid_i && timing_msg_i.kind == MSG_BOS;
+  assign bos_d.spill = timing_msg_i.spill_num;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bos_q  <= '0;
+      bos_2q <= '0;
+    end else begin
+      bos_q  <= bos_d;
+      bos_2q <= bos_q;
+    end
+  end
+
+  // Take the spill number and the hit limit of the new spill, then hold each mark's start
+  always_comb begin
+    state_d = state_q;
+    if (bos_2q.valid) begin
+      state_d.spill = bos_2q.spill;
+      state_d.hit_limit = hit_limit_i;
+    end
+    if (frame_mark_i.valid) begin
+      state_d.hold_count = hold_count_t'(HOLD_CYCLES);
+      if (state_q.hold_count == '0) state_d.hold_start = frame_mark_i.start;
+    end else if (state_q.hold_count != '0) begin
+      state_d.hold_count = state_q.hold_count - 1'b1;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(framer_state_t))
+  ) u_state (
+      .clk_i,
+      .rst_ni,
+      .d_i(state_d),
+      .q_o(state_q),
+      .mismatch_o(tmr_error_o)
+  );
+
+  // Build the frame request
+  always_comb begin
+    request_d = '0;
+    request_d.frame = 1'b1;
+    request_d.event_num = frame_mark_i.number;
+    request_d.run_count = run_count_t'(1);
+    request_d.spill_num = state_q.spill;
+    request_d.spill_time = frame_mark_i.start_spill_time;
+    request_d.window_start = frame_mark_i.start;
+    request_d.window_len = frame_mark_i.length;
+    request_d.hit_limit = state_q.hit_limit;
+    request_d.arrival = now_i;
+    request_d.flags.short_frame = frame_mark_i.short_frame;
+    request_d.flags.time_invalid = frame_mark_i.time_invalid;
+    request_d.flags.resync_error = resync_bad_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+    end else begin
+      request_valid_q <= frame_mark_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (frame_mark_i.valid) begin
+      request_q <= request_d;
+    end
+  end
+
+  assign request_valid_o = request_valid_q;
+  assign request_o = request_q;
+
+  // Oldest frame start not yet exported by the FIFO: a request on its way there, then the
+  // frame that ends now, then the open frame. Each is older than the next.
+  assign hold_valid = state_q.hold_count != '0 || frame_mark_i.valid || frame_open_i;
+
+  always_comb begin
+    if (state_q.hold_count != '0) begin
+      hold_start = state_q.hold_start;
+    end else if (frame_mark_i.valid) begin
+      hold_start = frame_mark_i.start;
+    end else begin
+      hold_start = frame_open_start_i;
+    end
+  end
+
+  // Merge into each engine's export, keeping the older start
+  always_comb begin
+    for (int unsigned g = 0; g < Engines; g++) begin
+      fifo_older[g] = fifo_oldest_valid_i[g] &&
+          (!hold_valid || time_before(fifo_oldest_start_i[g], hold_start));
+      oldest_valid_o[g] = fifo_oldest_valid_i[g] || hold_valid;
+      oldest_start_o[g] = fifo_older[g] ? fifo_oldest_start_i[g] : hold_start;
+    end
+  end
+
+  assign count_frame_o = frame_mark_i.valid;
+  assign count_short_frame_o = frame_mark_i.valid && frame_mark_i.short_frame;
+
+  // A request is held from its mark until the FIFO can export it
+  `RBT_ASSERT(RequestHeld, request_valid_q |-> state_q.hold_count == hold_count_t'(HOLD_CYCLES),
+              clk_i, rst_ni)
+  `RBT_ASSERT(HeldStartNotNewer, state_q.hold_count != '0 && frame_open_i |-> !time_before(
+                                 frame_open_start_i, state_q.hold_start), clk_i, rst_ni)
+  `RBT_ASSERT(MarkBeforeOpen,
+              frame_mark_i.valid && frame_open_i && !frame_mark_i.time_invalid |-> time_before(
+              frame_mark_i.start, frame_open_start_i), clk_i, rst_ni)
+  `RBT_ASSERT(HoldCoversMerge, hold_valid |-> oldest_valid_o == '1, clk_i, rst_ni)
+  `RBT_ASSERT_KNOWN(MarkKnown, frame_mark_i.valid, clk_i, rst_ni)
+  `RBT_COVER(MarksBackToBack, frame_mark_i.valid && request_valid_q, clk_i, rst_ni)
+  `RBT_COVER(FifoOlderThanFrame, hold_valid && fifo_older[0], clk_i, rst_ni)
+
+endmodule
