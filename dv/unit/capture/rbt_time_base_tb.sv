@@ -142,7 +142,7 @@ module rbt_time_base_tb;
     spill_time_t start_spill_time;
   } expected_mark_t;
 
-  expected_mark_t expected_marks[$];
+  expected_mark_t expected_marks          [$];
   int unsigned    core_cycle = 0;
   coarse_t        core_count;
   bit             m_open = 0;
@@ -161,15 +161,10 @@ module rbt_time_base_tb;
 
   task automatic expect_mark(event_num_t number, coarse_t start, int unsigned length,
                              bit short_frame, bit time_invalid, longint start_spill);
-    expected_marks.push_back('{
-        due: core_cycle + 1,
-        number: number,
-        start: start,
-        length: window_t'(length),
-        short_frame: short_frame,
-        time_invalid: time_invalid,
-        start_spill_time: spill_time_t'(start_spill)
-    });
+    expected_marks.push_back('{due: core_cycle + 1, number: number, start: start,
+                             length: window_t'(length), short_frame: short_frame,
+                             time_invalid: time_invalid,
+                             start_spill_time: spill_time_t'(start_spill)});
   endtask
 
   // compare the outputs of cycle n with the model's view after cycle n - 1
@@ -177,9 +172,15 @@ module rbt_time_base_tb;
     bit expected_valid;
     expected_valid = expected_marks.size() > 0 && expected_marks[0].due == core_cycle;
     if (frame_mark.valid !== expected_valid) begin
-      fail($sformatf("cycle %0d: frame mark valid %b, model %b%s", core_cycle, frame_mark.valid,
-                     expected_valid, expected_valid ? $sformatf(
-                     " (frame %0d)", expected_marks[0].number) : ""));
+      fail($sformatf(
+           "cycle %0d: frame mark valid %b, model %b%s",
+           core_cycle,
+           frame_mark.valid,
+           expected_valid,
+           expected_valid ? $sformatf(
+               " (frame %0d)", expected_marks[0].number
+           ) : ""
+           ));
     end
     if (expected_valid) begin
       expected_mark_t e;
@@ -191,9 +192,20 @@ module rbt_time_base_tb;
                                frame_mark.start_spill_time != e.start_spill_time)) begin
         fail($sformatf(
              "cycle %0d: mark %0d start %0d len %0d short %b invalid %b spill %0d, model %0d %0d %0d %b %b %0d",
-             core_cycle, frame_mark.number, frame_mark.start, frame_mark.length,
-             frame_mark.short_frame, frame_mark.time_invalid, frame_mark.start_spill_time,
-             e.number, e.start, e.length, e.short_frame, e.time_invalid, e.start_spill_time));
+             core_cycle,
+             frame_mark.number,
+             frame_mark.start,
+             frame_mark.length,
+             frame_mark.short_frame,
+             frame_mark.time_invalid,
+             frame_mark.start_spill_time,
+             e.number,
+             e.start,
+             e.length,
+             e.short_frame,
+             e.time_invalid,
+             e.start_spill_time
+             ));
       end
       marks_seen++;
       short_seen += int'(e.short_frame);
@@ -202,8 +214,12 @@ module rbt_time_base_tb;
         // C has passed the end by the time the mark is seen
         if (coarse_t'(count_model - (e.start + coarse_t'(e.length))) == 0 ||
             coarse_t'(count_model - (e.start + coarse_t'(e.length))) > 4) begin
-          fail($sformatf("cycle %0d: mark of frame ending at %0d seen at C %0d", core_cycle,
-                         coarse_t'(e.start + coarse_t'(e.length)), count_model));
+          fail($sformatf(
+               "cycle %0d: mark of frame ending at %0d seen at C %0d",
+               core_cycle,
+               coarse_t'(e.start + coarse_t'(e.length)),
+               count_model
+               ));
         end
         if (32'(e.start) + 32'(e.length) >= COUNT_RANGE) rollovers_in_frames++;
         if ((e.start + coarse_t'(e.length) - count_model) % 2 != 0) odd_ends++;
@@ -214,18 +230,23 @@ module rbt_time_base_tb;
     // the new mode is known
     if (m_open) begin
       if (frame_open !== 1'b1 || frame_open_start != m_start) begin
-        fail($sformatf("cycle %0d: open %b start %0d, model open from %0d", core_cycle,
-                       frame_open, frame_open_start, m_start));
+        fail($sformatf(
+             "cycle %0d: open %b start %0d, model open from %0d",
+             core_cycle,
+             frame_open,
+             frame_open_start,
+             m_start
+             ));
       end
     end else if (frame_open !== 1'b0 && !(m_opened_last && frame_open_start == m_opened_time)) begin
-      fail($sformatf("cycle %0d: frame open from %0d, model has none", core_cycle,
-                     frame_open_start));
+      fail($sformatf("cycle %0d: frame open from %0d, model has none", core_cycle, frame_open_start
+           ));
     end
 
     // The trigger time of a begin-of-spill is shown from the cycle after its edge
     if (bos_at_edge && !fast_reset_before && bos_time != count_model) begin
-      fail($sformatf("cycle %0d: bos_time %0d, trigger time %0d", core_cycle, bos_time,
-                     count_model));
+      fail($sformatf("cycle %0d: bos_time %0d, trigger time %0d", core_cycle, bos_time, count_model
+           ));
     end
   endtask
 

@@ -23,40 +23,40 @@ module tb_trigger_unit;
   // The sweep visits every entry within Depth cycles, plus its own pipeline.
   localparam int unsigned SweepLagTicks = 2 * (Depth + 4);
 
-  logic                        clk;
-  logic                        rst_n;
-  logic                        timing_valid;
-  timing_msg_t                 timing_msg;
-  coarse_t                     now;
-  spill_time_t                 spill_time;
-  logic                        time_valid;
-  logic                        time_valid_next;
-  global_cfg_t                 cfg;
-  logic        [Consumers-1:0] req_valid;
-  request_t                    req                     [Consumers];
-  logic        [Consumers-1:0] req_pop;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         timing_valid;
+  timing_msg_t                  timing_msg;
+  coarse_t                      now;
+  spill_time_t                  spill_time;
+  logic                         time_valid;
+  logic                         time_valid_next;
+  global_cfg_t                  cfg;
+  logic        [ Consumers-1:0] req_valid;
+  request_t                     req                     [ Consumers];
+  logic        [ Consumers-1:0] req_pop;
   logic        [NUM_GROUPS-1:0] oldest_valid;
-  coarse_t                     oldest_start            [NUM_GROUPS];
-  fill_t                       fill;
-  logic                        bos;
-  logic                        spill_open;
-  logic                        count_trigger;
-  logic                        count_malformed;
-  logic                        count_number_jump;
-  logic                        count_resync_error;
-  logic                        count_lost;
-  logic                        count_dropped;
-  logic                        count_expired;
-  logic                        count_ecc_corrected;
-  logic                        count_ecc_uncorrectable;
-  logic                        count_frame;
-  logic                        count_short_frame;
-  logic                        count_ignored;
-  logic                        tmr_error;
-  run_cfg_t                    run_cfg;
-  frame_mark_t                 frame_mark;
-  logic                        frame_open;
-  coarse_t                     frame_open_start;
+  coarse_t                      oldest_start            [NUM_GROUPS];
+  fill_t                        fill;
+  logic                         bos;
+  logic                         spill_open;
+  logic                         count_trigger;
+  logic                         count_malformed;
+  logic                         count_number_jump;
+  logic                         count_resync_error;
+  logic                         count_lost;
+  logic                         count_dropped;
+  logic                         count_expired;
+  logic                         count_ecc_corrected;
+  logic                         count_ecc_uncorrectable;
+  logic                         count_frame;
+  logic                         count_short_frame;
+  logic                         count_ignored;
+  logic                         tmr_error;
+  run_cfg_t                     run_cfg;
+  frame_mark_t                  frame_mark;
+  logic                         frame_open;
+  coarse_t                      frame_open_start;
 
   rbt_trigger_unit dut (
       .clk_i                    (clk),
@@ -133,6 +133,7 @@ module tb_trigger_unit;
     bit          seal;
     request_t    entry;
     int unsigned sample_edge;
+    int unsigned start_age;
   } decision_t;
 
   typedef struct {
@@ -176,8 +177,8 @@ module tb_trigger_unit;
   int unsigned last_lost_edge;
   int unsigned wait_cycles          [  Consumers];
   int unsigned worst_wait;
-  int          export_key      [NUM_GROUPS];
-  int unsigned export_age      [NUM_GROUPS];
+  int          export_key           [ NUM_GROUPS];
+  int unsigned export_age           [ NUM_GROUPS];
   int unsigned exports_checked;
   int unsigned seen_ecc;
   int unsigned seen_tmr;
@@ -188,6 +189,37 @@ module tb_trigger_unit;
   int unsigned seen_ecc_double;
   int unsigned expected_ecc_double;
   request_t    double_errors        [int unsigned];
+
+  // streaming: active run configuration as the registers copy it, and the frame counts
+  run_cfg_t    shadow_run;
+  hit_limit_t  shadow_hit_limit;
+  run_cfg_t    copy_run;
+  hit_limit_t  copy_hit_limit;
+  int unsigned copy_due;
+  bit          m_streaming;
+  bit bad_lag1, bad_lag2, bad_lag3;
+  int unsigned m_frames, m_short, m_ignored, m_frames_lost, m_frames_dropped;
+  int unsigned seen_frames, seen_short, seen_ignored;
+  int unsigned last_mark_edge;
+  int unsigned hold_checks;
+  int unsigned tight_holds;
+
+  // time base stand-in: the open frame, and the spill and hit limit that go with each mark
+  bit          gen_open;
+  coarse_t     gen_start;
+  int unsigned gen_length;
+  event_num_t  gen_number;
+  spill_time_t gen_start_spill;
+  spill_num_t  gen_spill;
+  hit_limit_t  gen_hit_limit;
+  bit          gen_bos_q;
+  bit          gen_eos_q;
+  run_cfg_t    gen_bos_cfg;
+  hit_limit_t  gen_bos_hit_limit;
+  spill_num_t  gen_bos_spill;
+  bit          gen_kill;
+  spill_num_t  mark_spill;
+  hit_limit_t  mark_hit_limit;
 
   // time of a message sampled at the coming edge
   function automatic coarse_t now_at_edge();
@@ -229,7 +261,7 @@ module tb_trigger_unit;
       e.spill_time = st;
       e.window_start = now_at_edge() - coarse_t'(cfg.latency);
       e.window_len = cfg.window;
-      e.hit_limit = cfg.hit_limit;
+      e.hit_limit = copy_due == at_edge ? copy_hit_limit : cfg.hit_limit;
       e.arrival = now_at_edge();
       e.flags.number_jump = m_have_count && (msg.event_num != m_expected);
       e.flags.time_invalid = !tv;
@@ -238,17 +270,23 @@ module tb_trigger_unit;
       if (e.flags.number_jump) m_jumps++;
       m_expected   = msg.event_num + 1;
       m_have_count = 1;
-      m_pending.push_back('{due: at_edge + DecideDelay, seal: 0, entry: e, sample_edge: at_edge
-                          });
-      m_sent.push_back('{entry: e, dropped: 0});
+      if (m_streaming) begin
+        m_ignored++;
+      end else begin
+        m_pending.push_back('{due: at_edge + DecideDelay, seal: 0, entry: e,
+                            sample_edge: at_edge, start_age: cfg.latency});
+      end
     end
     if (is_bos) begin
       m_have_count = 0;
       m_seen_bos = 1;
       m_armed = 1;
       m_bos++;
-      m_pending.push_back('{due: at_edge + DecideDelay, seal: 1, entry: '0, sample_edge: at_edge
-                          });
+      m_pending.push_back('{due: at_edge + DecideDelay, seal: 1, entry: '0,
+                          sample_edge: at_edge, start_age: 0});
+      copy_due = at_edge + 1;
+      copy_run = shadow_run;
+      copy_hit_limit = shadow_hit_limit;
     end
     if (checked) begin
       if (!pass) m_resync++;
@@ -262,18 +300,29 @@ module tb_trigger_unit;
     bit follows, new_run, drop, queue_full;
     request_t t;
     int unsigned t_sample;
+    int unsigned t_age;
     trig = 0;
     seal = 0;
     t = '0;
     t_sample = 0;
-    while (m_pending.size() > 0 && m_pending[0].due == at_edge) begin
-      if (m_pending[0].seal) seal = 1;
-      else begin
-        trig = 1;
-        t = m_pending[0].entry;
-        t_sample = m_pending[0].sample_edge;
+    t_age = 0;
+    // frames are decided sooner after their mark than triggers after their message
+    for (int i = 0; i < m_pending.size(); i++) begin
+      if (m_pending[i].due == at_edge) begin
+        if (m_pending[i].seal) seal = 1;
+        else begin
+          if (trig) begin
+            $error("edge %0d: two requests decided at once", at_edge);
+            errors++;
+          end
+          trig = 1;
+          t = m_pending[i].entry;
+          t_sample = m_pending[i].sample_edge;
+          t_age = m_pending[i].start_age;
+        end
+        m_pending.delete(i);
+        i--;
       end
-      void'(m_pending.pop_front());
     end
     full = (m_wr - m_tail) == Depth;
     free = m_tail != m_wr;
@@ -289,7 +338,7 @@ module tb_trigger_unit;
     end else if (push_open) begin
       m_fifo.push_back('{entry: m_open, sample_edge: m_open_sample, start_age: 0});
     end else if (push_trigger) begin
-      m_fifo.push_back('{entry: t, sample_edge: t_sample, start_age: cfg.latency});
+      m_fifo.push_back('{entry: t, sample_edge: t_sample, start_age: t_age});
     end
 
     lost = trig && !push_trigger;
@@ -320,25 +369,82 @@ module tb_trigger_unit;
       m_open_sealed = 0;
       m_open_sample = at_edge;
     end
+    if (lost && t.frame) begin
+      if (drop) m_frames_dropped++;
+      else m_frames_lost++;
+    end
     if (lost && !drop) begin
       m_lost++;
       lost_events[t.event_num] = at_edge;
       last_lost_edge = at_edge;
     end
-    if (drop) begin
-      m_dropped++;
-      for (int i = m_sent.size() - 1; i >= 0; i--) begin
-        if (m_sent[i].entry.event_num == t.event_num && m_sent[i].entry.arrival == t.arrival) begin
-          m_sent[i].dropped = 1;
-          break;
-        end
-      end
-    end
+    if (drop) m_dropped++;
+    // requests in the order they are decided, for the final check
+    if (trig) m_sent.push_back('{entry: t, dropped: drop});
 
     m_wr += int'(push_queued || push_open || push_trigger);
     if (free) m_tail++;
     for (int c = 0; c < Consumers; c++) if (pops[c]) m_rd[c]++;
   endtask
+
+  // a frame mark taken at this edge becomes a request decided at the next one
+  task automatic model_frame(int unsigned at_edge);
+    request_t e;
+    e = '0;
+    e.frame = 1'b1;
+    e.event_num = frame_mark.number;
+    e.run_count = 1;
+    e.spill_num = mark_spill;
+    e.spill_time = frame_mark.start_spill_time;
+    e.window_start = frame_mark.start;
+    e.window_len = frame_mark.length;
+    e.hit_limit = mark_hit_limit;
+    e.arrival = now;
+    e.flags.short_frame = frame_mark.short_frame;
+    e.flags.time_invalid = frame_mark.time_invalid;
+    // the resync state as checked three edges before
+    e.flags.resync_error = bad_lag3;
+    m_frames++;
+    m_short += int'(frame_mark.short_frame);
+    last_mark_edge = at_edge;
+    m_pending.push_back('{due: at_edge + 1, seal: 0, entry: e, sample_edge: at_edge - 1,
+                        start_age: 32'(coarse_t'(now - frame_mark.start))});
+  endtask
+
+  // modular time order of the specification: a is before b
+  function automatic bit earlier(coarse_t a, coarse_t b);
+    coarse_t d;
+    d = b - a;
+    return d != 0 && d < coarse_t'(1 << (COARSE_W - 1));
+  endfunction
+
+  // oldest frame start that engine g may still read: a frame it has not popped, a frame
+  // mark still being decided or taken now, then the open frame
+  function automatic bit frame_needed(int g, output coarse_t start);
+    for (int unsigned i = m_rd[g]; i < m_wr; i++) begin
+      if (m_fifo[i].entry.frame && !m_fifo[i].entry.is_run && !m_fifo[i].entry.flags.time_invalid)
+      begin
+        start = m_fifo[i].entry.window_start;
+        return 1;
+      end
+    end
+    foreach (m_pending[i]) begin
+      if (!m_pending[i].seal && m_pending[i].entry.frame && !m_pending[i].entry.flags.time_invalid)
+      begin
+        start = m_pending[i].entry.window_start;
+        return 1;
+      end
+    end
+    if (frame_mark.valid && !frame_mark.time_invalid) begin
+      start = frame_mark.start;
+      return 1;
+    end
+    if (frame_open) begin
+      start = frame_open_start;
+      return 1;
+    end
+    return 0;
+  endfunction
 
   // compare a consumer's entry with the model
   // flip one stored data bit of an entry and note it for the model
@@ -365,7 +471,18 @@ module tb_trigger_unit;
       at_edge = edges + 1;
       pops = req_pop & req_valid;
 
+      // the registers copy the shadow run configuration at the edge after a begin-of-spill
+      if (copy_due == at_edge) begin
+        m_streaming = copy_run.mode == RUN_STREAMING;
+        run_cfg <= copy_run;
+        cfg.hit_limit <= copy_hit_limit;
+      end
+      bad_lag3 = bad_lag2;
+      bad_lag2 = bad_lag1;
+      bad_lag1 = m_bad;
+
       if (timing_valid) model_message(timing_msg, at_edge);
+      if (frame_mark.valid === 1'b1) model_frame(at_edge);
 
       for (int c = 0; c < Consumers; c++) begin
         bit exp_valid;
@@ -430,18 +547,39 @@ module tb_trigger_unit;
           export_key[c] = key;
           export_age[c] = 1;
         end
-        if (export_age[c] >= ExportLag) begin
-          if (key >= 0 && (oldest_valid[c] !== 1'b1 ||
-                           oldest_start[c] !== m_fifo[m_rd[c]].entry.window_start)) begin
-            $error("edge %0d engine %0d: export %b/%0d, model entry %0d start %0d", at_edge, c,
-                   oldest_valid[c], oldest_start[c], m_rd[c], m_fifo[m_rd[c]].entry.window_start);
-            errors++;
-          end
-          if (key < 0 && oldest_valid[c] !== 1'b0) begin
-            $error("edge %0d engine %0d: export valid with nothing unread", at_edge, c);
+        // Settled: the older of the engine's entry and the open frame, or nothing
+        if (export_age[c] >= ExportLag && (last_mark_edge == 0 || at_edge > last_mark_edge + 5))
+        begin
+          bit      want_valid;
+          coarse_t want_start;
+          want_valid = key >= 0 || frame_open;
+          if (key >= 0 && (!frame_open || earlier(
+                  m_fifo[key].entry.window_start, frame_open_start
+              )))
+            want_start = m_fifo[key].entry.window_start;
+          else want_start = frame_open_start;
+          if (oldest_valid[c] !== want_valid || (want_valid && oldest_start[c] !== want_start))
+          begin
+            $error("edge %0d engine %0d: export %b/%0d, model %b/%0d (entry %0d, open %b from %0d)",
+                   at_edge, c, oldest_valid[c], oldest_start[c], want_valid, want_start, key,
+                   frame_open, frame_open_start);
             errors++;
           end
           exports_checked++;
+        end
+
+        // Every cycle: no frame start the engine can still read is left unheld
+        begin
+          coarse_t need;
+          if (frame_needed(c, need)) begin
+            hold_checks++;
+            if (oldest_valid[c] !== 1'b1 || earlier(need, oldest_start[c])) begin
+              $error("edge %0d engine %0d: export %b/%0d leaves frame start %0d unheld", at_edge,
+                     c, oldest_valid[c], oldest_start[c], need);
+              errors++;
+            end
+            if (oldest_start[c] == need && frame_open && need != frame_open_start) tight_holds++;
+          end
         end
       end
 
@@ -463,6 +601,76 @@ module tb_trigger_unit;
       seen_ecc += int'(count_ecc_corrected);
       seen_ecc_double += int'(count_ecc_uncorrectable);
       seen_bos += int'(bos);
+      seen_frames += int'(count_frame);
+      seen_short += int'(count_short_frame);
+      seen_ignored += int'(count_ignored);
+    end
+  end
+
+  // Time base stand-in: frames tile time from each begin-of-spill in streaming mode, a
+  // boundary cuts the open frame, and a frame's mark is shown in the cycle after the one in
+  // which it ends. Each edge settles the cycle that it closes.
+  always @(posedge clk) begin
+    frame_mark_t mark;
+    int unsigned to_end;
+    bit          boundary;
+    mark = '0;
+    if (!rst_n) begin
+      gen_open  = 0;
+      gen_bos_q = 0;
+      gen_eos_q = 0;
+      gen_kill  = 0;
+      run_cfg <= RUN_CFG_RESET;
+    end else begin
+      boundary = gen_bos_q || gen_eos_q;
+      mark.number = gen_number;
+      mark.start = gen_start;
+      mark.start_spill_time = gen_start_spill;
+      mark_spill <= gen_spill;
+      mark_hit_limit <= gen_hit_limit;
+      if (gen_kill) begin
+        // a fast reset seen by the core ends the frame with no time
+        mark.valid = gen_open;
+        mark.short_frame = 1;
+        mark.time_invalid = 1;
+        gen_open = 0;
+        gen_kill = 0;
+      end else begin
+        if (gen_open) begin
+          to_end = 32'(coarse_t'(gen_start + coarse_t'(gen_length) - now));
+          if (to_end == 0 || (to_end == 1 && !boundary)) begin
+            mark.valid  = 1;
+            mark.length = window_t'(gen_length);
+            gen_start += coarse_t'(gen_length);
+            gen_number++;
+            gen_start_spill += gen_length;
+          end else if (boundary) begin
+            mark.valid = 1;
+            mark.short_frame = 1;
+            mark.length = window_t'(now - gen_start);
+          end
+        end
+        if (gen_eos_q) gen_open = 0;
+        if (gen_bos_q) begin
+          gen_open = gen_bos_cfg.mode == RUN_STREAMING;
+          gen_start = now;
+          gen_length = gen_bos_cfg.frame_length;
+          gen_number = 0;
+          gen_start_spill = 0;
+          gen_spill = gen_bos_spill;
+          gen_hit_limit = gen_bos_hit_limit;
+        end
+      end
+      frame_mark <= mark;
+      frame_open <= gen_open;
+      frame_open_start <= gen_start;
+    end
+    gen_bos_q = rst_n && timing_valid && timing_msg.kind == MSG_BOS;
+    gen_eos_q = rst_n && timing_valid && timing_msg.kind == MSG_EOS;
+    if (gen_bos_q) begin
+      gen_bos_cfg = shadow_run;
+      gen_bos_hit_limit = shadow_hit_limit;
+      gen_bos_spill = timing_msg.spill_num;
     end
   end
 
@@ -516,6 +724,41 @@ module tb_trigger_unit;
     next_num = $urandom_range(1000);
   endtask
 
+  // send messages on consecutive edges; each begin-of-spill takes the next spill number
+  task automatic send_burst(logic [2:0] kinds[]);
+    @(negedge clk);
+    foreach (kinds[i]) begin
+      timing_msg_t msg;
+      spill_time_t st;
+      if (kinds[i] == MSG_BOS) spill_num++;
+      st = (kinds[i] == MSG_BOS) ? '0 : spill_time + 2;
+      msg.kind = kinds[i];
+      msg.event_type = event_type;
+      msg.event_num = next_num;
+      msg.spill_num = spill_num;
+      msg.ref_tick = st[19:4] - cfg.resync_offset;
+      if (kinds[i] == MSG_TRIGGER) next_num++;
+      timing_valid = 1'b1;
+      timing_msg   = msg;
+      @(negedge clk);
+    end
+    timing_valid = 1'b0;
+    timing_msg   = '0;
+  endtask
+
+  // shadow run configuration, copied at the next begin-of-spill
+  task automatic set_run(run_mode_e mode, int unsigned length, hit_limit_t limit);
+    shadow_run.mode = mode;
+    shadow_run.frame_length = window_t'(length);
+    shadow_hit_limit = limit;
+  endtask
+
+  // the core sees a fast-domain reset: the open frame ends with no time
+  task automatic fast_reset_seen();
+    @(negedge clk);
+    gen_kill = 1'b1;
+  endtask
+
   task automatic idle(int unsigned cycles);
     repeat (cycles) @(negedge clk);
   endtask
@@ -546,6 +789,13 @@ module tb_trigger_unit;
     m_bad = 0;
     m_last_tv = 0;
     expired_seen.delete();
+    m_streaming = 0;
+    copy_due = 0;
+    shadow_run = RUN_CFG_RESET;
+    shadow_hit_limit = HIT_LIMIT_RESET;
+    bad_lag1 = 0;
+    bad_lag2 = 0;
+    bad_lag3 = 0;
   endtask
 
   task automatic drain();
@@ -585,6 +835,8 @@ module tb_trigger_unit;
     cfg.window = 11'd62;
     cfg.hit_limit = 11'd2047;
     cfg.resync_offset = 16'($urandom());
+    shadow_run = RUN_CFG_RESET;
+    shadow_hit_limit = cfg.hit_limit;
     spill_num = 16'($urandom());
     event_type = 5'd3;
     next_num = 24'hFFFFF0;
@@ -791,6 +1043,78 @@ module tb_trigger_unit;
     repeat (10) trigger();
     drain();
 
+    // Streaming: marks become requests, triggers are only counted and checked
+    $display("[%0d] phase 9: streaming frames, triggers ignored, export holds the open frame",
+             edges);
+    set_pop(100);
+    set_run(RUN_STREAMING, 128, 11'd700);
+    begin_spill();
+    for (int i = 0; i < 250; i++) begin
+      if (i >= 100) begin
+        for (int c = 0; c < Consumers; c++) pop_percent[c] = $urandom_range(20, 100);
+      end
+      idle($urandom_range(20, 90));
+      if (i % 7 == 3) trigger(i % 21 != 3);
+      if (i == 150) next_num += 3;
+    end
+    drain();
+
+    // Lost frames: a full FIFO, runs split by the resync flag and by spills, then a full run
+    // queue drops frames
+    $display("[%0d] phase 10: frames into a full FIFO, lost runs and dropped frames", edges);
+    set_pop(0);
+    idle(64 * 36);
+    trigger(0);
+    idle(64 * 3);
+    trigger();
+    idle(64 * 3);
+    begin_spill();
+    idle(64 * 3);
+    send_burst('{MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS});
+    idle(64 * 2);
+    set_pop(100);
+    drain();
+
+    // Mode changes with requests pending in the FIFO
+    $display("[%0d] phase 11: mode changes with requests pending", edges);
+    set_pop(40);
+    pop_percent[Consumers-1] = 3;
+    set_run(RUN_TRIGGERED, 128, 11'd2047);
+    begin_spill();
+    repeat (20) begin
+      trigger();
+      idle($urandom_range(0, 10));
+    end
+    set_run(RUN_STREAMING, 1991, 11'd300);
+    send_burst('{MSG_TRIGGER, MSG_BOS, MSG_TRIGGER});
+    idle(5000);
+    set_run(RUN_STREAMING, 257, 11'd5);
+    send_burst('{MSG_BOS, MSG_TRIGGER});
+    idle(2000);
+    set_run(RUN_TRIGGERED, 128, 11'd2047);
+    send_burst('{MSG_BOS, MSG_TRIGGER});
+    repeat (20) begin
+      trigger();
+      idle($urandom_range(0, 10));
+    end
+    drain();
+
+    // A fast-domain reset and an end-of-spill end frames early
+    $display("[%0d] phase 12: fast reset and end-of-spill in a frame", edges);
+    set_pop(100);
+    set_run(RUN_STREAMING, 200, 11'd2047);
+    begin_spill();
+    idle(1000);
+    fast_reset_seen();
+    idle(500);
+    begin_spill();
+    idle(700);
+    send(MSG_EOS, '0);
+    idle(600);
+    begin_spill();
+    idle(300);
+    drain();
+
     // Model self-check: every sent trigger appears in order, unless dropped
     $display("[%0d] final checks", edges);
     begin
@@ -823,6 +1147,17 @@ module tb_trigger_unit;
     check_count("ECC corrected", seen_ecc, expected_ecc);
     check_count("TMR disagreements", seen_tmr, upsets);
     check_count("ECC detected", seen_ecc_double, expected_ecc_double);
+    check_count("frames", seen_frames, m_frames);
+    check_count("short frames", seen_short, m_short);
+    check_count("ignored triggers", seen_ignored, m_ignored);
+    $display("  frames lost %0d, dropped %0d", m_frames_lost, m_frames_dropped);
+    $display("  frame holds checked on %0d engine edges, %0d on a queued frame", hold_checks,
+             tight_holds);
+    if (m_frames_lost == 0 || m_frames_dropped == 0 || m_short < 4 || m_ignored == 0 ||
+        tight_holds == 0) begin
+      $error("a streaming case was not reached");
+      errors++;
+    end
     $display("  longest wait for a head entry: %0d cycles", worst_wait);
     $display("  age-out export checked on %0d engine edges", exports_checked);
     if (exports_checked == 0) begin
