@@ -64,6 +64,11 @@ module rbt_top
   spill_time_t spill_time;
   logic time_valid;
   logic time_tmr_error;
+  run_cfg_t run_cfg;
+  coarse_t bos_time;
+  frame_mark_t frame_mark;
+  logic frame_open;
+  coarse_t frame_open_start;
 
   assign timing_msg = timing_msg_t'(timing_msg_i);
 
@@ -74,20 +79,25 @@ module rbt_top
   assign timing_valid = timing_valid_i && pready_o;
 
   rbt_time_base u_time_base (
-      .clk_fast_i     (clk_fast_i),
-      .rst_fast_ni    (rst_fast_n),
-      .clk_core_i     (clk_core_i),
-      .rst_core_ni    (rst_core_n),
-      .fast_in_reset_i(fast_in_reset),
-      .timing_valid_i (timing_valid),
-      .timing_msg_i   (timing_msg),
-      .coarse_tag_o   (coarse_tag_o),
-      .now_fast_o     (now_fast),
-      .core_toggle_o  (core_toggle),
-      .now_o          (now),
-      .spill_time_o   (spill_time),
-      .time_valid_o   (time_valid),
-      .tmr_error_o    (time_tmr_error)
+      .clk_fast_i        (clk_fast_i),
+      .rst_fast_ni       (rst_fast_n),
+      .clk_core_i        (clk_core_i),
+      .rst_core_ni       (rst_core_n),
+      .fast_in_reset_i   (fast_in_reset),
+      .timing_valid_i    (timing_valid),
+      .timing_msg_i      (timing_msg),
+      .coarse_tag_o      (coarse_tag_o),
+      .now_fast_o        (now_fast),
+      .core_toggle_o     (core_toggle),
+      .now_o             (now),
+      .spill_time_o      (spill_time),
+      .time_valid_o      (time_valid),
+      .run_cfg_i         (run_cfg),
+      .bos_time_o        (bos_time),
+      .frame_mark_o      (frame_mark),
+      .frame_open_o      (frame_open),
+      .frame_open_start_o(frame_open_start),
+      .tmr_error_o       (time_tmr_error)
   );
 
   // Registers
@@ -96,9 +106,8 @@ module rbt_top
   logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse;
   logic [NUM_CHANNELS-1:0] chan_hit, chan_queue_loss, chan_ring_loss;
   logic bos, spill_open;
-  run_cfg_t run_cfg;
   logic cfg_copy;
-  coarse_t cfg_time, bos_time;
+  coarse_t cfg_time;
   calib_log2_t calib_log2;
   logic [NUM_CHANNELS-1:0] calib_start, calib_abort;
   coarse_t calib_start_time;
@@ -115,6 +124,7 @@ module rbt_top
   coarse_t oldest_start[NUM_GROUPS];
   logic count_trigger, count_malformed, count_number_jump, count_resync_error;
   logic count_lost, count_dropped, count_expired;
+  logic count_frame, count_short_frame, count_ignored;
   logic trigger_ecc_corrected, trigger_ecc_uncorrectable;
   logic trigger_tmr_error;
 
@@ -127,6 +137,10 @@ module rbt_top
       .spill_time_i             (spill_time),
       .time_valid_i             (time_valid),
       .cfg_i                    (global_cfg),
+      .run_cfg_i                (run_cfg),
+      .frame_mark_i             (frame_mark),
+      .frame_open_i             (frame_open),
+      .frame_open_start_i       (frame_open_start),
       .req_valid_o              (req_valid),
       .req_o                    (req),
       .req_pop_i                (req_pop),
@@ -144,6 +158,9 @@ module rbt_top
       .count_expired_o          (count_expired),
       .count_ecc_corrected_o    (trigger_ecc_corrected),
       .count_ecc_uncorrectable_o(trigger_ecc_uncorrectable),
+      .count_frame_o            (count_frame),
+      .count_short_frame_o      (count_short_frame),
+      .count_ignored_o          (count_ignored),
       .tmr_error_o              (trigger_tmr_error)
   );
 
@@ -295,57 +312,59 @@ module rbt_top
     cnt_pulse[CNT_EVENTS][0] = count_event;
     cnt_pulse[CNT_TRUNCATED][0] = count_truncated;
     cnt_pulse[CNT_STATUS_ERRORS][0] = count_status_error;
+    cnt_pulse[CNT_FRAMES][0] = count_frame;
+    cnt_pulse[CNT_SHORT_FRAMES][0] = count_short_frame;
+    cnt_pulse[CNT_IGNORED_TRIGGERS][0] = count_ignored;
   end
 
   // Placeholders until the groups and the time base have their new ports
-  assign bos_time = now;
   assign calib_answer = '0;
-  assign calib_state = '0;
-  assign calib_done = '0;
+  assign calib_state  = '0;
+  assign calib_done   = '0;
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_new;
-  assign unused_new = ^{run_cfg, cfg_copy, cfg_time, calib_log2, calib_start, calib_abort,
+  assign unused_new = ^{cfg_copy, cfg_time, calib_log2, calib_start, calib_abort,
       calib_start_time, calib_access};
   /* verilator lint_on UNUSEDSIGNAL */
 
   rbt_regs u_regs (
-      .clk_i            (clk_core_i),
-      .rst_ni           (rst_core_n),
-      .psel_i           (psel_i),
-      .penable_i        (penable_i),
-      .pwrite_i         (pwrite_i),
-      .paddr_i          (paddr_i),
-      .pwdata_i         (pwdata_i),
-      .pstrb_i          (pstrb_i),
-      .pprot_i          (pprot_i),
-      .prdata_o         (prdata_o),
-      .pready_o         (pready_o),
-      .pslverr_o        (pslverr_o),
-      .bos_i            (bos),
-      .spill_open_i     (spill_open),
-      .time_valid_i     (time_valid),
-      .fast_in_reset_i  (fast_in_reset),
-      .busy_i           (busy),
-      .now_i            (now),
-      .bos_time_i       (bos_time),
-      .cnt_pulse_i      (cnt_pulse),
-      .chan_hit_i       (chan_hit),
-      .chan_queue_loss_i(chan_queue_loss),
-      .chan_ring_loss_i (chan_ring_loss),
-      .global_cfg_o     (global_cfg),
-      .chan_cfg_o       (chan_cfg),
-      .run_cfg_o        (run_cfg),
-      .cfg_copy_o       (cfg_copy),
-      .cfg_time_o       (cfg_time),
-      .calib_log2_o     (calib_log2),
-      .calib_start_o    (calib_start),
-      .calib_abort_o    (calib_abort),
+      .clk_i             (clk_core_i),
+      .rst_ni            (rst_core_n),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (pready_o),
+      .pslverr_o         (pslverr_o),
+      .bos_i             (bos),
+      .spill_open_i      (spill_open),
+      .time_valid_i      (time_valid),
+      .fast_in_reset_i   (fast_in_reset),
+      .busy_i            (busy),
+      .now_i             (now),
+      .bos_time_i        (bos_time),
+      .cnt_pulse_i       (cnt_pulse),
+      .chan_hit_i        (chan_hit),
+      .chan_queue_loss_i (chan_queue_loss),
+      .chan_ring_loss_i  (chan_ring_loss),
+      .global_cfg_o      (global_cfg),
+      .chan_cfg_o        (chan_cfg),
+      .run_cfg_o         (run_cfg),
+      .cfg_copy_o        (cfg_copy),
+      .cfg_time_o        (cfg_time),
+      .calib_log2_o      (calib_log2),
+      .calib_start_o     (calib_start),
+      .calib_abort_o     (calib_abort),
       .calib_start_time_o(calib_start_time),
-      .calib_access_o   (calib_access),
-      .calib_answer_i   (calib_answer),
-      .calib_state_i    (calib_state),
-      .calib_done_i     (calib_done),
-      .irq_o            (irq_o)
+      .calib_access_o    (calib_access),
+      .calib_answer_i    (calib_answer),
+      .calib_state_i     (calib_state),
+      .calib_done_i      (calib_done),
+      .irq_o             (irq_o)
   );
 
 `ifndef SYNTHESIS
