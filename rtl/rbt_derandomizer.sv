@@ -12,6 +12,8 @@ module rbt_derandomizer
     input  chan_cfg_t  [GROUP_CHANNELS-1:0]      cfg_i,
     input  orphan_t                              orphan_timeout_i,
     input  coarse_t                              now_i,
+    // Ready by default, so that a stage without backpressure needs no tie-off
+    input  logic                                 ready_i = 1'b1,
     output logic                                 hit_valid_o,
     output logic                                 loss_valid_o,
     output raw_hit_t                             hit_o,
@@ -310,6 +312,7 @@ module rbt_derandomizer
       .rst_ni         (rst_ni),
       .flush_i        (clear),
       .restart_bound_i(now_bound_q),
+      .ready_i        (ready_i),
       .leaf_valid_i   (leaf_valid),
       .leaf_mark_i    (leaf_mark),
       .leaf_hit_i     (leaf_hit),

@@ -9,6 +9,7 @@ module rbt_merge
     input  logic                          rst_ni,
     input  logic                          flush_i,
     input  coarse_t                       restart_bound_i,
+    input  logic                          ready_i,
     input  logic     [GROUP_CHANNELS-1:0] leaf_valid_i,
     input  logic     [GROUP_CHANNELS-1:0] leaf_mark_i,
     input  raw_hit_t [GROUP_CHANNELS-1:0] leaf_hit_i,
@@ -117,7 +118,7 @@ module rbt_merge
                 clk_i, rst_ni)
   end
 
-  // Root: always drained, one item or none per cycle
+  // Root: loads whenever the output stage can pass its item on
   logic    root_valid_q;
   item_t   root_item_q;
   coarse_t root_bound_q;
@@ -126,9 +127,16 @@ module rbt_merge
   raw_hit_t out_hit_data_q;
   coarse_t watermark_q;
   logic    tmr_error_q;
+  logic    out_load;
+  logic    root_load;
 
-  assign stream_pop[2] = win_valid[1] && take_left[1];
-  assign stream_pop[3] = win_valid[1] && !take_left[1];
+  // The output holds a hit or a mark until calibration takes it. An empty beat can be replaced,
+  // because its watermark is still a valid bound for everything behind it.
+  assign out_load = ready_i || !(out_hit_q || out_loss_q);
+  assign root_load = !root_valid_q || out_load;
+
+  assign stream_pop[2] = root_load && win_valid[1] && take_left[1];
+  assign stream_pop[3] = root_load && win_valid[1] && !take_left[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,7 +147,7 @@ module rbt_merge
       root_valid_q <= 1'b0;
       root_item_q  <= '0;
       root_bound_q <= restart_bound_i;
-    end else begin
+    end else if (root_load) begin
       root_valid_q <= win_valid[1];
       root_item_q  <= win_item[1];
       root_bound_q <= win_key[1].coarse;
@@ -160,7 +168,7 @@ module rbt_merge
       out_loss_q     <= 1'b0;
       out_hit_data_q <= '0;
       watermark_q    <= restart_bound_i;
-    end else begin
+    end else if (out_load) begin
       out_hit_q      <= root_valid_q && !root_item_q.mark;
       out_loss_q     <= root_valid_q && root_item_q.mark;
       out_hit_data_q <= root_item_q.hit;
@@ -192,8 +200,13 @@ module rbt_merge
               clk_i, rst_ni)
   `RBT_ASSERT(WatermarkMonotonic,
               !$past(flush_i) |-> !time_before(watermark_q, $past(watermark_q)), clk_i, rst_ni)
+  `RBT_ASSERT(HoldWhileNotReady, (hit_valid_o || loss_valid_o) && !ready_i && !flush_i |=> $stable
+                                 ({hit_valid_o, loss_valid_o, hit_o, watermark_o}), clk_i, rst_ni)
+  `RBT_ASSERT(RootHeldWithItem, root_valid_q && !out_load && !flush_i |=> root_valid_q && $stable
+                                (root_item_q), clk_i, rst_ni)
   `RBT_ASSERT(PopOnlyValid, (stream_pop & ~stream_valid) == '0, clk_i, rst_ni)
   `RBT_ASSERT(OutputsKnown, !$isunknown({hit_valid_o, loss_valid_o, watermark_o}), clk_i, rst_ni)
+  `RBT_COVER(OutputHeld, (hit_valid_o || loss_valid_o) && !ready_i, clk_i, rst_ni)
   `RBT_COVER(MergeAtFullRate, root_valid_q && $past(root_valid_q) && $past(root_valid_q, 2), clk_i,
              rst_ni)
 
