@@ -132,7 +132,7 @@ module rbt_fine_time
     stream_d.hit.kind   = beat[STAGES-1].hit.kind;
     stream_d.hit.fine   = lead_fine;
     if (beat[STAGES-1].hit_valid && beat[STAGES-1].hit.kind == KIND_PAIRED) begin
-      stream_d.hit.tot = tot_wide[TOT_W-1:0];
+      stream_d.hit.tot = (tot_wide < 0) ? '0 : tot_wide[TOT_W-1:0];
     end
     if (beat[STAGES-1].loss_valid) begin
       stream_d.loss_span = coarse_t'(mark_span);
@@ -160,8 +160,19 @@ module rbt_fine_time
   `RBT_ASSERT_INIT(LatencyAtLeastOne, LOOKUP_LATENCY >= 1)
   `RBT_ASSERT(
       TotInRange,
-      beat[STAGES-1].hit_valid && beat[STAGES-1].hit.kind == KIND_PAIRED |-> tot_wide >= 0 && tot_wide < (1 <<< TOT_W),
+      beat[STAGES-1].hit_valid && beat[STAGES-1].hit.kind == KIND_PAIRED |-> tot_wide < (1 <<< TOT_W),
       clk_i, rst_ni)
+  // Only a decreasing table loaded over APB, or an entry lost to a double-bit error, can make a
+  // calibrated ToT negative. The stage then sends 0.
+  if (CONSTANT_TABLE) begin : g_uncalibrated_check
+    `RBT_ASSERT(
+        UncalibratedTotNotNegative,
+        beat[STAGES-1].hit_valid && beat[STAGES-1].hit.kind == KIND_PAIRED |-> tot_wide >= 0, clk_i,
+        rst_ni)
+  end
+  `RBT_COVER(NegativeTotClamped,
+             beat[STAGES-1].hit_valid && beat[STAGES-1].hit.kind == KIND_PAIRED && tot_wide < 0,
+             clk_i, rst_ni)
   `RBT_ASSERT(StreamOneKind, !(stream_o.hit_valid && stream_o.loss_valid), clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(StreamValidKnown, {stream_o.hit_valid, stream_o.loss_valid}, clk_i, rst_ni)
 

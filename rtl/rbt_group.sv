@@ -6,47 +6,65 @@ module rbt_group
     parameter group_t GROUP = '0
 ) (
     // fast domain
-    input  logic                            clk_fast_i,
-    input  logic                            rst_fast_ni,
-    input  logic                            core_in_reset_i,
-    input  logic                            core_toggle_i,
-    input  coarse_t                         now_fast_i,
-    input  logic       [GROUP_CHANNELS-1:0] tap_valid_i,
-    input  snapshot_t  [GROUP_CHANNELS-1:0] tap_snapshot_i,
-    input  tap_cycle_t [GROUP_CHANNELS-1:0] tap_cycle_i,
+    input  logic                               clk_fast_i,
+    input  logic                               rst_fast_ni,
+    input  logic                               core_in_reset_i,
+    input  logic                               core_toggle_i,
+    input  coarse_t                            now_fast_i,
+    input  logic          [GROUP_CHANNELS-1:0] tap_valid_i,
+    input  snapshot_t     [GROUP_CHANNELS-1:0] tap_snapshot_i,
+    input  tap_cycle_t    [GROUP_CHANNELS-1:0] tap_cycle_i,
     // core domain
-    input  logic                            clk_core_i,
-    input  logic                            rst_core_ni,
-    input  logic                            fast_in_reset_i,
-    input  coarse_t                         now_i,
-    input  chan_cfg_t  [GROUP_CHANNELS-1:0] chan_cfg_i,
-    input  orphan_t                         orphan_timeout_i,
-    input  latency_t                        latency_i,
+    input  logic                               clk_core_i,
+    input  logic                               rst_core_ni,
+    input  logic                               fast_in_reset_i,
+    input  coarse_t                            now_i,
+    input  chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_i,
+    input  orphan_t                            orphan_timeout_i,
+    input  latency_t                           latency_i,
+    // calibration
+    input  logic                               calib_enable_i,
+    input  logic                               cfg_copy_i,
+    input  coarse_t                            cfg_time_i,
+    input  logic                               bos_i,
+    input  coarse_t                            bos_time_i,
+    input  calib_log2_t                        calib_log2_i,
+    input  logic          [GROUP_CHANNELS-1:0] calib_start_i,
+    input  logic          [GROUP_CHANNELS-1:0] calib_abort_i,
+    input  coarse_t                            calib_start_time_i,
+    input  calib_access_t                      calib_access_i,
+    output calib_answer_t                      calib_answer_o,
+    output calib_state_t                       calib_state_o,
+    output logic                               calib_done_o,
+    output logic          [               1:0] calib_skip_o,
+    output logic                               calib_swap_o,
+    output logic                               calib_ecc_corrected_o,
+    output logic                               calib_ecc_uncorrectable_o,
     // requests
-    input  logic                            req_valid_i,
-    input  request_t                        req_i,
-    output logic                            req_pop_o,
-    input  logic                            oldest_valid_i,
-    input  coarse_t                         oldest_start_i,
+    input  logic                               req_valid_i,
+    input  request_t                           req_i,
+    output logic                               req_pop_o,
+    input  logic                               oldest_valid_i,
+    input  coarse_t                            oldest_start_i,
     // status and fragments to the event builder
-    output logic                            status_valid_o,
-    output status_t                         status_o,
-    input  logic                            status_pop_i,
-    output logic                            frag_valid_o,
-    output fragment_t                       frag_o,
-    input  logic                            frag_pop_i,
-    output fill_t                           frag_fill_o,
+    output logic                               status_valid_o,
+    output status_t                            status_o,
+    input  logic                               status_pop_i,
+    output logic                               frag_valid_o,
+    output fragment_t                          frag_o,
+    input  logic                               frag_pop_i,
+    output fill_t                              frag_fill_o,
     // monitor pulses, one bit per slice
-    output logic       [GROUP_CHANNELS-1:0] chan_hit_o,
-    output logic       [GROUP_CHANNELS-1:0] glitch_o,
-    output logic       [GROUP_CHANNELS-1:0] dead_drop_o,
-    output logic       [GROUP_CHANNELS-1:0] orphan_o,
-    output logic       [GROUP_CHANNELS-1:0] unpaired_trailing_o,
-    output logic       [GROUP_CHANNELS-1:0] queue_loss_o,
-    output logic       [GROUP_CHANNELS-1:0] ring_loss_o,
-    output logic       [               2:0] ecc_corrected_o,
-    output logic       [               2:0] ecc_uncorrectable_o,
-    output logic                            tmr_error_o
+    output logic          [GROUP_CHANNELS-1:0] chan_hit_o,
+    output logic          [GROUP_CHANNELS-1:0] glitch_o,
+    output logic          [GROUP_CHANNELS-1:0] dead_drop_o,
+    output logic          [GROUP_CHANNELS-1:0] orphan_o,
+    output logic          [GROUP_CHANNELS-1:0] unpaired_trailing_o,
+    output logic          [GROUP_CHANNELS-1:0] queue_loss_o,
+    output logic          [GROUP_CHANNELS-1:0] ring_loss_o,
+    output logic          [               2:0] ecc_corrected_o,
+    output logic          [               2:0] ecc_uncorrectable_o,
+    output logic                               tmr_error_o
 );
 
   `include "rbt_assert.svh"
@@ -84,10 +102,9 @@ module rbt_group
   // Flush the hit path while the fast domain is blocked and for FLUSH_TAIL core cycles after
   // the block or a core reset ends. Core now is stale until the cycle after the block falls.
   // The restart bound then takes a cycle each in the derandomizer and the merge and
-  // LOOKUP_LATENCY + 1 in the fine-time stage before the level-1 buffer can start from it, and
+  // CALIB_LOOKUP_LATENCY + 1 in calibration before the level-1 buffer can start from it, and
   // one cycle is kept spare.
-  localparam int unsigned LOOKUP_LATENCY = 1;
-  localparam int unsigned FLUSH_TAIL = 3 + LOOKUP_LATENCY + 1 + 1;
+  localparam int unsigned FLUSH_TAIL = 3 + CALIB_LOOKUP_LATENCY + 1 + 1;
   localparam int unsigned TAIL_W = $clog2(FLUSH_TAIL + 1);
 
   typedef logic [TAIL_W-1:0] tail_t;
@@ -124,6 +141,7 @@ module rbt_group
   logic raw_hit_valid, raw_loss_valid;
   raw_hit_t raw_hit;
   coarse_t raw_watermark;
+  logic calib_ready;
   logic derandomizer_tmr_error;
 
   rbt_derandomizer u_derandomizer (
@@ -134,6 +152,7 @@ module rbt_group
       .cfg_i              (chan_cfg_i),
       .orphan_timeout_i   (orphan_timeout_i),
       .now_i              (now_i),
+      .ready_i            (calib_ready),
       .hit_valid_o        (raw_hit_valid),
       .loss_valid_o       (raw_loss_valid),
       .hit_o              (raw_hit),
@@ -144,35 +163,46 @@ module rbt_group
       .tmr_error_o        (derandomizer_tmr_error)
   );
 
-  // Fine time; the lookup port waits for the calibration table, so the stage answers from
-  // its own uncalibrated table
-  logic   lookup_valid;
-  slice_t lookup_slice;
-  pos_t lookup_lead_pos, lookup_trail_pos;
+  // Calibration: histograms, bin centers, correction tables and the fine-time lookup
+  logic [GROUP_CHANNELS-1:0] chan_enable;
   group_stream_t stream;
+  logic calib_tmr_error;
 
-  rbt_fine_time #(
-      .LOOKUP_LATENCY(LOOKUP_LATENCY),
-      .CONSTANT_TABLE(1'b1)
-  ) u_fine_time (
-      .clk_i              (clk_core_i),
-      .rst_ni             (rst_core_ni),
-      .flush_i            (flush),
-      .hit_valid_i        (raw_hit_valid),
-      .loss_valid_i       (raw_loss_valid),
-      .hit_i              (raw_hit),
-      .watermark_i        (raw_watermark),
-      .lookup_valid_o     (lookup_valid),
-      .lookup_slice_o     (lookup_slice),
-      .lookup_lead_pos_o  (lookup_lead_pos),
-      .lookup_trail_pos_o (lookup_trail_pos),
-      .lookup_lead_fine_i ('0),
-      .lookup_trail_fine_i('0),
-      .stream_o           (stream)
+  for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_chan_enable
+    assign chan_enable[c] = chan_cfg_i[c].enable;
+  end
+
+  rbt_calib u_calib (
+      .clk_i                    (clk_core_i),
+      .rst_ni                   (rst_core_ni),
+      .flush_i                  (flush),
+      .fast_in_reset_i          (fast_in_reset_i),
+      .chan_enable_i            (chan_enable),
+      .hit_valid_i              (raw_hit_valid),
+      .loss_valid_i             (raw_loss_valid),
+      .hit_i                    (raw_hit),
+      .watermark_i              (raw_watermark),
+      .ready_o                  (calib_ready),
+      .stream_o                 (stream),
+      .calib_enable_i           (calib_enable_i),
+      .cfg_copy_i               (cfg_copy_i),
+      .cfg_time_i               (cfg_time_i),
+      .bos_i                    (bos_i),
+      .bos_time_i               (bos_time_i),
+      .calib_log2_i             (calib_log2_i),
+      .calib_start_i            (calib_start_i),
+      .calib_abort_i            (calib_abort_i),
+      .calib_start_time_i       (calib_start_time_i),
+      .calib_access_i           (calib_access_i),
+      .calib_answer_o           (calib_answer_o),
+      .calib_state_o            (calib_state_o),
+      .calib_done_o             (calib_done_o),
+      .calib_skip_o             (calib_skip_o),
+      .calib_swap_o             (calib_swap_o),
+      .calib_ecc_corrected_o    (calib_ecc_corrected_o),
+      .calib_ecc_uncorrectable_o(calib_ecc_uncorrectable_o),
+      .tmr_error_o              (calib_tmr_error)
   );
-
-  logic unused_lookup;
-  assign unused_lookup = ^{lookup_valid, lookup_slice, lookup_lead_pos, lookup_trail_pos};
 
   // Count the hits that enter the level-1 buffer
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
@@ -283,7 +313,7 @@ module rbt_group
   );
 
   assign tmr_error_o = capture_tmr_seen || tail_mismatch || derandomizer_tmr_error ||
-      l1_tmr_error || engine_tmr_error;
+      calib_tmr_error || l1_tmr_error || engine_tmr_error;
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)

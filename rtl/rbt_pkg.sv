@@ -279,6 +279,8 @@ package rbt_pkg;
   localparam int unsigned CALIB_LOG2_W = 5;
   localparam int unsigned CALIB_COUNT_W = CALIB_LOG2_MAX + 1;
   localparam int unsigned CALIB_BANKS = 2;
+  // cycles from a hit taken by calibration to its fine values, both edges read from one port
+  localparam int unsigned CALIB_LOOKUP_LATENCY = 3;
 
   typedef logic [CALIB_LOG2_W-1:0] calib_log2_t;
   typedef logic [CALIB_COUNT_W-1:0] calib_count_t;

@@ -2,6 +2,10 @@
 rbt_pkg.sv
 rbt_reg_pkg.sv
 rbt_builder_crc.sv
+rbt_calib.sv
+rbt_calib_engine.sv
+rbt_calib_hist.sv
+rbt_calib_table.sv
 rbt_capture_group.sv
 rbt_capture_queue.sv
 rbt_capture_slice.sv

@@ -1,0 +1,585 @@
+// Calibration correction tables
+
+`include "rbt_assert.svh"
+
+module rbt_calib_table
+  import rbt_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         flush_i,
+    // lookup of the hit taken this cycle
+    input  logic                         look_valid_i,
+    input  coarse_t                      look_coarse_i,
+    input  slice_t                       look_slice_i,
+    input  pos_t                         look_lead_pos_i,
+    input  pos_t                         look_trail_pos_i,
+    input  logic                         look_paired_i,
+    input  coarse_t                      watermark_i,
+    output logic                         busy_o,
+    output fine_t                        lead_fine_o,
+    output fine_t                        trail_fine_o,
+    // configuration copies and begin-of-spill
+    input  logic                         calib_enable_i,
+    input  logic                         cfg_copy_i,
+    input  coarse_t                      cfg_time_i,
+    input  logic                         bos_i,
+    input  coarse_t                      bos_time_i,
+    input  logic    [GROUP_CHANNELS-1:0] chan_enable_i,
+    input  logic    [GROUP_CHANNELS-1:0] start_i,
+    // bin-center engine
+    input  logic                         engine_wr_valid_i,
+    input  slice_t                       engine_slice_i,
+    input  pos_t                         engine_wr_bin_i,
+    input  fine_t                        engine_wr_center_i,
+    input  logic                         engine_done_i,
+    output logic                         hold_o,
+    output logic                         swap_now_o,
+    // window accesses
+    input  logic                         apb_valid_i,
+    input  logic                         apb_write_i,
+    input  logic                         apb_bank_i,
+    input  slice_t                       apb_slice_i,
+    input  pos_t                         apb_bin_i,
+    input  fine_t                        apb_wdata_i,
+    output logic                         apb_done_o,
+    output logic                         apb_error_o,
+    output fine_t                        apb_rdata_o,
+    // state and counter pulses
+    output logic    [GROUP_CHANNELS-1:0] done_o,
+    output logic                         active_bank_o,
+    output logic                         active_valid_o,
+    output logic                         swap_pending_o,
+    output logic                         swap_o,
+    output logic    [               1:0] ecc_corrected_o,
+    output logic    [               1:0] ecc_uncorrectable_o,
+    output logic                         tmr_error_o
+);
+
+  localparam int unsigned BINS = 1 << POS_W;
+  localparam int unsigned DEPTH = GROUP_CHANNELS * BINS;
+  localparam int unsigned ADDR_W = SLICE_W + POS_W;
+  localparam int unsigned CODE_W = FINE_W + secded_check_w(FINE_W);
+  localparam int unsigned CHANGES = 4;
+  localparam int unsigned CHANGE_COUNT_W = $clog2(CHANGES + 1);
+  localparam pos_t LAST_BIN = pos_t'(BINS - 1);
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [CODE_W-1:0] code_t;
+  typedef logic [CHANGE_COUNT_W-1:0] change_count_t;
+
+  // what the lookup uses: enable, active bank and the valid tables in it
+  typedef struct packed {
+    logic                      enable;
+    logic                      bank;
+    logic [GROUP_CHANNELS-1:0] valid;
+  } look_state_t;
+
+  // a state that takes over for hits keyed at or after its time
+  typedef struct packed {
+    coarse_t     key_time;
+    look_state_t state;
+  } change_t;
+
+  typedef struct packed {
+    look_state_t               current;
+    change_t [CHANGES-1:0]     pending;
+    change_count_t             count;
+    logic                      fix_enable;
+    logic [GROUP_CHANNELS-1:0] done;
+  } control_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   write;
+    logic   bank;
+    slice_t slice;
+    pos_t   bin;
+    fine_t  wdata;
+  } apb_pending_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  bank;
+    addr_t addr;
+    fine_t data;
+  } writeback_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   calibrated;
+    logic   bank;
+    slice_t slice;
+    pos_t   lead_pos;
+    pos_t   trail_pos;
+    logic   paired;
+  } lead_stage_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   calibrated;
+    logic   bank;
+    slice_t slice;
+    pos_t   trail_pos;
+    fine_t  lead_fine;
+  } trail_stage_t;
+
+  control_t                          control_d;
+  control_t                          control_q;
+  logic                              control_mismatch;
+  apb_pending_t                      apb_d;
+  apb_pending_t                      apb_q;
+  logic                              apb_mismatch;
+  writeback_t                        writeback_d;
+  writeback_t                        writeback_q;
+  logic                              writeback_mismatch;
+
+  // The newest enable only matters to the lookup, through the changes
+  /* verilator lint_off UNUSEDSIGNAL */
+  look_state_t                       newest;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              in_flight;
+  logic         [GROUP_CHANNELS-1:0] done_left;
+  logic                              swap_now;
+  look_state_t                       selected;
+  logic                              calibrated;
+
+  lead_stage_t                       lead_q;
+  trail_stage_t                      trail_q;
+  fine_t                             out_lead_q;
+  fine_t                             out_trail_q;
+  logic                              trail_read_due;
+
+  logic         [               1:0] lead_read;
+  logic         [               1:0] trail_read;
+  logic         [               1:0] lookup_read;
+  logic         [               1:0] engine_write;
+  logic         [               1:0] apb_port;
+  logic         [               1:0] writeback_port;
+  logic                              apb_refused;
+  logic                              apb_go;
+  logic         [               1:0] ram_req;
+  logic         [               1:0] ram_we;
+  addr_t        [               1:0] ram_addr;
+  fine_t        [               1:0] ram_data;
+  code_t        [               1:0] ram_wdata;
+  code_t        [               1:0] ram_rdata;
+  fine_t        [               1:0] decoded;
+  logic         [               1:0] decoded_corrected;
+  logic         [               1:0] decoded_uncorrectable;
+
+  logic                              apb_read_q;
+  logic                              apb_read_bank_q;
+  addr_t                             apb_read_addr_q;
+  logic                              apb_read_checked_q;
+  logic                              apb_checked;
+
+  fine_t                             lead_fine;
+  fine_t                             trail_fine;
+  logic                              lead_corrected;
+  logic                              lead_uncorrectable;
+  logic                              trail_corrected;
+  logic                              trail_uncorrectable;
+  logic                              apb_corrected;
+  logic                              apb_uncorrectable;
+  writeback_t                        candidate;
+  logic                              overwrite_pending;
+  logic                              overwrite_candidate;
+
+  // State the newest change leaves, and whether a swap still waits for the hit stream
+  always_comb begin
+    newest    = control_q.current;
+    in_flight = 1'b0;
+    for (int i = 0; i < CHANGES; i++) begin
+      if (change_count_t'(i) < control_q.count) begin
+        newest = control_q.pending[i].state;
+        if (control_q.pending[i].state.bank != control_q.current.bank) in_flight = 1'b1;
+      end
+    end
+  end
+
+  // Swap when some channel is complete and every enabled one is; a start this cycle goes first
+  assign done_left = control_q.done & ~start_i;
+  assign swap_now  = bos_i && (|done_left) && ((done_left | ~chan_enable_i) == '1) && !in_flight;
+
+  // Advance the changes, the enable of the last copy, and the complete channels
+  always_comb begin
+    change_count_t retire;
+    change_t       change;
+    logic          merge;
+
+    control_d = control_q;
+
+    // Retire the changes that the watermark has passed, or every change in a flush
+    retire = '0;
+    for (int i = 0; i < CHANGES; i++) begin
+      if (change_count_t'(i) == retire && change_count_t'(i) < control_q.count &&
+          (flush_i || !time_before(
+              watermark_i, control_q.pending[i].key_time
+          ))) begin
+        retire = retire + change_count_t'(1);
+      end
+    end
+    for (int i = 0; i < CHANGES; i++) begin
+      if (change_count_t'(i) + change_count_t'(1) == retire) begin
+        control_d.current = control_q.pending[i].state;
+      end
+    end
+    for (int i = 0; i < CHANGES; i++) begin
+      control_d.pending[i] = '0;
+      for (int k = 0; k < CHANGES; k++) begin
+        if (change_count_t'(k) == change_count_t'(i) + retire) begin
+          control_d.pending[i] = control_q.pending[k];
+        end
+      end
+    end
+    control_d.count = control_q.count - retire;
+
+    // The active enable shows the copy's value one cycle after the copy
+    if (control_q.fix_enable) begin
+      if (control_d.count == '0) begin
+        control_d.current.enable = calib_enable_i;
+      end else begin
+        for (int i = 0; i < CHANGES; i++) begin
+          if (change_count_t'(i) + change_count_t'(1) == control_d.count) begin
+            control_d.pending[i].state.enable = calib_enable_i;
+          end
+        end
+      end
+    end
+    control_d.fix_enable = cfg_copy_i;
+
+    // Queue a change at every copy; a full queue folds it into its last entry
+    change.key_time = bos_i ? bos_time_i : cfg_time_i;
+    change.state = control_d.current;
+    for (int i = 0; i < CHANGES; i++) begin
+      if (change_count_t'(i) < control_d.count) change.state = control_d.pending[i].state;
+    end
+    if (swap_now) begin
+      change.state.bank  = !change.state.bank;
+      change.state.valid = done_left;
+    end
+    merge = control_d.count == change_count_t'(CHANGES);
+    if (cfg_copy_i || bos_i) begin
+      for (int i = 0; i < CHANGES; i++) begin
+        if ((merge && i == CHANGES - 1) || (!merge && change_count_t'(i) == control_d.count)) begin
+          control_d.pending[i] = change;
+        end
+      end
+      if (!merge) control_d.count = control_d.count + change_count_t'(1);
+    end
+
+    // Complete channels
+    if (engine_done_i && !swap_now) begin
+      control_d.done[engine_slice_i] = 1'b1;
+    end
+    if (apb_port[apb_q.bank] && apb_q.write && apb_q.bin == LAST_BIN) begin
+      control_d.done[apb_q.slice] = 1'b1;
+    end
+    control_d.done = control_d.done & ~start_i;
+    if (swap_now) begin
+      control_d.done = '0;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(control_t))
+  ) u_control (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (control_d),
+      .q_o       (control_q),
+      .mismatch_o(control_mismatch)
+  );
+
+  // Pick the state of the hit by its key
+  always_comb begin
+    selected = control_q.current;
+    for (int i = 0; i < CHANGES; i++) begin
+      if (change_count_t'(i) < control_q.count && !time_before(
+              look_coarse_i, control_q.pending[i].key_time
+          )) begin
+        selected = control_q.pending[i].state;
+      end
+    end
+  end
+
+  assign calibrated = selected.enable && selected.valid[look_slice_i];
+
+  // Bank ports: lookups, then the engine, then the window, then write-backs
+  assign trail_read_due = lead_q.valid && lead_q.calibrated && lead_q.paired;
+  assign apb_refused = apb_q.valid && apb_q.write &&
+      (apb_q.bank == newest.bank || in_flight || swap_now);
+  assign apb_go = apb_q.valid && !apb_refused && !lookup_read[apb_q.bank] &&
+      !engine_write[apb_q.bank];
+
+  for (genvar b = 0; b < CALIB_BANKS; b++) begin : g_bank
+    assign lead_read[b] = look_valid_i && calibrated && selected.bank == 1'(b);
+    assign trail_read[b] = trail_read_due && lead_q.bank == 1'(b);
+    assign lookup_read[b] = lead_read[b] || trail_read[b];
+    assign engine_write[b] = engine_wr_valid_i && !swap_now && !in_flight && newest.bank != 1'(b);
+    assign apb_port[b] = apb_go && apb_q.bank == 1'(b);
+    assign writeback_port[b] = writeback_q.valid && writeback_q.bank == 1'(b) &&
+        !lookup_read[b] && !engine_write[b] && !apb_port[b];
+
+    assign ram_req[b] = lookup_read[b] || engine_write[b] || apb_port[b] || writeback_port[b];
+    assign ram_we[b] = engine_write[b] || (apb_port[b] && apb_q.write) || writeback_port[b];
+
+    always_comb begin
+      if (lead_read[b]) begin
+        ram_addr[b] = {look_slice_i, look_lead_pos_i};
+      end else if (trail_read[b]) begin
+        ram_addr[b] = {lead_q.slice, lead_q.trail_pos};
+      end else if (engine_write[b]) begin
+        ram_addr[b] = {engine_slice_i, engine_wr_bin_i};
+      end else if (apb_port[b]) begin
+        ram_addr[b] = {apb_q.slice, apb_q.bin};
+      end else begin
+        ram_addr[b] = writeback_q.addr;
+      end
+
+      if (engine_write[b]) begin
+        ram_data[b] = engine_wr_center_i;
+      end else if (apb_port[b]) begin
+        ram_data[b] = apb_q.wdata;
+      end else begin
+        ram_data[b] = writeback_q.data;
+      end
+    end
+
+    rbt_secded_enc #(
+        .DATA_W(FINE_W)
+    ) u_enc (
+        .data_i(ram_data[b]),
+        .code_o(ram_wdata[b])
+    );
+
+    rbt_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(CODE_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[b]),
+        .we_i   (ram_we[b]),
+        .addr_i (ram_addr[b]),
+        .wdata_i(ram_wdata[b]),
+        .rdata_o(ram_rdata[b])
+    );
+
+    rbt_secded_dec #(
+        .DATA_W(FINE_W)
+    ) u_dec (
+        .code_i         (ram_rdata[b]),
+        .data_o         (decoded[b]),
+        .corrected_o    (decoded_corrected[b]),
+        .uncorrectable_o(decoded_uncorrectable[b])
+    );
+
+    `RBT_ASSERT(OnePortUser, $onehot0(
+                {lookup_read[b], engine_write[b], apb_port[b], writeback_port[b]}), clk_i, rst_ni)
+    `RBT_ASSERT(LeadOrTrail, !(lead_read[b] && trail_read[b]), clk_i, rst_ni)
+    `RBT_ASSERT(
+        InactiveWritesOnly,
+        engine_write[b] || (apb_port[b] && apb_q.write) |-> newest.bank != 1'(b) && !in_flight,
+        clk_i, rst_ni)
+  end
+
+  // Decode both edges; an edge without a valid, readable entry gets the bin's middle
+  assign lead_corrected = lead_q.valid && lead_q.calibrated && decoded_corrected[lead_q.bank];
+  assign lead_uncorrectable = lead_q.valid && lead_q.calibrated &&
+      decoded_uncorrectable[lead_q.bank];
+  assign lead_fine = (lead_q.calibrated && !decoded_uncorrectable[lead_q.bank]) ?
+      decoded[lead_q.bank] : {lead_q.lead_pos, 4'd8};
+
+  assign trail_corrected = trail_q.valid && trail_q.calibrated && decoded_corrected[trail_q.bank];
+  assign trail_uncorrectable = trail_q.valid && trail_q.calibrated &&
+      decoded_uncorrectable[trail_q.bank];
+  assign trail_fine = (trail_q.calibrated && !decoded_uncorrectable[trail_q.bank]) ?
+      decoded[trail_q.bank] : {trail_q.trail_pos, 4'd8};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_q  <= '0;
+      trail_q <= '0;
+    end else if (flush_i) begin
+      lead_q  <= '0;
+      trail_q <= '0;
+    end else begin
+      lead_q <= '{
+          valid: look_valid_i,
+          calibrated: look_valid_i && calibrated,
+          bank: selected.bank,
+          slice: look_slice_i,
+          lead_pos: look_lead_pos_i,
+          trail_pos: look_trail_pos_i,
+          paired: look_paired_i
+      };
+      trail_q <= '{
+          valid: lead_q.valid,
+          calibrated: trail_read_due,
+          bank: lead_q.bank,
+          slice: lead_q.slice,
+          trail_pos: lead_q.trail_pos,
+          lead_fine: lead_fine
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_lead_q  <= trail_q.lead_fine;
+    out_trail_q <= trail_fine;
+  end
+
+  assign lead_fine_o  = out_lead_q;
+  assign trail_fine_o = out_trail_q;
+  assign busy_o       = trail_read_due || apb_q.valid;
+
+  // Hold one window access until its bank is free
+  always_comb begin
+    apb_d = apb_q;
+    if (apb_valid_i) begin
+      apb_d = '{
+          valid: 1'b1,
+          write: apb_write_i,
+          bank: apb_bank_i,
+          slice: apb_slice_i,
+          bin: apb_bin_i,
+          wdata: apb_wdata_i
+      };
+    end else if (apb_refused || apb_go) begin
+      apb_d.valid = 1'b0;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(apb_pending_t))
+  ) u_apb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (apb_d),
+      .q_o       (apb_q),
+      .mismatch_o(apb_mismatch)
+  );
+
+  // Errors of a window read count only where the table has been written
+  assign apb_checked = (apb_q.bank == control_q.current.bank &&
+                        control_q.current.valid[apb_q.slice]) ||
+      (apb_q.bank == newest.bank && newest.valid[apb_q.slice]) ||
+      (apb_q.bank != newest.bank && control_q.done[apb_q.slice]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_read_q         <= 1'b0;
+      apb_read_bank_q    <= 1'b0;
+      apb_read_addr_q    <= '0;
+      apb_read_checked_q <= 1'b0;
+    end else begin
+      apb_read_q         <= apb_go && !apb_q.write;
+      apb_read_bank_q    <= apb_q.bank;
+      apb_read_addr_q    <= {apb_q.slice, apb_q.bin};
+      apb_read_checked_q <= apb_checked;
+    end
+  end
+
+  assign apb_corrected = apb_read_q && apb_read_checked_q && decoded_corrected[apb_read_bank_q];
+  assign apb_uncorrectable = apb_read_q && apb_read_checked_q &&
+      decoded_uncorrectable[apb_read_bank_q];
+
+  // Write back one corrected entry when its port is free; a newer write to it cancels that
+  always_comb begin
+    candidate = '0;
+    if (lead_corrected) begin
+      candidate = '{
+          valid: 1'b1,
+          bank: lead_q.bank,
+          addr: {lead_q.slice, lead_q.lead_pos},
+          data: decoded[lead_q.bank]
+      };
+    end else if (trail_corrected) begin
+      candidate = '{
+          valid: 1'b1,
+          bank: trail_q.bank,
+          addr: {trail_q.slice, trail_q.trail_pos},
+          data: decoded[trail_q.bank]
+      };
+    end else if (apb_corrected) begin
+      candidate = '{
+          valid: 1'b1,
+          bank: apb_read_bank_q,
+          addr: apb_read_addr_q,
+          data: decoded[apb_read_bank_q]
+      };
+    end
+  end
+
+  // A write this cycle to the pending entry, or to the new candidate
+  assign overwrite_pending =
+      (engine_write[writeback_q.bank] && {engine_slice_i, engine_wr_bin_i} == writeback_q.addr) ||
+      (apb_port[writeback_q.bank] && apb_q.write && {apb_q.slice, apb_q.bin} == writeback_q.addr);
+  assign overwrite_candidate =
+      (engine_write[candidate.bank] && {engine_slice_i, engine_wr_bin_i} == candidate.addr) ||
+      (apb_port[candidate.bank] && apb_q.write && {apb_q.slice, apb_q.bin} == candidate.addr);
+
+  always_comb begin
+    writeback_d = writeback_q;
+    if (writeback_port[writeback_q.bank] || overwrite_pending) begin
+      writeback_d.valid = 1'b0;
+    end
+    if (!writeback_d.valid && candidate.valid && !overwrite_candidate) begin
+      writeback_d = candidate;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(writeback_t))
+  ) u_writeback (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (writeback_d),
+      .q_o       (writeback_q),
+      .mismatch_o(writeback_mismatch)
+  );
+
+  // Answers, state and counter pulses
+  assign hold_o         = in_flight;
+  assign swap_now_o     = swap_now;
+  assign done_o         = control_q.done;
+  assign active_bank_o  = newest.bank;
+  assign active_valid_o = |newest.valid;
+  assign swap_pending_o = in_flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_done_o          <= 1'b0;
+      apb_error_o         <= 1'b0;
+      apb_rdata_o         <= '0;
+      swap_o              <= 1'b0;
+      ecc_corrected_o     <= '0;
+      ecc_uncorrectable_o <= '0;
+      tmr_error_o         <= 1'b0;
+    end else begin
+      apb_done_o          <= apb_refused || (apb_go && apb_q.write) || apb_read_q;
+      apb_error_o         <= apb_refused;
+      apb_rdata_o         <= apb_read_q ? decoded[apb_read_bank_q] : '0;
+      swap_o              <= swap_now;
+      ecc_corrected_o     <= 2'(lead_corrected || trail_corrected) + 2'(apb_corrected);
+      ecc_uncorrectable_o <= 2'(lead_uncorrectable || trail_uncorrectable) + 2'(apb_uncorrectable);
+      tmr_error_o         <= control_mismatch || apb_mismatch || writeback_mismatch;
+    end
+  end
+
+  `RBT_ASSERT(ChangesInOrder, control_q.count > change_count_t'(1) |-> !time_before(
+                              control_q.pending[1].key_time, control_q.pending[0].key_time), clk_i,
+              rst_ni)
+  `RBT_ASSERT(ChangeCountInRange, control_q.count <= change_count_t'(CHANGES), clk_i, rst_ni)
+  `RBT_ASSERT(NoEngineInFlight, engine_wr_valid_i |-> !in_flight, clk_i, rst_ni)
+  `RBT_ASSERT(OneLookupEdge, !(lead_corrected && trail_corrected), clk_i, rst_ni)
+  `RBT_ASSERT(WindowAnsweredSoon, apb_q.valid |-> ##[0:4] !apb_q.valid, clk_i, rst_ni)
+  `RBT_COVER(SwapTaken, swap_now, clk_i, rst_ni)
+  `RBT_COVER(ChangesFolded, (cfg_copy_i || bos_i) && control_q.count == change_count_t'(CHANGES),
+             clk_i, rst_ni)
+  `RBT_COVER(HitUsesPendingState,
+             look_valid_i && control_q.count != '0 && selected != control_q.current, clk_i, rst_ni)
+  `RBT_COVER(WriteBackDone, |writeback_port, clk_i, rst_ni)
+
+endmodule
