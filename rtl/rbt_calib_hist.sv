@@ -117,11 +117,11 @@ module rbt_calib_hist
 
   queue_entry_t                      entries_q             [QUEUE_DEPTH];
   logic         [   QUEUE_DEPTH-1:0] live_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  run_t                              edge_run;
-  /* verilator lint_on UNUSEDSIGNAL */
-  calib_count_t                      edge_target;
-  calib_count_t                      edge_total;
+  logic         [GROUP_CHANNELS-1:0] open_run;
+  logic         [GROUP_CHANNELS-1:0] one_left;
+  logic         [GROUP_CHANNELS-1:0] two_left;
+  calib_count_t [GROUP_CHANNELS-1:0] total_plus_one;
+  calib_count_t [GROUP_CHANNELS-1:0] total_plus_two;
   logic                              counting;
   logic                              queue_full;
   logic                              push;
@@ -160,24 +160,32 @@ module rbt_calib_hist
 
   assign kill = start_i | abort_i | {GROUP_CHANNELS{fast_in_reset_i}};
 
-  // Filter the edges of the hit against its channel's run
-  assign edge_run = run_q[edge_slice_i];
-  assign edge_target = calib_count_t'(1) << edge_run.log2;
-  assign counting = edge_valid_i && edge_run.phase == PHASE_COUNT &&
-      (edge_run.armed || !time_before(
-      edge_coarse_i, edge_run.start_time
-  ));
+  // Judge the hit against every channel's run in parallel, then pick its channel, so that no
+  // carry chain follows the channel select on the way to the run registers.
+  for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_judge
+    calib_count_t last_total;
+
+    assign last_total = (calib_count_t'(1) << run_q[c].log2) - calib_count_t'(1);
+    assign open_run[c] = run_q[c].phase == PHASE_COUNT && (run_q[c].armed || !time_before(
+        edge_coarse_i, run_q[c].start_time
+    ));
+    assign one_left[c] = run_q[c].total == last_total;
+    assign two_left[c] = run_q[c].total == last_total - calib_count_t'(1);
+    assign total_plus_one[c] = run_q[c].total + calib_count_t'(1);
+    assign total_plus_two[c] = run_q[c].total + calib_count_t'(2);
+  end
+
+  assign counting = edge_valid_i && open_run[edge_slice_i];
   assign queue_full = queue_q.fill == queue_fill_t'(QUEUE_DEPTH);
   assign push = counting && !queue_full;
 
   always_comb begin
-    push_entry = '0;
-    push_entry.slice = edge_slice_i;
-    push_entry.lead_pos = edge_lead_pos_i;
-    push_entry.trail_pos = edge_trail_pos_i;
-    push_entry.count_trail = edge_paired_i && (edge_run.total + calib_count_t'(1) != edge_target);
-    edge_total = edge_run.total + calib_count_t'(1) + calib_count_t'(push_entry.count_trail);
-    push_entry.last = edge_total == edge_target;
+    push_entry             = '0;
+    push_entry.slice       = edge_slice_i;
+    push_entry.lead_pos    = edge_lead_pos_i;
+    push_entry.trail_pos   = edge_trail_pos_i;
+    push_entry.count_trail = edge_paired_i && !one_left[edge_slice_i];
+    push_entry.last        = one_left[edge_slice_i] || (edge_paired_i && two_left[edge_slice_i]);
   end
 
   // Edge queue; entries of a channel that restarts or stops are dropped at the head
@@ -376,7 +384,7 @@ module rbt_calib_hist
       // Count accepted edges, and flag skipped ones
       if (edge_slice_i == slice_t'(c) && counting) begin
         if (push) begin
-          run_d[c].total = edge_total;
+          run_d[c].total = push_entry.count_trail ? total_plus_two[c] : total_plus_one[c];
           if (push_entry.last) run_d[c].phase = PHASE_DRAIN;
         end else begin
           run_d[c].skipped = 1'b1;
