@@ -63,7 +63,7 @@ module rbt_merge
   end
 
   // Pick one side per node, the lower channels on a tie
-  for (genvar n = 1; n < LEAVES; n++) begin : g_pick
+  for (genvar n = 2; n < LEAVES; n++) begin : g_pick
     assign take_left[n] = key_not_after(view[2*n], view[2*n+1]);
     assign win_valid[n] = take_left[n] ? stream_valid[2*n] : stream_valid[2*n+1];
     assign win_item[n]  = take_left[n] ? stream_item[2*n] : stream_item[2*n+1];
@@ -135,8 +135,14 @@ module rbt_merge
   assign out_load = ready_i || !(out_hit_q || out_loss_q);
   assign root_load = !root_valid_q || out_load;
 
-  assign stream_pop[2] = root_load && win_valid[1] && take_left[1];
-  assign stream_pop[3] = root_load && win_valid[1] && !take_left[1];
+  // The root picks only while its register can load
+  assign take_left[1] = key_not_after(view[2], view[3]);
+  assign win_valid[1] = root_load && (take_left[1] ? stream_valid[2] : stream_valid[3]);
+  assign win_item[1] = take_left[1] ? stream_item[2] : stream_item[3];
+  assign win_key[1] = take_left[1] ? view[2] : view[3];
+
+  assign stream_pop[2] = win_valid[1] && take_left[1];
+  assign stream_pop[3] = win_valid[1] && !take_left[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

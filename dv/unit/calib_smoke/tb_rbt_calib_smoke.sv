@@ -105,8 +105,14 @@ module tb_rbt_calib_smoke;
     end
   end
 
-  // Check every hit that leaves against the model, in order
+  // Check every hit that leaves against the model, in order, and that the watermark never
+  // passes a hit that has not left yet
   always @(negedge clk) begin
+    if (rst_n && !stream.hit_valid && expected.size() != 0 &&
+        time_before(expected[0].key.coarse, stream.watermark)) begin
+      $error("watermark %0d passed hit keyed %0d", stream.watermark, expected[0].key.coarse);
+      errors++;
+    end
     if (rst_n && stream.hit_valid) begin
       hit_t want;
       received++;
