@@ -41,6 +41,8 @@ module tb_rbt_top_smoke;
   int unsigned bos_cycle;
   logic [DATA_W-1:0] words[$];
   logic lasts[$];
+  int unsigned waits;
+  fine_t fine_seen[NUM_CHANNELS];
 
   rbt_top dut (
       .clk_fast_i     (clk_fast),
@@ -112,9 +114,11 @@ module tb_rbt_top_smoke;
     pstrb = write ? 4'hF : 4'h0;
     core_cycles(1);
     penable = 1'b1;
+    waits   = 0;
     forever begin
       @(negedge clk_core);
       if (pready) break;
+      waits++;
       @(posedge clk_core);
     end
     rdata = prdata;
@@ -266,6 +270,7 @@ module tb_rbt_top_smoke;
         if (hit.kind !== KIND_LEADING) fail($sformatf("word %0d kind %0d", w, hit.kind));
         if (hit.rel_coarse >= window_t'(WINDOW)) fail($sformatf("word %0d outside the window", w));
         seen[hit.channel]++;
+        fine_seen[hit.channel] = hit.fine;
       end
       if (hits != 0) begin
         if (trailer.loss_mask !== '0) fail("trailer loss mask");
@@ -340,6 +345,97 @@ module tb_rbt_top_smoke;
     check_counter(CNT_EVENTS, 1);
   endtask
 
+  // Load a correction table through the window, swap it in at begin-of-spill and check that
+  // the channel's hits use it while the others stay uncalibrated
+  task automatic calib_window();
+    localparam int unsigned CHANNEL = HIT_CHANNEL[2];
+    localparam int unsigned GROUP = CHANNEL / GROUP_CHANNELS;
+    localparam int unsigned OTHER = CHANNEL + 1;
+    localparam int unsigned ANSWER_BOUND = 16;
+    apb_data_t rdata;
+    logic err;
+    fine_t table_value[32];
+    $display("tb_rbt_top_smoke: calibration window");
+    read(ADDR_CALIB_BANK, rdata);
+    if (rdata !== '0) fail($sformatf("CALIB_BANK 0x%08h after reset", rdata));
+
+    // Start and abort a histogram on a channel next to the loaded one
+    write(ADDR_CALIB_START + 4 * (OTHER / 32), 32'h1 << (OTHER % 32));
+    read(ADDR_CALIB_RUNNING + 4 * (OTHER / 32), rdata);
+    if (rdata !== 32'h1 << (OTHER % 32)) fail($sformatf("CALIB_RUNNING 0x%08h after start", rdata));
+    write(ADDR_CALIB_ABORT + 4 * (OTHER / 32), 32'h1 << (OTHER % 32));
+    read(ADDR_CALIB_RUNNING + 4 * (OTHER / 32), rdata);
+    if (rdata !== '0) fail($sformatf("CALIB_RUNNING 0x%08h after abort", rdata));
+
+    // Write the 32 entries of the inactive bank, entry 31 last
+    write(ADDR_CALIB_ADDR, {18'd0, 1'b0, 1'b1, 7'(CHANNEL), 5'd0});
+    for (int b = 0; b < 32; b++) begin
+      table_value[b] = fine_t'(16 * b + 3 + b % 5);
+      write(ADDR_CALIB_DATA, apb_data_t'(table_value[b]));
+      if (waits > ANSWER_BOUND) fail($sformatf("table write took %0d wait states", waits));
+    end
+    read(ADDR_CALIB_ADDR, rdata);
+    if (rdata !== {18'd0, 1'b0, 1'b1, 7'(CHANNEL + 1), 5'd0}) begin
+      fail($sformatf("CALIB_ADDR 0x%08h after 32 writes", rdata));
+    end
+    read(ADDR_CALIB_DONE + 4 * (CHANNEL / 32), rdata);
+    if (rdata !== 32'h1 << (CHANNEL % 32))
+      fail($sformatf("CALIB_DONE 0x%08h after loading", rdata));
+
+    // Read the entries back
+    write(ADDR_CALIB_ADDR, {18'd0, 1'b0, 1'b1, 7'(CHANNEL), 5'd0});
+    for (int b = 0; b < 32; b++) begin
+      read(ADDR_CALIB_DATA, rdata);
+      if (rdata !== apb_data_t'(table_value[b])) begin
+        fail($sformatf("table entry %0d reads 0x%08h, expected 0x%03h", b, rdata, table_value[b]));
+      end
+      if (waits > ANSWER_BOUND) fail($sformatf("table read took %0d wait states", waits));
+    end
+
+    // The active bank and the histogram refuse writes and keep the pointer
+    write(ADDR_CALIB_ADDR, {18'd0, 1'b0, 1'b0, 7'(CHANNEL), 5'd4});
+    apb(1'b1, ADDR_CALIB_DATA, 32'h55, rdata, err);
+    if (!err) fail("write into the active bank taken");
+    write(ADDR_CALIB_ADDR, {18'd0, 1'b1, 1'b0, 7'(CHANNEL), 5'd4});
+    apb(1'b1, ADDR_CALIB_DATA, 32'h55, rdata, err);
+    if (!err) fail("histogram write taken");
+    read(ADDR_CALIB_ADDR, rdata);
+    if (rdata !== {18'd0, 1'b1, 1'b0, 7'(CHANNEL), 5'd4}) begin
+      fail($sformatf("CALIB_ADDR 0x%08h after refused writes", rdata));
+    end
+
+    // Enable the tables and swap at the next begin-of-spill
+    write(ADDR_CALIB_ENABLE, 32'h1);
+    begin_spill();
+    core_cycles(20);
+    read(ADDR_CALIB_BANK, rdata);
+    if (rdata[GROUP] !== 1'b1 || rdata[16+GROUP] !== 1'b1 || rdata[7:0] !== 8'(1 << GROUP)) begin
+      fail($sformatf("CALIB_BANK 0x%08h after the swap", rdata));
+    end
+    read(ADDR_CALIB_DONE + 4 * (CHANNEL / 32), rdata);
+    if (rdata !== '0) fail($sformatf("CALIB_DONE 0x%08h after the swap", rdata));
+    check_counter(CNT_CALIB_SWAPS, 1);
+    read(ADDR_CALIB_ENABLE + ACTIVE_OFFSET, rdata);
+    if (rdata !== 32'h1) fail("CALIB_ENABLE not active after begin-of-spill");
+
+    // The loaded channel's hits take the table, the others stay uncalibrated
+    hits_and_trigger(24'd40);
+    check_event(24'd40, HITS, 1'b0);
+    foreach (HIT_CHANNEL[h]) begin
+      automatic fine_t expected = (h == 2) ? table_value[HIT_POS[h]] : fine_t'(HIT_POS[h] * 16 + 8);
+      if (fine_seen[HIT_CHANNEL[h]] !== expected) begin
+        fail($sformatf(
+             "channel %0d fine %0d, expected %0d",
+             HIT_CHANNEL[h],
+             fine_seen[HIT_CHANNEL[h]],
+             expected
+             ));
+      end
+    end
+    read(ADDR_STATUS, rdata);
+    if (rdata[5] !== 1'b0) fail("STATUS.streaming set in triggered mode");
+  endtask
+
   initial begin
     apb_data_t rdata;
     errors = 0;
@@ -378,6 +474,8 @@ module tb_rbt_top_smoke;
     check_event(24'd1, HITS, 1'b0);
     check_counter(CNT_EVENTS, 1);
     check_counter(CNT_TRIGGERS, 1);
+
+    if ($test$plusargs("calib")) calib_window();
 
     if ($test$plusargs("resets")) begin
       fast_reset_alone();
