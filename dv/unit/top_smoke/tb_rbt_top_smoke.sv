@@ -105,13 +105,13 @@ module tb_rbt_top_smoke;
 
   // APB host
   task automatic apb(input bit write, input apb_addr_t addr, input apb_data_t data,
-                     output apb_data_t rdata, output logic err);
+                     output apb_data_t rdata, output logic err, input logic [3:0] strb = 4'hF);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
     pwdata = data;
-    pstrb = write ? 4'hF : 4'h0;
+    pstrb = write ? strb : 4'h0;
     core_cycles(1);
     penable = 1'b1;
     waits   = 0;
@@ -391,6 +391,25 @@ module tb_rbt_top_smoke;
       end
       if (waits > ANSWER_BOUND) fail($sformatf("table read took %0d wait states", waits));
     end
+
+    // A write of one byte lane keeps the other bits of the entry
+    for (int lane = 0; lane < 2; lane++) begin
+      automatic apb_data_t data = lane == 0 ? 32'hFFFF_FFAA : 32'hFFFF_FF00;
+      automatic fine_t expected = lane == 0 ? {table_value[9][8], 8'hAA} : {1'b1, 8'hAA};
+      write(ADDR_CALIB_ADDR, {18'd0, 1'b0, 1'b1, 7'(CHANNEL), 5'd9});
+      apb(1'b1, ADDR_CALIB_DATA, data, rdata, err, 4'b0001 << lane);
+      if (err) fail("write of one lane refused");
+      if (waits > ANSWER_BOUND) fail($sformatf("write of one lane took %0d wait states", waits));
+      write(ADDR_CALIB_ADDR, {18'd0, 1'b0, 1'b1, 7'(CHANNEL), 5'd9});
+      read(ADDR_CALIB_DATA, rdata);
+      if (rdata !== apb_data_t'(expected)) begin
+        fail($sformatf(
+             "entry after a write of lane %0d reads 0x%08h, expected 0x%03h", lane, rdata, expected
+             ));
+      end
+    end
+    write(ADDR_CALIB_ADDR, {18'd0, 1'b0, 1'b1, 7'(CHANNEL), 5'd9});
+    write(ADDR_CALIB_DATA, apb_data_t'(table_value[9]));
 
     // The active bank and the histogram refuse writes and keep the pointer
     write(ADDR_CALIB_ADDR, {18'd0, 1'b0, 1'b0, 7'(CHANNEL), 5'd4});
