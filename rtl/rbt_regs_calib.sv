@@ -37,8 +37,8 @@ module rbt_regs_calib
 
   `include "rbt_assert.svh"
 
-  // now holds C of the fast period that began at the last core edge, so the period that
-  // begins at the next edge, where the write is taken, is two ticks on.
+  // During a core cycle now_i holds C of the fast period that began at its first edge, so the
+  // period that begins at the next edge, where the write is taken, is two ticks on.
   localparam coarse_t CORE_TICKS = coarse_t'(2);
 
   // Groups answer within ANSWER_BOUND cycles. A missing answer ends the transfer with an

@@ -96,6 +96,7 @@ module tb_rbt_regs;
   logic        [20:0] g_hist              [NUM_GROUPS] [GROUP_CHANNELS][          BINS];
   int unsigned        g_latency_max;
   bit                 g_read_error        [NUM_GROUPS];
+  bit                 g_silent;
   int unsigned        g_answers;
   int unsigned        g_last_answer_cycle;
 
@@ -205,7 +206,7 @@ module tb_rbt_regs;
           g = k;
         end
       end
-      if (g < 0 || !rst_n) continue;
+      if (g < 0 || !rst_n || g_silent) continue;
       req = calib_access[g];
       latency = $urandom_range(0, g_latency_max);
       if (latency > 0) begin
@@ -884,6 +885,7 @@ module tb_rbt_regs;
     g_latency_max = 8;
     g_last_answer_cycle = 0;
     foreach (g_read_error[g]) g_read_error[g] = 1'b0;
+    g_silent = 1'b0;
     random_calib_state();
     fill_windows();
     model_reset();
@@ -1306,6 +1308,22 @@ module tb_rbt_regs;
       end
     end
     g_latency_max = 8;
+    check_windows();
+    check_all();
+
+    // A group that never answers: the transfer ends with an error and a write keeps the pointer
+    $display("tb_rbt_regs: window without an answer");
+    $assertoff(0, dut.u_calib.AnswerInTime);
+    g_silent = 1'b1;
+    write(12'h0A4, {18'd0, 1'b0, !calib_state[1].active_bank, 7'd20, 5'd5});
+    write_check(12'h0A8, 32'h0000_0123, 4'hF, 1'b1);
+    if (last_waits < ANSWER_BOUND) fail($sformatf("unanswered write ended after %0d", last_waits));
+    check_addr(12'h0A4);
+    read_check(12'h0A8, '0, 1'b1);
+    pointer_step();
+    check_addr(12'h0A4);
+    g_silent = 1'b0;
+    $asserton(0, dut.u_calib.AnswerInTime);
     check_windows();
     check_all();
 
