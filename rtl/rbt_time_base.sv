@@ -165,6 +165,8 @@ module rbt_time_base
     coarse_t     bos_time;
     logic        open;
     logic        confirm;
+    logic        waiting;
+    logic        invalid;
     event_num_t  number;
     coarse_t     start;
     coarse_t     finish;
@@ -175,6 +177,7 @@ module rbt_time_base
   logic         eos;
   logic         bos_seen_q;
   logic         eos_seen_q;
+  logic         blocked_seen_q;
   frame_state_t frame_d;
   frame_state_t frame_q;
   logic         frame_mismatch;
@@ -182,36 +185,48 @@ module rbt_time_base
   frame_mark_t  mark_q;
   logic         streaming;
   logic         kept;
+  logic         placed;
   logic         cut;
   logic         due;
   logic         whole;
+  logic         recent;
   coarse_t      to_end;
   coarse_t      elapsed;
+  window_t      length;
 
   assign eos = timing_valid_i && timing_msg_i.kind == MSG_EOS;
 
-  // Register spill boundaries taken with a running coarse count
+  // Register spill boundaries, and whether the fast domain was blocked when they were taken
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
-      bos_seen_q <= 1'b0;
-      eos_seen_q <= 1'b0;
+      bos_seen_q     <= 1'b0;
+      eos_seen_q     <= 1'b0;
+      blocked_seen_q <= 1'b0;
     end else begin
-      bos_seen_q <= bos && !fast_in_reset_i;
-      eos_seen_q <= eos && !fast_in_reset_i;
+      bos_seen_q     <= bos;
+      eos_seen_q     <= eos;
+      blocked_seen_q <= fast_in_reset_i;
     end
   end
 
   assign streaming = run_cfg_i.mode == RUN_STREAMING;
   assign kept = frame_q.open && (!frame_q.confirm || streaming);
+  assign placed = kept && !frame_q.waiting;
   assign cut = bos_seen_q || eos_seen_q;
   assign to_end = frame_q.finish - core_q.now;
   assign elapsed = core_q.now - frame_q.start;
+  assign length = frame_q.confirm ? run_cfg_i.frame_length : frame_q.length;
 
   // The end falls on now or now + 1, so C passes it within this cycle
-  assign due = frame_q.open && !frame_q.confirm && to_end[COARSE_W-1:1] == '0;
+  assign due = frame_q.open && !frame_q.confirm && !frame_q.waiting && to_end[COARSE_W-1:1] == '0;
 
   // A boundary cuts the frame unless the frame ends exactly there
   assign whole = due && !(cut && to_end[0]);
+
+  // A begin-of-spill taken while the fast domain was blocked has no trigger time yet. Spill
+  // time counts from it all the same, so once the count runs again frame 0 is placed that many
+  // ticks back, as long as no frame end can have passed meanwhile.
+  assign recent = core_d.spill_time < spill_time_t'(FRAME_MIN / 2);
 
   always_comb begin
     frame_d = frame_q;
@@ -230,42 +245,57 @@ module rbt_time_base
     mark_d.number = frame_q.number;
     mark_d.start = frame_q.start;
     mark_d.start_spill_time = frame_q.start_spill_time;
+    mark_d.time_invalid = frame_q.invalid;
 
     if (fast_in_reset_i) begin
-      // End the frame at once, flagged and without hits
-      mark_d.valid = kept;
+      // End a placed frame at once, flagged and without hits
+      mark_d.valid = placed;
       mark_d.short_frame = 1'b1;
       mark_d.time_invalid = 1'b1;
-      frame_d.open = 1'b0;
-      frame_d.confirm = 1'b0;
-    end else begin
-      if (whole) begin
-        // Send the whole frame and open the next one at its end
-        mark_d.valid = 1'b1;
-        mark_d.length = frame_q.length;
-        frame_d.number = frame_q.number + 1'b1;
-        frame_d.start = frame_q.finish;
-        frame_d.finish = frame_q.finish + coarse_t'(frame_q.length);
-        frame_d.start_spill_time = frame_q.start_spill_time + spill_time_t'(frame_q.length);
-      end else if (cut && kept) begin
-        // Send the part before the boundary
-        mark_d.valid = 1'b1;
-        mark_d.short_frame = 1'b1;
-        mark_d.length = window_t'(elapsed);
-      end
-
-      // Close at end-of-spill, open frame 0 at begin-of-spill
-      if (eos_seen_q) begin
+      if (!frame_q.waiting) begin
         frame_d.open = 1'b0;
         frame_d.confirm = 1'b0;
       end
-      if (bos_seen_q) begin
-        frame_d.open = 1'b1;
-        frame_d.confirm = 1'b1;
-        frame_d.number = '0;
-        frame_d.start = core_q.now;
+    end else if (frame_q.waiting) begin
+      // Place frame 0 now that the count runs
+      frame_d.waiting = 1'b0;
+      if (recent) begin
+        frame_d.start = core_d.now - coarse_t'(core_d.spill_time);
         frame_d.start_spill_time = '0;
+      end else begin
+        frame_d.start = core_d.now;
+        frame_d.start_spill_time = core_d.spill_time;
       end
+      frame_d.finish = frame_d.start + coarse_t'(length);
+    end else if (whole) begin
+      // Send the whole frame and open the next one at its end
+      mark_d.valid = 1'b1;
+      mark_d.length = frame_q.length;
+      frame_d.number = frame_q.number + 1'b1;
+      frame_d.start = frame_q.finish;
+      frame_d.finish = frame_q.finish + coarse_t'(frame_q.length);
+      frame_d.start_spill_time = frame_q.start_spill_time + spill_time_t'(frame_q.length);
+    end else if (cut && placed) begin
+      // Send the part before the boundary
+      mark_d.valid = 1'b1;
+      mark_d.short_frame = 1'b1;
+      mark_d.length = window_t'(elapsed);
+    end
+
+    // Close at end-of-spill, open frame 0 at begin-of-spill
+    if (eos_seen_q) begin
+      frame_d.open = 1'b0;
+      frame_d.confirm = 1'b0;
+      frame_d.waiting = 1'b0;
+    end
+    if (bos_seen_q) begin
+      frame_d.open = 1'b1;
+      frame_d.confirm = 1'b1;
+      frame_d.waiting = blocked_seen_q || fast_in_reset_i;
+      frame_d.invalid = blocked_seen_q || fast_in_reset_i;
+      frame_d.number = '0;
+      frame_d.start = core_q.now;
+      frame_d.start_spill_time = '0;
     end
   end
 
@@ -289,7 +319,7 @@ module rbt_time_base
 
   assign bos_time_o         = frame_q.bos_time;
   assign frame_mark_o       = mark_q;
-  assign frame_open_o       = frame_q.open;
+  assign frame_open_o       = frame_q.open && !frame_q.waiting;
   assign frame_open_start_o = frame_q.start;
 
   logic tmr_error_q;
@@ -337,11 +367,15 @@ module rbt_time_base
               clk_core_i, rst_core_ni)
   `RBT_ASSERT(MarkNotEmpty, mark_q.valid && !mark_q.time_invalid |-> mark_q.length != '0,
               clk_core_i, rst_core_ni)
-  `RBT_ASSERT(OpenOnlyInValidTime, frame_q.open && !frame_q.confirm |-> time_valid_o, clk_core_i,
+  `RBT_ASSERT(OpenOnlyInValidTime,
+              frame_q.open && !frame_q.confirm && !frame_q.invalid |-> time_valid_o, clk_core_i,
               rst_core_ni)
-  `RBT_ASSERT(BosTimeIsNow, bos_seen_q |-> bos_time_o == now_o, clk_core_i, rst_core_ni)
+  `RBT_ASSERT(BosTimeIsNow, bos_seen_q && !blocked_seen_q |-> bos_time_o == now_o, clk_core_i,
+              rst_core_ni)
   `RBT_COVER(FrameCutByBos, mark_d.valid && mark_d.short_frame && bos_seen_q, clk_core_i,
              rst_core_ni)
   `RBT_COVER(FrameEndsAtBos, whole && bos_seen_q, clk_core_i, rst_core_ni)
+  `RBT_COVER(FramePlacedAfterBlock, frame_q.waiting && frame_q.open && !fast_in_reset_i,
+             clk_core_i, rst_core_ni)
 
 endmodule

@@ -151,6 +151,9 @@ module rbt_time_base_tb;
   event_num_t     m_number;
   longint         m_start_spill;
   bit             m_opened_last = 0;
+  bit             m_waiting = 0;
+  bit             m_invalid = 0;
+  longint         m_bos_cycle;
   coarse_t        m_opened_time;
   int unsigned    marks_seen = 0;
   int unsigned    short_seen = 0;
@@ -228,7 +231,7 @@ module rbt_time_base_tb;
 
     // The open frame and its start; a begin-of-spill shows frame 0 for one cycle before
     // the new mode is known
-    if (m_open) begin
+    if (m_open && !m_waiting) begin
       if (frame_open !== 1'b1 || frame_open_start != m_start) begin
         fail($sformatf(
              "cycle %0d: open %b start %0d, model open from %0d",
@@ -250,29 +253,41 @@ module rbt_time_base_tb;
     end
   endtask
 
-  // advance the model over cycle n
-  task automatic model_frames(bit bos_taken, bit eos_taken, bit fast_reset);
+  // advance the model over cycle n. A begin-of-spill taken while the fast domain is blocked
+  // opens a spill whose frames carry time_invalid; frame 0 is placed once the count runs, at
+  // the begin-of-spill when that was less than 64 ticks before, else at that moment.
+  task automatic model_frames(bit bos_taken, bit eos_taken, bit blocked_before, bit blocked);
     coarse_t n;
     int unsigned to_end;
     bit boundary;
     n = count_model;
     boundary = bos_taken || eos_taken;
     m_opened_last = 0;
-    if (fast_reset) begin
-      if (m_open) expect_mark(m_number, m_start, 0, 1, 1, m_start_spill);
-      m_open = 0;
-      return;
-    end
-    if (m_open) begin
+    if (blocked) begin
+      if (m_open && !m_waiting) begin
+        expect_mark(m_number, m_start, 0, 1, 1, m_start_spill);
+        m_open = 0;
+      end
+    end else if (m_open && m_waiting) begin
+      longint since;
+      since = 2 * (longint'(core_cycle) + 1 - m_bos_cycle);
+      m_waiting = 0;
+      if (since < 64) begin
+        m_start = n + 2 - coarse_t'(since);
+        m_start_spill = 0;
+      end else begin
+        m_start = n + 2;
+        m_start_spill = since;
+      end
+    end else if (m_open) begin
       to_end = 32'(coarse_t'(m_start + coarse_t'(m_length) - n));
       if (to_end == 0 || (to_end == 1 && !boundary)) begin
-        expect_mark(m_number, m_start, m_length, 0, 0, m_start_spill);
+        expect_mark(m_number, m_start, m_length, 0, m_invalid, m_start_spill);
         m_start = m_start + coarse_t'(m_length);
         m_number++;
         m_start_spill += m_length;
-      end
-      if (boundary && n != m_start) begin
-        expect_mark(m_number, m_start, 32'(coarse_t'(n - m_start)), 1, 0, m_start_spill);
+      end else if (boundary) begin
+        expect_mark(m_number, m_start, 32'(coarse_t'(n - m_start)), 1, m_invalid, m_start_spill);
       end
     end
     if (eos_taken) m_open = 0;
@@ -284,6 +299,9 @@ module rbt_time_base_tb;
       m_length = copy_value.frame_length;
       m_number = 0;
       m_start_spill = 0;
+      m_waiting = blocked_before || blocked;
+      m_invalid = blocked_before || blocked;
+      m_bos_cycle = core_cycle;
     end
   endtask
 
@@ -309,6 +327,7 @@ module rbt_time_base_tb;
       spill_known = 0;
       valid_model = 0;
       m_open = 0;
+      m_waiting = 0;
       m_opened_last = 0;
       expected_marks.delete();
       if (frame_open !== 1'b0 || frame_mark.valid !== 1'b0) begin
@@ -316,7 +335,7 @@ module rbt_time_base_tb;
       end
     end else begin
       check_frames(bos_now, fast_reset_now);
-      model_frames(bos_now && !fast_reset_now, eos_now && !fast_reset_now, fast_in_reset);
+      model_frames(bos_now, eos_now, fast_reset_now, fast_in_reset);
       if (fast_reset_now) valid_model = 0;
       if (bos_now) begin
         spill_model = 0;
@@ -591,6 +610,9 @@ module rbt_time_base_tb;
     fast_reset();
     core_cycles(300);
     if (frame_open) fail("frame open after a fast reset");
+
+    // A begin-of-spill while the fast domain is blocked: frames carry time_invalid, and frame 0
+    // starts at the begin-of-spill after a short block, or when the count runs after a long one
     @(posedge clk_core);
     fast_in_reset <= 1'b1;
     core_cycles(3);
@@ -598,8 +620,7 @@ module rbt_time_base_tb;
     core_cycles(3);
     fast_in_reset <= 1'b0;
     core_cycles(300);
-    if (frame_open || time_valid) fail("begin-of-spill in a fast reset opened a frame");
-    // a begin-of-spill sampled at the edge that ends the block is not taken either
+    if (time_valid) fail("begin-of-spill in a fast reset made time valid");
     @(posedge clk_core);
     fast_in_reset <= 1'b1;
     core_cycles(3);
@@ -608,7 +629,28 @@ module rbt_time_base_tb;
     timing_valid  <= 1'b0;
     fast_in_reset <= 1'b0;
     core_cycles(300);
-    if (frame_open || time_valid) fail("begin-of-spill at the end of a fast reset opened a frame");
+    if (time_valid) fail("begin-of-spill at the end of a fast reset made time valid");
+    @(posedge clk_core);
+    fast_in_reset <= 1'b1;
+    core_cycles(2);
+    send(MSG_BOS);
+    core_cycles(40);
+    fast_in_reset <= 1'b0;
+    core_cycles(500);
+    send(MSG_EOS);
+    core_cycles(50);
+    // an end-of-spill in the block drops frame 0 before it starts
+    @(posedge clk_core);
+    fast_in_reset <= 1'b1;
+    send(MSG_BOS);
+    core_cycles(5);
+    send(MSG_EOS);
+    core_cycles(5);
+    fast_in_reset <= 1'b0;
+    core_cycles(300);
+    if (frame_open) fail("frame open after an end-of-spill in a fast reset");
+    fast_reset();
+    core_cycles(10);
     send(MSG_BOS);
     core_cycles(400);
     report("fast reset", first_mark);
