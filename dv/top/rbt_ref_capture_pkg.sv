@@ -32,6 +32,8 @@ package rbt_ref_capture_pkg;
     int     kind;
     int     fine;
     int     tot;
+    longint trail_key;
+    int     trail_pos;
   } ref_hit_t;
 
   // Counter increments, stamped in core cycles
@@ -267,7 +269,7 @@ package rbt_ref_capture_pkg;
           span = fall_tick - rise_tick;
           if (span <= rise_timeout) begin
             emit(rise_tick, rise_pos, KIND_PAIRED,
-                 int'(span) * 512 + (fall_pos * 16 + 8) - (rise_pos * 16 + 8));
+                 int'(span) * 512 + (fall_pos * 16 + 8) - (rise_pos * 16 + 8), fall_tick, fall_pos);
           end else begin
             emit(rise_tick, rise_pos, KIND_ORPHAN, 0);
             orphans.add(stamp);
@@ -335,10 +337,13 @@ package rbt_ref_capture_pkg;
       else tally.add(stamp);
     endfunction
 
-    function void emit(longint key, int pos, int kind, int tot);
+    function void emit(longint key, int pos, int kind, int tot, longint trail_key = -1,
+                       int trail_pos = 0);
       ref_hit_t hit;
       hit.key     = key;
       hit.pos     = pos;
+      hit.trail_key = trail_key < 0 ? key : trail_key;
+      hit.trail_pos = trail_key < 0 ? pos : trail_pos;
       hit.channel = channel;
       hit.kind    = kind;
       hit.fine    = pos * 16 + 8;

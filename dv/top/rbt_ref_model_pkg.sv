@@ -14,6 +14,7 @@ package rbt_ref_model_pkg;
   import rbt_reg_pkg::*;
   import rbt_ref_capture_pkg::*;
   import rbt_ref_regs_pkg::*;
+  import rbt_ref_calib_pkg::*;
 
   // Periods after which every snapshot of a period has arrived
   localparam int SETTLE_TICKS = MAX_TAP_DELAY + 2;
@@ -115,6 +116,7 @@ package rbt_ref_model_pkg;
     rbt_ref_regs           regs_recent;
     rbt_ref_regs           regs_prior;
     rbt_ref_channel        channels              [NUM_CHANNELS];
+    rbt_ref_calib          calib;
     ref_hit_t              store                 [  NUM_GROUPS] [$];
 
     rbt_ref_trigger        pending               [           $];
@@ -235,6 +237,7 @@ package rbt_ref_model_pkg;
       unpaired        = new();
       orphans         = new();
       foreach (channels[c]) channels[c] = new(c, glitches, dead_drops, unpaired, orphans);
+      calib = new();
       foreach (sticky_cause[b]) begin
         sticky_cause[b]   = -FOREVER;
         sticky_learned[b] = -FOREVER;
@@ -326,6 +329,7 @@ package rbt_ref_model_pkg;
         channels[c].reset_fast();
       end
       foreach (tag_known[i]) tag_known[i] = 1'b0;
+      calib.reset_fast(tick);
 
       // the core learns of the reset a few cycles later
       time_state       = TIME_EITHER;
@@ -397,6 +401,8 @@ package rbt_ref_model_pkg;
       group = channel / GROUP_CHANNELS;
       while (channels[channel].out.size() > 0) begin
         hit   = channels[channel].out.pop_front();
+        if (!calib.take(hit, tick)) channels[channel].add_soft(hit.key, hit.key + 1);
+        errors += calib.take_errors();
         place = store[group].size();
         while (place > 0 && hit_before(hit, store[group][place-1])) place--;
         store[group].insert(place, hit);
@@ -549,6 +555,7 @@ package rbt_ref_model_pkg;
       old    = regs.active;
       if (reset_values) regs.reset();
       else regs.copy();
+      calib.copy(reset_values, tick);
       copy_cycle = cycle;
       foreach (channels[c]) begin
         if (previous_cfg[c] != regs.chan_active[c]) begin
@@ -606,6 +613,7 @@ package rbt_ref_model_pkg;
       // begin-of-spill: new spill, configuration copy, checks restart
       if (msg.kind == MSG_BOS) begin
         old = regs.active;
+        calib.begin_spill(tick, regs.chan_active);
         apply_copy(1'b0);
         regs.spill_open     = 1'b1;
         status_change_cycle = cycle;
@@ -732,6 +740,17 @@ package rbt_ref_model_pkg;
         return;
       end
       kind = rbt_ref_regs::classify(addr, index);
+
+      // calibration registers and the table window
+      if (rbt_ref_calib::owns(addr)) begin
+        calib.apb(write, addr, wdata, strobe, rdata, slverr, tick);
+        errors += calib.take_errors();
+        if (write && !slverr && calib.shadow_written) begin
+          regs.shadow_pending = 1'b1;
+          status_change_cycle = cycle;
+        end
+        return;
+      end
 
       if (write) begin
         saved = new regs;
@@ -1206,6 +1225,7 @@ package rbt_ref_model_pkg;
       ref_hit_t expected[$];
       bit matched[$];
       int index_of[longint];
+      int pos_of[longint];
       int seen_count;
       int last_order;
       longint identity;
@@ -1272,6 +1292,8 @@ package rbt_ref_model_pkg;
         ) begin
           index_of[identity_of(store[g][i].key-trigger.start, store[g][i].pos, store[g][i].channel)]
               = expected.size();
+          pos_of[fine_identity(store[g][i].key - trigger.start, store[g][i].fine, store[g][i].channel)] =
+              store[g][i].pos;
           expected.push_back(store[g][i]);
           matched.push_back(1'b0);
         end
@@ -1288,6 +1310,8 @@ package rbt_ref_model_pkg;
 
         hit      = hit_word_t'(seen.words[i+2]);
         pos      = hit.fine >> 4;
+        if (pos_of.exists(fine_identity(hit.rel_coarse, hit.fine, hit.channel)))
+          pos = pos_of[fine_identity(hit.rel_coarse, hit.fine, hit.channel)];
         key      = trigger.start + hit.rel_coarse;
         identity = identity_of(hit.rel_coarse, pos, hit.channel);
         order    = (longint'(hit.channel / GROUP_CHANNELS) << 40) | identity;
@@ -1400,6 +1424,11 @@ package rbt_ref_model_pkg;
       return (relative << 12) | (longint'(pos) << 7) | channel;
     endfunction
 
+    // A calibrated hit is found by its fine value, which no longer shows its position
+    static function longint fine_identity(longint relative, int fine, int channel);
+      return (relative << 16) | (longint'(fine) << 7) | channel;
+    endfunction
+
     // ------------------------------------------------------------------
     // Results
 
@@ -1441,6 +1470,7 @@ package rbt_ref_model_pkg;
         );
       $display("checker: pulses glitch %0d, dead time %0d, unpaired %0d, orphan %0d",
                glitches.total, dead_drops.total, unpaired.total, orphans.total);
+      calib.report();
     endfunction
   endclass
 
