@@ -1,8 +1,721 @@
 // Calibration scenarios
 
+  localparam real CalibTargetInl = 0.1;
+  localparam int CalibCodes = TAPS;
+
+  // hit as collected for the calibration figures
+  typedef struct {
+    event_num_t number;
+    int         channel;
+    int         kind;
+    int         rel_coarse;
+    int         fine;
+    int         tot;
+  } calib_hit_t;
+
+  // pulse injected at a known time, in ticks of the macro's period count
+  typedef struct {
+    real rise;
+    real width;
+    int  f_index;
+  } calib_pulse_t;
+
+  bit          calib_collect;
+  event_num_t  calib_number;
+  calib_hit_t  calib_hits       [$];
+  calib_pulse_t calib_pulses    [longint];
+
+  // collect hit words with their fine time and ToT
+  always @(posedge clk_core_i) begin
+    hit_word_t hit;
+    if (calib_collect && rst_core_ni === 1'b1 && m_axis_tvalid_o === 1'b1 &&
+        m_axis_tready_i === 1'b1) begin
+      if (m_axis_tdata_o[63:60] == TAG_HEADER0) calib_number = m_axis_tdata_o[53:30];
+      if (m_axis_tdata_o[63:60] == TAG_HIT) begin
+        hit = m_axis_tdata_o;
+        calib_hits.push_back('{calib_number, hit.channel, hit.kind, hit.rel_coarse, hit.fine,
+                               hit.tot});
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------------------
+  // Helpers
+  //--------------------------------------------------------------------------------------
+
+  // write one per-channel mask register set, channel 32k + i in bit i of word k
+  task automatic calib_mask_write(apb_addr_t base, bit selected[NUM_CHANNELS]);
+    apb_data_t word;
+    for (int k = 0; k < NUM_CHANNELS / 32; k++) begin
+      word = '0;
+      for (int i = 0; i < 32; i++) word[i] = selected[32 * k + i];
+      if (word != 0) u_apb.write_ok(base + apb_addr_t'(4 * k), word);
+    end
+  endtask
+
+  task automatic calib_mask_read(apb_addr_t base, output bit value[NUM_CHANNELS]);
+    apb_data_t word;
+    for (int k = 0; k < NUM_CHANNELS / 32; k++) begin
+      u_apb.read_ok(base + apb_addr_t'(4 * k), word);
+      for (int i = 0; i < 32; i++) value[32 * k + i] = word[i];
+    end
+  endtask
+
+  // 32 words of one channel through the window, the address moving on by itself
+  task automatic calib_read_window(int channel, int bank, bit histogram, output longint words[CalibCodes]);
+    apb_data_t value;
+    calib_addr_reg_t address;
+    address = '0;
+    address.histogram = histogram;
+    address.bank = bank[0];
+    address.channel = channel_t'(channel);
+    u_apb.write_ok(ADDR_CALIB_ADDR, apb_data_t'(address));
+    for (int i = 0; i < CalibCodes; i++) begin
+      u_apb.read_ok(ADDR_CALIB_DATA, value);
+      words[i] = longint'(value);
+    end
+  endtask
+
+  // wait until every selected channel shows CALIB_DONE
+  task automatic calib_wait_done(bit selected[NUM_CHANNELS], real limit_us);
+    bit done[NUM_CHANNELS];
+    int missing;
+    realtime deadline;
+    deadline = $realtime + limit_us * 1.0e6;
+    forever begin
+      calib_mask_read(ADDR_CALIB_DONE, done);
+      missing = 0;
+      foreach (selected[c]) if (selected[c] && !done[c]) missing++;
+      $display("[%0.0f ns] %0d channels still calibrating", $realtime / 1000.0, missing);
+      if (missing == 0) return;
+      if ($realtime > deadline) begin
+        check(0, $sformatf("%0d channels not done after %0.0f us", missing, limit_us));
+        return;
+      end
+      wait_ns(25_000.0);
+    end
+  endtask
+
+  // true center of a bin of the tap-latch model, in bins
+  function automatic real calib_true_center(int channel, int bin);
+    real low;
+    low = (bin == 0) ? 0.0 : u_macro.tap_offset[channel][bin-1];
+    return 16.0 * (low + u_macro.tap_offset[channel][bin]);
+  endfunction
+
+  function automatic real calib_true_width(int channel, int bin);
+    real low;
+    low = (bin == 0) ? 0.0 : u_macro.tap_offset[channel][bin-1];
+    return 32.0 * (u_macro.tap_offset[channel][bin] - low);
+  endfunction
+
+  function automatic int calib_position(int channel, real phase);
+    for (int i = 0; i < CalibCodes; i++) if (phase <= u_macro.tap_offset[channel][i]) return i;
+    return CalibCodes - 1;
+  endfunction
+
+  function automatic real calib_median(real values[$]);
+    real sorted[$];
+    sorted = values;
+    sorted.sort();
+    if (sorted.size() == 0) return 0.0;
+    if (sorted.size() % 2 == 1) return sorted[sorted.size()/2];
+    return 0.5 * (sorted[sorted.size()/2-1] + sorted[sorted.size()/2]);
+  endfunction
+
+  // channels 16g + first and 16g + second of every group
+  function automatic void calib_pick(int first, int second, output bit selected[NUM_CHANNELS]);
+    foreach (selected[c]) selected[c] = (c % GROUP_CHANNELS == first) || (c % GROUP_CHANNELS == second);
+  endfunction
+
+  //--------------------------------------------------------------------------------------
+  // Scenarios
+  //--------------------------------------------------------------------------------------
+
+  // residual INL after 2^16 random-phase edges per channel on the injected bin errors
+  task automatic run_calib_target();
+    bit selected[NUM_CHANNELS];
+    bit skipped[NUM_CHANNELS];
+    longint counts[CalibCodes];
+    longint table_words[CalibCodes];
+    apb_data_t value;
+    apb_data_t bank_word;
+    real rate;
+    real inl[$];
+    real arithmetic[$];
+    real statistical[$];
+    real worst;
+    real worst_arithmetic;
+    real worst_statistical;
+    real exact;
+    real error;
+    int worst_channel;
+    int log2_hits;
+    int channels;
+    int misses;
+
+    if (!$value$plusargs("calib_rate=%f", rate)) rate = 16.0;
+    if (!$value$plusargs("calib_log2=%d", log2_hits)) log2_hits = 16;
+    calib_pick(0, 9, selected);
+    channels = 0;
+    foreach (selected[c]) channels += selected[c];
+    $display("calibration target: N = %0d on %0d channels (slices 0 and 9 of every group), paired pulses at %0.1f MHz, bin errors up to 32%%, jitter %0.2f bin",
+             log2_hits, channels, rate, u_macro.jitter_bins);
+
+    bring_up(400, 62);
+    foreach (selected[c]) if (selected[c]) set_channels(c, 1, 1, MODE_PAIRED, 2, 0);
+    u_apb.write_ok(ADDR_CALIB_HITS, apb_data_t'(log2_hits));
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    start_run();
+    clean_traffic();
+    u_macro.log_rises = 0;
+    foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, rate);
+    wait_ns(500.0);
+    calib_mask_write(ADDR_CALIB_START, selected);
+    calib_wait_done(selected, 2.0 * real'(longint'(1) << log2_hits) / (2.0 * rate) + 200.0);
+    foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, 0.0);
+    wait_ns(2000.0);
+
+    // skips would bias nothing, but the model could then not follow the counts
+    calib_mask_read(ADDR_CALIB_SKIPPED, skipped);
+    read_counter(CNT_CALIB_SKIPS, value);
+    check(value == 0, $sformatf("CALIB_SKIPS %0d at %0.1f MHz on two channels a group", value, rate));
+
+    // swap in at begin-of-spill; every group has both of its enabled channels done
+    begin_spill();
+    wait_ns(2000.0);
+    read_counter(CNT_CALIB_SWAPS, value);
+    check(value == NUM_GROUPS, $sformatf("CALIB_SWAPS %0d after the begin-of-spill", value));
+    u_apb.read_ok(ADDR_CALIB_BANK, bank_word);
+    check(bank_word[23:16] == 8'hFF && bank_word[15:8] == 8'h00,
+          $sformatf("CALIB_BANK 0x%08h: every group has valid active tables", bank_word));
+
+    // a few triggered events check the calibrated fine values against the model
+    foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, 2.0);
+    u_timing.source(1.0, 1);
+    wait_ns(20_000.0);
+    foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, 0.0);
+    drain(40.0);
+
+    // residual INL per channel, and the part due to rounding to 1/16 bin
+    worst = 0.0;
+    worst_arithmetic = 0.0;
+    worst_statistical = 0.0;
+    worst_channel = -1;
+    foreach (selected[c]) begin
+      real channel_inl;
+      real channel_arithmetic;
+      real channel_statistical;
+      longint below;
+      if (!selected[c]) continue;
+      calib_read_window(c, bank_word[c / GROUP_CHANNELS], 1'b0, table_words);
+      calib_read_window(c, 0, 1'b1, counts);
+      channel_inl = 0.0;
+      channel_arithmetic = 0.0;
+      channel_statistical = 0.0;
+      below = 0;
+      for (int i = 0; i < CalibCodes; i++) begin
+        exact = (real'(below) + 0.5 * real'(counts[i])) * 32.0 / real'(longint'(1) << log2_hits);
+        below += counts[i];
+        error = real'(table_words[i]) / 16.0 - calib_true_center(c, i);
+        if (error < 0.0) error = -error;
+        if (error > channel_inl) channel_inl = error;
+        error = real'(table_words[i]) / 16.0 - exact;
+        if (error < 0.0) error = -error;
+        if (error > channel_arithmetic) channel_arithmetic = error;
+        error = exact - calib_true_center(c, i);
+        if (error < 0.0) error = -error;
+        if (error > channel_statistical) channel_statistical = error;
+      end
+      check(below == (longint'(1) << log2_hits), $sformatf("channel %0d histogram holds %0d edges", c, below));
+      $display("  channel %3d: residual INL %0.4f bin (rounding %0.4f, counting %0.4f)%s", c,
+               channel_inl, channel_arithmetic, channel_statistical, skipped[c] ? ", skipped" : "");
+      inl.push_back(channel_inl);
+      arithmetic.push_back(channel_arithmetic);
+      statistical.push_back(channel_statistical);
+      if (channel_inl > worst) begin
+        worst = channel_inl;
+        worst_channel = c;
+      end
+      if (channel_arithmetic > worst_arithmetic) worst_arithmetic = channel_arithmetic;
+      if (channel_statistical > worst_statistical) worst_statistical = channel_statistical;
+    end
+    misses = 0;
+    foreach (inl[i]) misses += inl[i] >= CalibTargetInl;
+    $display("TARGET calib_inl channels=%0d hits_log2=%0d rate_mhz=%0.1f worst_bin=%0.4f worst_channel=%0d median_bin=%0.4f over_target=%0d",
+             inl.size(), log2_hits, rate, worst, worst_channel, calib_median(inl), misses);
+    $display("TARGET calib_inl_rounding worst_bin=%0.4f median_bin=%0.4f limit_bin=%0.4f",
+             worst_arithmetic, calib_median(arithmetic), 1.0 / 32.0);
+    $display("TARGET calib_inl_counting worst_bin=%0.4f median_bin=%0.4f", worst_statistical,
+             calib_median(statistical));
+    check(worst_arithmetic <= 1.0 / 32.0 + 1.0e-9, "rounding to 1/16 bin costs at most 1/32 bin");
+    check(worst < CalibTargetInl, $sformatf("residual INL under %0.2f bin on every channel (worst %0.4f on channel %0d, %0d of %0d over)",
+                                            CalibTargetInl, worst, worst_channel, misses, inl.size()));
+  endtask
+
+  // code-density DNL and INL from the histograms, and the quantization resolution
+  task automatic run_calib_code_density();
+    bit selected[NUM_CHANNELS];
+    longint counts[CalibCodes];
+    longint table_words[CalibCodes];
+    int centers[NUM_CHANNELS][CalibCodes];
+    apb_data_t bank_word;
+    real mean_count;
+    real dnl;
+    real inl;
+    real true_inl;
+    real sigma;
+    real worst_dnl;
+    real worst_inl;
+    real best_dnl;
+    real best_inl;
+    real channel_dnl;
+    real channel_inl;
+    int outliers;
+    int log2_hits;
+    real rate;
+
+    if (!$value$plusargs("calib_log2=%d", log2_hits)) log2_hits = 14;
+    if (!$value$plusargs("calib_rate=%f", rate)) rate = 16.0;
+    calib_pick(3, 3, selected);
+    $display("code density: N = %0d on slice 3 of every group, paired pulses at %0.1f MHz", log2_hits, rate);
+    bring_up(2000, 1990);
+    foreach (selected[c]) if (selected[c]) set_channels(c, 1, 1, MODE_PAIRED, 2, 0);
+    u_apb.write_ok(ADDR_CALIB_HITS, apb_data_t'(log2_hits));
+    start_run();
+    clean_traffic();
+    u_macro.log_rises = 0;
+    foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, rate);
+    wait_ns(500.0);
+    calib_mask_write(ADDR_CALIB_START, selected);
+    calib_wait_done(selected, 2.0 * real'(longint'(1) << log2_hits) / (2.0 * rate) + 200.0);
+    foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, 0.0);
+    wait_ns(2000.0);
+
+    // DNL and INL as the reference document defines them, against the model's true bins
+    mean_count = real'(longint'(1) << log2_hits) / real'(CalibCodes);
+    worst_dnl = 0.0;
+    worst_inl = 0.0;
+    best_dnl = 1.0e9;
+    best_inl = 1.0e9;
+    outliers = 0;
+    foreach (selected[c]) begin
+      if (!selected[c]) continue;
+      calib_read_window(c, 0, 1'b1, counts);
+      inl = 0.0;
+      channel_dnl = 0.0;
+      channel_inl = 0.0;
+      for (int i = 0; i < CalibCodes; i++) begin
+        dnl = real'(counts[i]) / mean_count - 1.0;
+        inl += dnl;
+        true_inl = 32.0 * u_macro.tap_offset[c][i] - real'(i + 1);
+
+        // binomial spread of one bin and of the cumulative count
+        sigma = $sqrt(mean_count * calib_true_width(c, i) * (1.0 - calib_true_width(c, i) / 32.0)) / mean_count;
+        if ((dnl - (calib_true_width(c, i) - 1.0)) > 5.0 * sigma + 0.01 ||
+            (calib_true_width(c, i) - 1.0) - dnl > 5.0 * sigma + 0.01) outliers++;
+        sigma = $sqrt(32.0 * mean_count * u_macro.tap_offset[c][i] * (1.0 - u_macro.tap_offset[c][i])) / mean_count;
+        if (inl - true_inl > 5.0 * sigma + 0.01 || true_inl - inl > 5.0 * sigma + 0.01) outliers++;
+        if ((dnl < 0 ? -dnl : dnl) > channel_dnl) channel_dnl = dnl < 0 ? -dnl : dnl;
+        if ((inl < 0 ? -inl : inl) > channel_inl) channel_inl = inl < 0 ? -inl : inl;
+      end
+      $display("  channel %3d: max |DNL| %0.3f LSB, max |INL| %0.3f LSB", c, channel_dnl, channel_inl);
+      if (channel_dnl > worst_dnl) worst_dnl = channel_dnl;
+      if (channel_inl > worst_inl) worst_inl = channel_inl;
+      if (channel_dnl < best_dnl) best_dnl = channel_dnl;
+      if (channel_inl < best_inl) best_inl = channel_inl;
+    end
+    $display("TARGET calib_code_density hits_log2=%0d max_dnl_lsb=%0.3f..%0.3f max_inl_lsb=%0.3f..%0.3f",
+             log2_hits, best_dnl, worst_dnl, best_inl, worst_inl);
+    check(outliers == 0, $sformatf("measured DNL and INL within 5 sigma of the injected bins (%0d bins outside)", outliers));
+
+    // swap in with CALIB_ENABLE, then read the tables in force
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    begin_spill();
+    wait_ns(2000.0);
+    u_apb.read_ok(ADDR_CALIB_BANK, bank_word);
+    foreach (selected[c]) begin
+      if (!selected[c]) continue;
+      calib_read_window(c, bank_word[c / GROUP_CHANNELS], 1'b0, table_words);
+      for (int i = 0; i < CalibCodes; i++) centers[c][i] = int'(table_words[i]);
+    end
+
+    // quantization resolution on the injected bins, calibrated, then uncalibrated
+    calib_resolution("calibrated, 32% bin errors", selected, centers, 1'b1, 1'b0);
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd0);
+    begin_spill();
+    calib_resolution("uncalibrated, 32% bin errors", selected, centers, 1'b0, 1'b0);
+
+    // and on ideal bins without jitter, where the reference document's formulas hold
+    u_macro.draw_bins(0.0);
+    u_macro.jitter_bins = 0.0;
+    calib_resolution("uncalibrated, ideal bins", selected, centers, 1'b0, 1'b1);
+    drain(40.0);
+  endtask
+
+  // Fixed-width pulses at random phase, ten fractional parts f of the width in bins. Each
+  // channel's RMS is compared with the exact figure that the model's bins and the tables in
+  // force give, and on ideal bins also with the reference document's formulas.
+  task automatic calib_resolution(string label, bit selected[NUM_CHANNELS],
+                                  int centers[NUM_CHANNELS][CalibCodes], bit calibrated,
+                                  bit ideal_bins);
+    localparam int Fractions = 10;
+    localparam int WholeBins = 100;
+    localparam int Grid = 2048;
+    int per_fraction;
+    real sum[NUM_CHANNELS][Fractions];
+    real sum_squares[NUM_CHANNELS][Fractions];
+    real samples[NUM_CHANNELS][Fractions];
+    real single_sum[NUM_CHANNELS];
+    real single_squares[NUM_CHANNELS];
+    real single_samples[NUM_CHANNELS];
+    real rms_f[Fractions];
+    real expect_f[Fractions];
+    real single_rms;
+    real single_expect;
+    real width_ticks;
+    real rms;
+    real ideal;
+    real mean_rms;
+    real mean_expect;
+    real rise;
+    real value;
+    real code_rise;
+    real code_fall;
+    int channels;
+    int f_index;
+    int trigger;
+    int bad;
+    int unmatched;
+    longint start;
+    longint key;
+    longint slot;
+    bit stop_triggers;
+
+    if (!$value$plusargs("calib_pulses=%d", per_fraction)) per_fraction = 200;
+    channels = 0;
+    foreach (selected[c]) begin
+      channels += selected[c];
+      single_sum[c] = 0.0;
+      single_squares[c] = 0.0;
+      single_samples[c] = 0.0;
+      for (int f = 0; f < Fractions; f++) begin
+        sum[c][f] = 0.0;
+        sum_squares[c][f] = 0.0;
+        samples[c][f] = 0.0;
+      end
+    end
+    calib_pulses.delete();
+    calib_hits.delete();
+    calib_collect = 1'b1;
+    $display("[%0.0f ns] resolution, %s: %0d pulses for each of %0d fractions on %0d channels",
+             $realtime / 1000.0, label, per_fraction, Fractions, channels);
+
+    // windows of 1,990 ticks tile time at one trigger every 995 core cycles
+    stop_triggers = 1'b0;
+    fork
+      begin
+        while (!stop_triggers) begin
+          u_timing.trigger();
+          wait_core(995);
+        end
+      end
+    join_none
+    wait_ns(500.0);
+    for (int k = 0; k < per_fraction; k++) begin
+      for (int f = 0; f < Fractions; f++) begin
+        width_ticks = (real'(WholeBins) + (real'(f) + 0.5) / real'(Fractions)) / 32.0;
+        foreach (selected[c]) begin
+          if (!selected[c]) continue;
+          rise = real'(u_macro.period) + 2.0 + 6.0 * uniform_real();
+          if (u_macro.inject(c, rise - real'(u_macro.period), width_ticks * FastPeriod / 1000.0))
+            calib_pulses[longint'(c) * 64'h1_0000_0000 + longint'($floor(rise))] = '{rise, width_ticks, f};
+        end
+        wait_ns(TickNs * 12.0);
+      end
+    end
+    wait_ns(8000.0);
+    stop_triggers = 1'b1;
+    wait_ns(12_000.0);
+
+    // match each collected hit to its pulse by channel and key tick
+    unmatched = 0;
+    foreach (calib_hits[h]) begin
+      calib_pulse_t pulse;
+      int c;
+      trigger = find_trigger(calib_hits[h].number);
+      if (trigger < 0 || calib_hits[h].kind != KIND_PAIRED) continue;
+      c = calib_hits[h].channel;
+      start = period_at(u_timing.sent[trigger].sampled) - longint'(cfg_latency);
+      key = start + calib_hits[h].rel_coarse;
+      slot = longint'(c) * 64'h1_0000_0000 + key;
+      if (calib_pulses.exists(slot)) pulse = calib_pulses[slot];
+      else if (calib_pulses.exists(slot - 1)) pulse = calib_pulses[slot - 1];
+      else begin
+        unmatched++;
+        continue;
+      end
+      f_index = pulse.f_index;
+      value = real'(calib_hits[h].tot) / 16.0;
+      sum[c][f_index] += value;
+      sum_squares[c][f_index] += value * value;
+      samples[c][f_index] += 1.0;
+      value = (real'(key) + real'(calib_hits[h].fine) / 512.0 - pulse.rise) * 32.0;
+      single_sum[c] += value;
+      single_squares[c] += value * value;
+      single_samples[c] += 1.0;
+    end
+    calib_collect = 1'b0;
+    check(unmatched == 0, $sformatf("every hit matched to its injected pulse (%0d unmatched)", unmatched));
+
+    // measured and exact spreads per channel, averaged over the channels
+    for (int f = 0; f < Fractions; f++) begin
+      rms_f[f] = 0.0;
+      expect_f[f] = 0.0;
+    end
+    single_rms = 0.0;
+    single_expect = 0.0;
+    foreach (selected[c]) begin
+      real e1;
+      real e2;
+      if (!selected[c]) continue;
+      for (int f = 0; f < Fractions; f++) begin
+        real m1;
+        real m2;
+        if (samples[c][f] > 1.0)
+          rms_f[f] += $sqrt(sum_squares[c][f] / samples[c][f] - (sum[c][f] / samples[c][f]) ** 2) /
+              real'(channels);
+        width_ticks = (real'(WholeBins) + (real'(f) + 0.5) / real'(Fractions)) / 32.0;
+        m1 = 0.0;
+        m2 = 0.0;
+        e1 = 0.0;
+        e2 = 0.0;
+        for (int g = 0; g < Grid; g++) begin
+          real phase;
+          real fall;
+          int p_rise;
+          int p_fall;
+          phase = (real'(g) + 0.5) / real'(Grid);
+          fall = phase + width_ticks;
+          p_rise = calib_position(c, phase);
+          p_fall = calib_position(c, fall - $floor(fall));
+          code_rise = calibrated ? real'(centers[c][p_rise]) / 16.0 : real'(p_rise) + 0.5;
+          code_fall = 32.0 * $floor(fall) +
+              (calibrated ? real'(centers[c][p_fall]) / 16.0 : real'(p_fall) + 0.5);
+          value = code_fall - code_rise;
+          m1 += value / real'(Grid);
+          m2 += value * value / real'(Grid);
+          value = code_rise - 32.0 * phase;
+          e1 += value / real'(Grid);
+          e2 += value * value / real'(Grid);
+        end
+        expect_f[f] += $sqrt(m2 - m1 * m1) / real'(channels);
+      end
+      single_expect += $sqrt(e2 - e1 * e1) / real'(channels);
+      if (single_samples[c] > 1.0)
+        single_rms += $sqrt(single_squares[c] / single_samples[c] -
+                            (single_sum[c] / single_samples[c]) ** 2) / real'(channels);
+    end
+
+    // figures: ToT spread per fraction, its mean over f, and one hit's error
+    mean_rms = 0.0;
+    mean_expect = 0.0;
+    bad = 0;
+    for (int f = 0; f < Fractions; f++) begin
+      real fraction;
+      fraction = (real'(f) + 0.5) / real'(Fractions);
+      ideal = $sqrt(fraction * (1.0 - fraction));
+      mean_rms += rms_f[f] / real'(Fractions);
+      mean_expect += expect_f[f] / real'(Fractions);
+      $display("  f %0.2f: ToT RMS %0.3f LSB, exact for these bins %0.3f, LSB*sqrt(f(1-f)) %0.3f",
+               fraction, rms_f[f], expect_f[f], ideal);
+      if (rms_f[f] > 1.10 * expect_f[f] + 0.01 || rms_f[f] < 0.90 * expect_f[f] - 0.01) bad++;
+      if (ideal_bins && (rms_f[f] > 1.10 * ideal + 0.01 || rms_f[f] < 0.90 * ideal - 0.01)) bad++;
+    end
+    $display("TARGET calib_resolution case=\"%s\" tot_rms_mean_lsb=%0.3f exact_lsb=%0.3f pi_over_8_lsb=%0.3f single_rms_lsb=%0.3f single_exact_lsb=%0.3f ideal_single_lsb=%0.3f",
+             label, mean_rms, mean_expect, 3.14159265 / 8.0, single_rms, single_expect,
+             1.0 / $sqrt(12.0));
+    check(bad == 0, $sformatf("%s: ToT RMS within 10%% of the exact figure for every f%s", label,
+                              ideal_bins ? " and of LSB*sqrt(f(1-f))" : ""));
+    check(single_rms < 1.10 * single_expect + 0.01 && single_rms > 0.90 * single_expect - 0.01,
+          $sformatf("%s: single-hit RMS %0.3f LSB within 10%% of the exact %0.3f", label,
+                    single_rms, single_expect));
+    if (ideal_bins) begin
+      check(mean_rms < 1.05 * 3.14159265 / 8.0 && mean_rms > 0.95 * 3.14159265 / 8.0,
+            $sformatf("mean ToT RMS over f %0.3f LSB within 5%% of pi/8", mean_rms));
+      check(single_rms < 1.05 / $sqrt(12.0) && single_rms > 0.95 / $sqrt(12.0),
+            $sformatf("single-hit RMS %0.3f LSB within 5%% of LSB/sqrt(12)", single_rms));
+    end
+  endtask
+
+  // quantization resolution without calibration, on the injected and on ideal bins
+  task automatic run_calib_resolution();
+    bit selected[NUM_CHANNELS];
+    int centers[NUM_CHANNELS][CalibCodes];
+    calib_pick(3, 3, selected);
+    foreach (centers[c, i]) centers[c][i] = i * 16 + 8;
+    bring_up(2000, 1990);
+    foreach (selected[c]) if (selected[c]) set_channels(c, 1, 1, MODE_PAIRED, 2, 0);
+    start_run();
+    clean_traffic();
+    u_macro.log_rises = 0;
+    calib_resolution("uncalibrated, 32% bin errors", selected, centers, 1'b0, 1'b0);
+    u_macro.draw_bins(0.0);
+    u_macro.jitter_bins = 0.0;
+    calib_resolution("uncalibrated, ideal bins", selected, centers, 1'b0, 1'b1);
+    drain(40.0);
+  endtask
+
+  function automatic real uniform_real();
+    return real'($urandom) / 4294967296.0;
+  endfunction
+
+  // calibration running during triggered data taking at rated load, swapped in mid-run
+  task automatic run_calib_rated();
+    bit selected[NUM_CHANNELS];
+    bit skipped[NUM_CHANNELS];
+    longint lost;
+    longint duplicated;
+    int counted;
+    int trigger;
+    int old_total;
+    int old_uncalibrated;
+    int new_total;
+    int new_calibrated;
+    longint start;
+    longint key;
+    longint bos_period;
+    apb_data_t value;
+    foreach (selected[c]) selected[c] = 1'b1;
+    bring_up(7963, 62);
+    set_channels(0, NUM_CHANNELS, 1, MODE_PAIRED, 2, 0);
+    u_apb.write_ok(ADDR_CALIB_HITS, 32'd12);
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    start_run();
+    clean_traffic();
+    u_macro.set_rate(0, NUM_CHANNELS, 2.0);
+    u_sink.keep_hits = 1;
+    calib_collect = 1'b1;
+    wait_ns(13_000.0);
+    u_timing.source(1.0, 1);
+    $display("[%0.0f ns] histograms of N = 12 on all 128 channels at rated load", $realtime / 1000.0);
+    calib_mask_write(ADDR_CALIB_START, selected);
+    calib_wait_done(selected, 1500.0);
+    calib_mask_read(ADDR_CALIB_SKIPPED, skipped);
+    read_counter(CNT_CALIB_SKIPS, value);
+    check(value == 0, $sformatf("no edge skipped at 2 MHz per channel (CALIB_SKIPS %0d)", value));
+
+    // swap in at a begin-of-spill in mid-run
+    u_timing.begin_spill();
+    while (u_timing.pending() > 0) wait_core(1);
+    wait_core(2);
+    bos_period = period_at(u_timing.bos_sampled);
+    $display("[%0.0f ns] begin-of-spill, swap at period %0d", $realtime / 1000.0, bos_period);
+    wait_ns(60_000.0);
+    u_timing.source(0.0, 0);
+    wait_ns(2000.0);
+    u_macro.set_rate(0, NUM_CHANNELS, 0.0);
+    drain(40.0);
+    read_counter(CNT_CALIB_SWAPS, value);
+    check(value == NUM_GROUPS, $sformatf("CALIB_SWAPS %0d", value));
+
+    count_hits(0, u_sink.events.size(), 7963, lost, duplicated, counted);
+    $display("TARGET calib_rated events=%0d lost_hits=%0d duplicated_hits=%0d", counted, lost, duplicated);
+    check(counted > 500 && lost == 0 && duplicated == 0, "no hit lost or duplicated while calibrating at rated load");
+
+    // hits keyed before T keep the uncalibrated values, those at or after T are calibrated
+    old_total = 0;
+    old_uncalibrated = 0;
+    new_total = 0;
+    new_calibrated = 0;
+    foreach (calib_hits[h]) begin
+      trigger = find_trigger(calib_hits[h].number);
+      if (trigger < 0) continue;
+      start = period_at(u_timing.sent[trigger].sampled) - 7963;
+      key = start + calib_hits[h].rel_coarse;
+      if (key < bos_period) begin
+        old_total++;
+        old_uncalibrated += calib_hits[h].fine % 16 == 8;
+      end else begin
+        new_total++;
+        new_calibrated += calib_hits[h].fine % 16 != 8;
+      end
+    end
+    calib_collect = 1'b0;
+    $display("  %0d hits keyed before T (%0d uncalibrated), %0d at or after T (%0d off the uncalibrated grid)",
+             old_total, old_uncalibrated, new_total, new_calibrated);
+    check(old_total > 1000 && old_uncalibrated == old_total, "hits keyed before T keep the uncalibrated values");
+    check(new_total > 1000 && new_calibrated > new_total / 2, "hits keyed at or after T use the new tables");
+  endtask
+
+  // window, registers and refusals at the top level
+  task automatic run_calib_window();
+    bit error;
+    apb_data_t value;
+    calib_addr_reg_t address;
+    reset_all();
+    u_apb.write(ADDR_CALIB_HITS, 32'd11, 4'b1111, error);
+    check(error, "CALIB_HITS of 11 refused");
+    u_apb.write(ADDR_CALIB_HITS, 32'd21, 4'b1111, error);
+    check(error, "CALIB_HITS of 21 refused");
+    u_apb.write_ok(ADDR_CALIB_HITS, 32'd20);
+    u_apb.read_ok(ADDR_CALIB_HITS, value);
+    check(value == 20, $sformatf("CALIB_HITS reads %0d", value));
+    u_apb.write(ADDR_CALIB_RUNNING, 32'd1, 4'b1111, error);
+    check(error, "write of CALIB_RUNNING refused");
+    u_apb.read_ok(ADDR_CALIB_START, value);
+    check(value == 0, "CALIB_START reads 0");
+
+    // load channel 17 of bank 1 and read it back across the channel boundary
+    address = '0;
+    address.bank = 1'b1;
+    address.channel = 7'd17;
+    u_apb.write_ok(ADDR_CALIB_ADDR, apb_data_t'(address));
+    for (int i = 0; i < CalibCodes; i++) u_apb.write_ok(ADDR_CALIB_DATA, apb_data_t'(i * 16 + 3));
+    u_apb.read_ok(ADDR_CALIB_ADDR, value);
+    check(value == apb_data_t'({1'b0, 1'b1, 7'd18, 5'd0}), $sformatf("CALIB_ADDR moved on to channel 18 (0x%08h)", value));
+    address.channel = 7'd17;
+    address.bin = 5'd30;
+    u_apb.write_ok(ADDR_CALIB_ADDR, apb_data_t'(address));
+    repeat (3) u_apb.read_ok(ADDR_CALIB_DATA, value);
+    u_apb.read_ok(ADDR_CALIB_DONE, value);
+    check(value[17], "loading entry 31 sets CALIB_DONE");
+
+    // refusals leave the address
+    address.bank = 1'b0;
+    address.bin = 5'd4;
+    u_apb.write_ok(ADDR_CALIB_ADDR, apb_data_t'(address));
+    u_apb.write(ADDR_CALIB_DATA, 32'd9, 4'b1111, error);
+    check(error, "load of the active bank refused");
+    address.histogram = 1'b1;
+    u_apb.write_ok(ADDR_CALIB_ADDR, apb_data_t'(address));
+    u_apb.write(ADDR_CALIB_DATA, 32'd9, 4'b1111, error);
+    check(error, "write of a histogram bin refused");
+    u_apb.read_ok(ADDR_CALIB_ADDR, value);
+    check(value == apb_data_t'(address), "refused writes leave CALIB_ADDR");
+
+    // the loaded table swaps in at begin-of-spill with channel 17 enabled
+    set_channels(17, 1, 1, MODE_LEADING, 2, 0);
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    start_run();
+    wait_ns(4000.0);
+    u_apb.read_ok(ADDR_CALIB_BANK, value);
+    check(value[1] && value[17] && !value[0], $sformatf("CALIB_BANK 0x%08h: group 1 swapped", value));
+    u_macro.set_rate(17, 1, 5.0);
+    u_timing.source(1.0, 1);
+    wait_ns(20_000.0);
+    u_macro.set_rate(17, 1, 0.0);
+    drain(40.0);
+  endtask
+
   task automatic dispatch_calib(input string name, output bit found);
     found = 1'b1;
     case (name)
+      "calib_target": run_calib_target();
+      "calib_code_density": run_calib_code_density();
+      "calib_rated": run_calib_rated();
+      "calib_window": run_calib_window();
+      "calib_resolution": run_calib_resolution();
       default: found = 1'b0;
     endcase
   endtask
