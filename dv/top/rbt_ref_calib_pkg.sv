@@ -384,11 +384,12 @@ package rbt_ref_calib_pkg;
       mask = '1;
       word = (addr >> 2) & 3;
 
+      // a refused write changes nothing
       if (write) begin
         if (addr == ADDR_CALIB_ENABLE) begin
           merged = merge(apb_data_t'(enable_shadow), wdata, strobe);
           either = merged[31:1] != 0;
-          if (!(either && slverr)) begin
+          if (!slverr) begin
             enable_shadow = merged[0];
             shadow_written = 1'b1;
           end
@@ -397,16 +398,16 @@ package rbt_ref_calib_pkg;
           either = merged[31:CALIB_LOG2_W] != 0;
           merged &= (1 << CALIB_LOG2_W) - 1;
           expect_error = merged < CALIB_LOG2_MIN || merged > CALIB_LOG2_MAX;
-          if (!expect_error && !(either && slverr)) hits_shadow = merged;
+          if (!slverr && !expect_error) hits_shadow = merged;
         end else if (addr >= ADDR_CALIB_START && addr < ADDR_CALIB_ABORT) begin
           merged = merge('0, wdata, strobe);
-          for (int i = 0; i < 32; i++) if (merged[i]) start(32 * word + i, now);
+          if (!slverr) for (int i = 0; i < 32; i++) if (merged[i]) start(32 * word + i, now);
         end else if (addr >= ADDR_CALIB_ABORT && addr < ADDR_CALIB_RUNNING) begin
           merged = merge('0, wdata, strobe);
-          for (int i = 0; i < 32; i++) if (merged[i]) stop(32 * word + i, now);
+          if (!slverr) for (int i = 0; i < 32; i++) if (merged[i]) stop(32 * word + i, now);
         end else if (addr == ADDR_CALIB_ADDR) begin
           merged = merge(apb_data_t'(window_address), wdata, strobe);
-          window_address = merged[13:0];
+          if (!slverr) window_address = merged[13:0];
         end else if (addr == ADDR_CALIB_DATA) begin
           load(wdata, strobe, slverr, now, expect_error, either);
         end else begin

@@ -906,13 +906,25 @@ module tb_rbt_calib;
     wait_cycles(2);
   endtask
 
-  // table and histogram RAMs told apart by width: a count needs 21 data bits
+  // table and histogram RAMs told apart by instance name, else by width: a count needs 21
+  // data bits and a table entry 9
   function automatic int find_ram(bit histogram);
+    string word;
+    word = histogram ? "hist" : "tab";
+    foreach (ram_paths[i]) if (path_has(ram_paths[i], word)) return i;
     foreach (ram_paths[i]) begin
       if (histogram && ram_widths[i] >= CALIB_COUNT_W + 6) return i;
-      if (!histogram && ram_widths[i] < CALIB_COUNT_W + 6) return i;
+      if (!histogram && ram_widths[i] < CALIB_COUNT_W + 6 && ram_widths[i] > FINE_W) return i;
     end
     return -1;
+  endfunction
+
+  function automatic bit path_has(string path, string word);
+    string lower;
+    lower = path.tolower();
+    for (int i = 0; i + word.len() <= lower.len(); i++)
+      if (lower.substr(i, i + word.len() - 1) == word) return 1'b1;
+    return 1'b0;
   endfunction
 
   //--------------------------------------------------------------------------------------
@@ -1245,7 +1257,9 @@ module tb_rbt_calib;
     foreach (ram_paths[i]) $display("  RAM %0d: %s, %0d x %0d", i, ram_paths[i], ram_depths[i], ram_widths[i]);
     table_ram = find_ram(0);
     histogram_ram = find_ram(1);
-    check(table_ram >= 0 && histogram_ram >= 0, "table and histogram RAMs found");
+    check(table_ram >= 0 && histogram_ram >= 0 && table_ram != histogram_ram, "table and histogram RAMs found");
+    if (table_ram >= 0) $display("  table RAM: %s", ram_paths[table_ram]);
+    if (histogram_ram >= 0) $display("  histogram RAM: %s", ram_paths[histogram_ram]);
     if (table_ram < 0 || histogram_ram < 0) return;
 
     // calibrate and swap in, then corrupt the tables
