@@ -94,6 +94,7 @@ module tb_rbt_calib;
     bit       loss;
     raw_hit_t hit;
     longint   key_tick;
+    int       span;
   } beat_t;
 
   // one expected output beat
@@ -101,6 +102,7 @@ module tb_rbt_calib;
     bit       loss;
     raw_hit_t raw;
     longint   key_tick;
+    int       span;
     int       fine;
     int       tot;
     int       fine_other;
@@ -428,6 +430,7 @@ module tb_rbt_calib;
     e.loss = beat.loss;
     e.raw = beat.hit;
     e.key_tick = beat.key_tick;
+    e.span = beat.span;
     e.taken_cycle = cycle;
     e.either = 1'b0;
     s = beat.hit.slice;
@@ -558,7 +561,8 @@ module tb_rbt_calib;
       // event outputs
       if (done_pulse === 1'b1) done_pulses++;
       if (swap_pulse === 1'b1) swaps_seen++;
-      skips_seen += skip_count;
+      // one bit for each edge of the beat, so a paired hit can lose two
+      skips_seen += $countones(skip_count);
       if (ecc_corrected === 1'b1) corrected_seen++;
       if (ecc_uncorrectable === 1'b1) uncorrectable_seen++;
       if (tmr_error === 1'b1) tmr_seen++;
@@ -616,9 +620,9 @@ module tb_rbt_calib;
     end
     if (e.loss) begin
       marks_out++;
-      if (stream.loss_span != coarse_t'({e.raw.tot_coarse, e.raw.tot_pos}))
+      if (stream.loss_span != coarse_t'(e.span))
         fail($sformatf("loss mark slice %0d key %0d: span %0d, expected %0d", e.raw.slice,
-                       e.raw.key.coarse, stream.loss_span, {e.raw.tot_coarse, e.raw.tot_pos}));
+                       e.raw.key.coarse, stream.loss_span, e.span));
       return;
     end
     hits_out++;
@@ -644,6 +648,7 @@ module tb_rbt_calib;
     if (key < last_key) key = last_key;
     last_key = key;
     beat.loss = 1'b0;
+    beat.span = 0;
     beat.key_tick = key;
     beat.hit = '0;
     beat.hit.key.coarse = coarse_t'(key);
@@ -669,8 +674,11 @@ module tb_rbt_calib;
     beat.hit.key.coarse = coarse_t'(key);
     beat.hit.key.pos = pos_t'($urandom_range(CODES - 1));
     beat.hit.slice = slice_t'(s);
-    beat.hit.tot_coarse = span >> POS_W;
-    beat.hit.tot_pos = pos_t'(span);
+
+    // The derandomizer puts the end of the span, key plus span in 15 bits, in the tot fields.
+    // The span reaches the stream as the difference, the same as through the fine-time stage.
+    {beat.hit.tot_coarse, beat.hit.tot_pos} = 15'(key + span);
+    beat.span = span;
     stim.push_back(beat);
   endfunction
 
@@ -709,6 +717,9 @@ module tb_rbt_calib;
     int edges;
     for (int h = 0; h < hits; h++) begin
       do s = $urandom_range(CHANNELS - 1); while (!slices[s]);
+
+      // paced traffic waits for the queue, or a backlog would leave as a burst
+      if (spacing > 0) while (stim.size() > 0) @(posedge clk);
       edges = push_random(s, kind);
       if (spacing > 0) wait_cycles(spacing * edges);
       else if (stim.size() > 64) wait_cycles(1);
@@ -907,11 +918,14 @@ module tb_rbt_calib;
   endtask
 
   // table and histogram RAMs told apart by instance name, else by width: a count needs 21
-  // data bits and a table entry 9
-  function automatic int find_ram(bit histogram);
+  // data bits and a table entry 9. With one RAM per bank, the bank's index is in the name.
+  function automatic int find_ram(bit histogram, int bank = -1);
     string word;
     word = histogram ? "hist" : "tab";
-    foreach (ram_paths[i]) if (path_has(ram_paths[i], word)) return i;
+    foreach (ram_paths[i]) begin
+      if (!path_has(ram_paths[i], word)) continue;
+      if (bank < 0 || histogram || path_has(ram_paths[i], $sformatf("[%0d]", bank))) return i;
+    end
     foreach (ram_paths[i]) begin
       if (histogram && ram_widths[i] >= CALIB_COUNT_W + 6) return i;
       if (!histogram && ram_widths[i] < CALIB_COUNT_W + 6 && ram_widths[i] > FINE_W) return i;
@@ -1255,12 +1269,7 @@ module tb_rbt_calib;
     chan_enable = 16'h00FF;
     copy_enable(1'b1);
     foreach (ram_paths[i]) $display("  RAM %0d: %s, %0d x %0d", i, ram_paths[i], ram_depths[i], ram_widths[i]);
-    table_ram = find_ram(0);
     histogram_ram = find_ram(1);
-    check(table_ram >= 0 && histogram_ram >= 0 && table_ram != histogram_ram, "table and histogram RAMs found");
-    if (table_ram >= 0) $display("  table RAM: %s", ram_paths[table_ram]);
-    if (histogram_ram >= 0) $display("  histogram RAM: %s", ram_paths[histogram_ram]);
-    if (table_ram < 0 || histogram_ram < 0) return;
 
     // calibrate and swap in, then corrupt the tables
     start(16'h00FF, 12);
@@ -1271,6 +1280,14 @@ module tb_rbt_calib;
     begin_spill();
     traffic(16'h00FF, 100, 2, KIND_PAIRED);
     drain();
+
+    // corrupt the bank now in use
+    table_ram = find_ram(0, active_bank);
+    check(table_ram >= 0 && histogram_ram >= 0 && table_ram != histogram_ram,
+          "active table and histogram RAMs found");
+    if (table_ram < 0 || histogram_ram < 0) return;
+    $display("  active table RAM: %s", ram_paths[table_ram]);
+    $display("  histogram RAM: %s", ram_paths[histogram_ram]);
 
     // a word keeps a single error until a lookup writes it back, so each run corrupts one way
     if (double_table) begin
