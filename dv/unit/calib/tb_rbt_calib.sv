@@ -195,6 +195,7 @@ module tb_rbt_calib;
   longint        swap_passed_cycle;
   bit            table_broken;
   longint        flip_cycle;
+  logic [CHANNELS-1:0] engine_busy;
 
   // model: output
   expect_t       expected         [$];
@@ -384,6 +385,7 @@ module tb_rbt_calib;
     enable_value.push_back(calib_enable);
     swap_open = 1'b0;
     table_broken = 1'b0;
+    engine_busy = '0;
   endfunction
 
   function automatic void model_finish(int s);
@@ -464,14 +466,24 @@ module tb_rbt_calib;
     any_done = 1'b0;
     all_done = 1'b1;
     for (int s = 0; s < CHANNELS; s++) begin
-      any_done |= h_done[s];
-      if (enabled[s] && !h_done[s]) all_done = 1'b0;
+      any_done |= h_done[s] && !engine_busy[s];
+      if (enabled[s] && !(h_done[s] && !engine_busy[s])) all_done = 1'b0;
     end
     if (!(any_done && all_done)) return;
-    for (int s = 0; s < CHANNELS; s++) valid[s] = h_done[s];
+    for (int s = 0; s < CHANNELS; s++) valid[s] = h_done[s] && !engine_busy[s];
     active_bank = 1 - active_bank;
     new_epoch(key, valid);
-    for (int s = 0; s < CHANNELS; s++) h_done[s] = 1'b0;
+
+    // centers still being written start again in the new inactive bank and stay done
+    for (int s = 0; s < CHANNELS; s++) begin
+      if (engine_busy[s]) begin
+        for (int i = 0; i < CODES; i++) tables[1 - active_bank][s][i] = tables[h_bank[s]][s][i];
+        h_bank[s] = 1 - active_bank;
+      end else begin
+        h_done[s] = 1'b0;
+      end
+    end
+    engine_busy = '0;
     swap_key = key;
     swap_cycle = cycle;
     swap_open = 1'b1;
@@ -1136,6 +1148,55 @@ module tb_rbt_calib;
     drain();
   endtask
 
+  // a begin-of-spill while a channel's centers are being computed swaps without it
+  task automatic run_swap_engine();
+    longint last;
+    int bos_delay;
+    bit busy;
+    if (!$value$plusargs("BOS_DELAY=%d", bos_delay)) bos_delay = 0;
+    chan_enable = 16'h0001;
+    copy_enable(1'b1);
+    start(16'h0003, 12);
+    while (h_run[0]) traffic(16'h0001, 200, 2, KIND_LEADING);
+    drain();
+    wait_done(0);
+
+    // the last edge of slice 1 and then the begin-of-spill a few cycles behind it
+    $display("[cycle %0d] begin-of-spill right behind the last edge of slice 1", cycle);
+    while (h_total[1] < (longint'(1) << 12) - 1) traffic(16'h0002, 1, 2, KIND_LEADING);
+    last = cycle;
+    traffic(16'h0002, 1, 0, KIND_LEADING);
+    while (h_run[1]) @(posedge clk);
+    wait_cycles(bos_delay);
+
+    // centers written before the begin-of-spill make slice 1 part of the swap although it is
+    // disabled, later ones leave it out; both outcomes are checked
+    busy = state.done[1] !== 1'b1;
+    engine_busy = busy ? 16'h0002 : 16'h0000;
+    begin_spill();
+    $display("  begin-of-spill %0d cycles after the last edge was taken, centers %s", cycle - last,
+             busy ? "not yet written" : "already written");
+    traffic(16'h0003, 200, 2, KIND_LEADING);
+    drain();
+    check(swaps_seen == 1, "the group swapped");
+    if (!busy) begin
+      check_state("after the swap with slice 1");
+      check_slice(1, 1'b1);
+      return;
+    end
+    wait_done(1);
+    check_state("after the swap without slice 1");
+    check_slice(1, 1'b1);
+
+    // slice 1 joins at the next begin-of-spill
+    chan_enable = 16'h0002;
+    begin_spill();
+    traffic(16'h0003, 300, 2, KIND_LEADING);
+    drain();
+    check(swaps_seen == 2, "slice 1 swapped in at the next begin-of-spill");
+    check_state("after the second swap");
+  endtask
+
   // loads and read-back over the window, with every refusal
   task automatic run_apb();
     bit error;
@@ -1483,6 +1544,7 @@ module tb_rbt_calib;
         run_limits(first, last);
       end
       "swap": run_swap();
+      "swap_engine": run_swap_engine();
       "apb": run_apb();
       "burst": run_burst();
       "ecc": run_ecc(1'b0);
