@@ -52,6 +52,8 @@ module tb_rbt_calib_smoke;
   int                                 received;
   int                                 skips;
   int                                 corrected;
+  int                                 uncorrectable;
+  int                                 broken_pos;
   coarse_t                            now;
   coarse_t                            key_time;
   coarse_t                            swap_time;
@@ -99,6 +101,7 @@ module tb_rbt_calib_smoke;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG);
     if (rst_n && calib_skip != '0) skips++;
     if (rst_n && ecc_corrected) corrected++;
+    if (rst_n && ecc_uncorrectable) uncorrectable++;
     if (rst_n && tmr_error) begin
       $error("voter mismatch without an upset");
       errors++;
@@ -139,7 +142,7 @@ module tb_rbt_calib_smoke;
   endfunction
 
   function automatic int fine_of(int pos, bit use_table);
-    return use_table ? centers[pos] : pos * 16 + 8;
+    return (use_table && pos != broken_pos) ? centers[pos] : pos * 16 + 8;
   endfunction
 
   // Send one hit and hold it until it is taken
@@ -233,6 +236,8 @@ module tb_rbt_calib_smoke;
     received = 0;
     skips = 0;
     corrected = 0;
+    uncorrectable = 0;
+    broken_pos = -1;
     now = 16'd1000;
     calibrated_after_swap = 1'b0;
     swap_time = '0;
@@ -328,6 +333,16 @@ module tb_rbt_calib_smoke;
       end
     end
 
+    // A window read corrects a single-bit error in a complete table and counts it
+    u_dut.u_table.g_bank[1].u_ram.flip_bit(CHANNEL * BINS + 10, 1);
+    corrected = 0;
+    window(1'b0, 1'b0, 1'b1, CHANNEL, 10, 0, error, rdata);
+    idle(2);
+    if (rdata != centers[10] || corrected != 1) begin
+      $error("window read of a flipped entry: read %0d, %0d corrected", rdata, corrected);
+      errors++;
+    end
+
     // Writes to a histogram or the active bank are refused
     window(1'b1, 1'b1, 1'b0, CHANNEL, 0, 5, error, rdata);
     if (!error) begin
@@ -394,6 +409,19 @@ module tb_rbt_calib_smoke;
     idle(20);
     if (corrected == 0) begin
       $error("corrected table error not counted");
+      errors++;
+    end
+
+    // A double-bit error gives that edge the uncalibrated value and is counted
+    u_dut.u_table.g_bank[1].u_ram.flip_bit(CHANNEL * BINS + 12, 0);
+    u_dut.u_table.g_bank[1].u_ram.flip_bit(CHANNEL * BINS + 12, 5);
+    broken_pos = 12;
+    uncorrectable = 0;
+    key_time = key_time + coarse_t'(1);
+    send(CHANNEL, key_time, 12, 0, 0, 1'b0, 1'b1);
+    idle(20);
+    if (uncorrectable != 1) begin
+      $error("double-bit table error counted %0d times", uncorrectable);
       errors++;
     end
 
