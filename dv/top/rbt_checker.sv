@@ -43,7 +43,11 @@ module rbt_checker
   // Core cycles after reset assertion by which the ports must be quiet
   localparam int ResetQuietCycles = 4;
 
+  // Core cycles a calibration window access may wait for its group
+  localparam int CalibWaitLimit = 16;
+
   rbt_ref_model model;
+  int           apb_waits;
   logic         core_level_q;
   int           core_reset_cycles;
   bit           reported;
@@ -93,9 +97,16 @@ module rbt_checker
     else if (timing_valid_i) model.timing(timing_msg_i);
     if ($isunknown({psel_i, penable_i})) model.fail("psel_i or penable_i unknown");
     else if (psel_i && penable_i) begin
-      if (pready_o !== 1'b1)
-        model.fail($sformatf("APB access at 0x%03h without pready_o", paddr_i));
-      else model.apb(pwrite_i, paddr_i, pwdata_i, pstrb_i, prdata_o, pslverr_o);
+      // only the calibration window inserts wait states, up to 16 cycles
+      if (pready_o !== 1'b1) begin
+        apb_waits++;
+        if (paddr_i != ADDR_CALIB_DATA || apb_waits > CalibWaitLimit)
+          model.fail($sformatf("APB access at 0x%03h without pready_o (%0d wait states)", paddr_i,
+                               apb_waits));
+      end else begin
+        apb_waits = 0;
+        model.apb(pwrite_i, paddr_i, pwdata_i, pstrb_i, prdata_o, pslverr_o);
+      end
     end
     model.levels(busy_o, irq_o);
   endtask
