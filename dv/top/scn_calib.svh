@@ -582,19 +582,27 @@
     bad = 0;
     for (int f = 0; f < Fractions; f++) begin
       real fraction;
+      real tolerance;
       fraction = (real'(f) + 0.5) / real'(Fractions);
       ideal = $sqrt(fraction * (1.0 - fraction));
+
+      // four standard errors of a two-valued spread from this many hits, and at least 10%
+      tolerance = 2.0 * $sqrt(((1.0 - 2.0 * fraction) ** 2 / (fraction * (1.0 - fraction)) + 2.0) /
+                              real'(per_fraction * channels));
+      if (tolerance < 0.10) tolerance = 0.10;
       mean_rms += rms_f[f] / real'(Fractions);
       mean_expect += expect_f[f] / real'(Fractions);
-      $display("  f %0.2f: ToT RMS %0.3f LSB, exact for these bins %0.3f, LSB*sqrt(f(1-f)) %0.3f",
-               fraction, rms_f[f], expect_f[f], ideal);
-      if (rms_f[f] > 1.10 * expect_f[f] + 0.01 || rms_f[f] < 0.90 * expect_f[f] - 0.01) bad++;
-      if (ideal_bins && (rms_f[f] > 1.10 * ideal + 0.01 || rms_f[f] < 0.90 * ideal - 0.01)) bad++;
+      $display("  f %0.2f: ToT RMS %0.3f LSB, exact for these bins %0.3f, LSB*sqrt(f(1-f)) %0.3f, tolerance %0.0f%%",
+               fraction, rms_f[f], expect_f[f], ideal, 100.0 * tolerance);
+      if (rms_f[f] > (1.0 + tolerance) * expect_f[f] + 0.01 ||
+          rms_f[f] < (1.0 - tolerance) * expect_f[f] - 0.01) bad++;
+      if (ideal_bins && (rms_f[f] > (1.0 + tolerance) * ideal + 0.01 ||
+                         rms_f[f] < (1.0 - tolerance) * ideal - 0.01)) bad++;
     end
     $display("TARGET calib_resolution case=\"%s\" tot_rms_mean_lsb=%0.3f exact_lsb=%0.3f pi_over_8_lsb=%0.3f single_rms_lsb=%0.3f single_exact_lsb=%0.3f ideal_single_lsb=%0.3f",
              label, mean_rms, mean_expect, 3.14159265 / 8.0, single_rms, single_expect,
              1.0 / $sqrt(12.0));
-    check(bad == 0, $sformatf("%s: ToT RMS within 10%% of the exact figure for every f%s", label,
+    check(bad == 0, $sformatf("%s: ToT RMS within tolerance of the exact figure for every f%s", label,
                               ideal_bins ? " and of LSB*sqrt(f(1-f))" : ""));
     check(single_rms < 1.10 * single_expect + 0.01 && single_rms > 0.90 * single_expect - 0.01,
           $sformatf("%s: single-hit RMS %0.3f LSB within 10%% of the exact %0.3f", label,
