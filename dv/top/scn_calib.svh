@@ -775,6 +775,71 @@
     drain(40.0);
   endtask
 
+  // a fast reset stops histograms and keeps the tables; a core reset clears the state
+  task automatic run_calib_resets();
+    bit selected[NUM_CHANNELS];
+    bit value_bits[NUM_CHANNELS];
+    apb_data_t value;
+    foreach (selected[c]) selected[c] = c < 4;
+    bring_up(400, 300);
+    set_channels(0, 4, 1, MODE_PAIRED, 2, 0);
+    u_apb.write_ok(ADDR_CALIB_HITS, 32'd12);
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    start_run();
+    clean_traffic();
+    u_macro.log_rises = 0;
+    u_macro.set_rate(0, 4, 16.0);
+    calib_mask_write(ADDR_CALIB_START, selected);
+    calib_wait_done(selected, 400.0);
+    begin_spill();
+    u_apb.read_ok(ADDR_CALIB_BANK, value);
+    check(value[0] && value[16], $sformatf("group 0 swapped in (CALIB_BANK 0x%08h)", value));
+
+    // channel 2 done again, channels 0 and 1 running when the fast domain resets
+    foreach (selected[c]) selected[c] = c == 2;
+    calib_mask_write(ADDR_CALIB_START, selected);
+    calib_wait_done(selected, 400.0);
+    foreach (selected[c]) selected[c] = c < 2;
+    calib_mask_write(ADDR_CALIB_START, selected);
+    u_timing.source(0.5, 1);
+    wait_ns(20_000.0);
+    $display("[%0.0f ns] fast reset with channels 0 and 1 running", $realtime / 1000.0);
+    @(negedge clk_core_i);
+    rst_fast_ni = 1'b0;
+    wait_core(20);
+    @(negedge clk_fast_i);
+    rst_fast_ni = 1'b1;
+    wait_ns(5000.0);
+    calib_mask_read(ADDR_CALIB_RUNNING, value_bits);
+    check(!value_bits[0] && !value_bits[1], "histograms stopped by the fast reset");
+    calib_mask_read(ADDR_CALIB_DONE, value_bits);
+    check(value_bits[2], "CALIB_DONE kept through the fast reset");
+    begin_spill();
+    u_apb.read_ok(ADDR_CALIB_BANK, value);
+    check(value[16], "tables still valid after the fast reset");
+    wait_ns(20_000.0);
+
+    $display("[%0.0f ns] core reset", $realtime / 1000.0);
+    @(negedge clk_core_i);
+    rst_core_ni = 1'b0;
+    wait_core(20);
+    @(negedge clk_fast_i);
+    rst_core_ni = 1'b1;
+    last_core_release = $realtime;
+    events_at_reset = u_sink.events.size();
+    wait_core(8);
+    u_apb.read_ok(ADDR_CALIB_BANK, value);
+    check(value == 0, $sformatf("CALIB_BANK 0x%08h after a core reset", value));
+    calib_mask_read(ADDR_CALIB_DONE, value_bits);
+    check(!value_bits[2], "CALIB_DONE cleared by the core reset");
+    set_channels(0, 4, 1, MODE_PAIRED, 2, 0);
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    begin_spill();
+    wait_ns(20_000.0);
+    u_macro.set_rate(0, 4, 0.0);
+    drain(40.0);
+  endtask
+
   task automatic dispatch_calib(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -783,6 +848,7 @@
       "calib_rated": run_calib_rated();
       "calib_window": run_calib_window();
       "calib_resolution": run_calib_resolution();
+      "calib_resets": run_calib_resets();
       default: found = 1'b0;
     endcase
   endtask
