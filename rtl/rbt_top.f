@@ -26,6 +26,7 @@ rbt_ram_1p.sv
 rbt_ram_macro.sv
 rbt_readout.sv
 rbt_regs.sv
+rbt_regs_calib.sv
 rbt_regs_counters.sv
 rbt_reset_ctrl.sv
 rbt_reset_sync.sv
@@ -33,6 +34,7 @@ rbt_secded_dec.sv
 rbt_secded_enc.sv
 rbt_throttle.sv
 rbt_time_base.sv
+rbt_stream_framer.sv
 rbt_time_phase.sv
 rbt_tmr_reg.sv
 rbt_top.sv
