@@ -2,6 +2,10 @@
 rbt_pkg.sv
 rbt_reg_pkg.sv
 rbt_builder_crc.sv
+rbt_calib.sv
+rbt_calib_engine.sv
+rbt_calib_hist.sv
+rbt_calib_table.sv
 rbt_capture_group.sv
 rbt_capture_queue.sv
 rbt_capture_slice.sv
@@ -22,6 +26,7 @@ rbt_ram_1p.sv
 rbt_ram_macro.sv
 rbt_readout.sv
 rbt_regs.sv
+rbt_regs_calib.sv
 rbt_regs_counters.sv
 rbt_reset_ctrl.sv
 rbt_reset_sync.sv
@@ -29,6 +34,7 @@ rbt_secded_dec.sv
 rbt_secded_enc.sv
 rbt_throttle.sv
 rbt_time_base.sv
+rbt_stream_framer.sv
 rbt_time_phase.sv
 rbt_tmr_reg.sv
 rbt_top.sv
