@@ -358,7 +358,9 @@ histogram. Every access to ``CALIB_DATA`` reads or writes the selected word and 
 increments ``CALIB_ADDR`` by one over bin and channel together (bin 31 of channel ``c`` is
 followed by bin 0 of channel ``c + 1``, channel 127 by channel 0; bank and histogram are
 kept). A ``CALIB_DATA`` access inserts wait states until the group has answered, at most 16
-core cycles. A read returns the table entry in bits 8:0, or the bin count in bits 20:0. A
+core cycles. If no answer comes within 32 core cycles, which can happen only after an upset,
+the access ends with ``pslverr``, and ``CALIB_ADDR`` is then incremented after a read but
+not after a write. A read returns the table entry in bits 8:0, or the bin count in bits 20:0. A
 write of a table entry into the inactive bank stores bits 8:0. A write of entry 31 of a
 channel also sets the channel's ``CALIB_DONE`` bit, so software loads a channel by writing its
 32 entries in order. The write raises ``pslverr`` and changes nothing, ``CALIB_ADDR``
