@@ -101,7 +101,7 @@ module rbt_calib
   ecc_total_t                        corrected_total;
   ecc_total_t                        uncorrectable_total;
 
-  // Take a beat unless the tables need the cycle; a flush takes everything and drops it
+  // Take a beat unless the tables need the cycle
   assign ready_o = !table_busy;
   assign take = ready_o && !flush_i;
   assign hit_take = take && hit_valid_i;
@@ -275,7 +275,7 @@ module rbt_calib
       .tmr_error_o       (engine_tmr_error)
   );
 
-  // Answer the window: histogram writes are refused at once, the rest by their units
+  // Refuse histogram writes at once, and pass the other answers on
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refuse_q       <= 1'b0;

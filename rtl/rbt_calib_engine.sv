@@ -35,7 +35,7 @@ module rbt_calib_engine
   localparam int unsigned BIN_COUNT_W = POS_W + 1;
   localparam int unsigned WIDE_W = CALIB_COUNT_W + 2;
   localparam int unsigned SHIFT_W = $clog2(CALIB_LOG2_MAX);
-  // centers are 1/16 bin, 2^8 of them per tick's worth of counts
+  // 1/16 bin per count of 2^N over twice the bin, so centers scale by 2^8
   localparam int unsigned CENTER_SHIFT = 8;
   localparam fine_t CENTER_MAX = '1;
 
@@ -134,7 +134,7 @@ module rbt_calib_engine
       .mismatch_o(control_mismatch)
   );
 
-  // Count, running sum, doubled sum plus count, rounding, shift
+  // Count, running sum, 2 S + n, then (2 S + n + 2^(N-9)) >> (N-8), which is the exact center
   assign half_step = wide_t'(1) << (control_q.log2 - calib_log2_t'(CENTER_SHIFT + 1));
   assign shift = shift_t'(control_q.log2 - calib_log2_t'(CENTER_SHIFT));
   assign shifted = round_q >> shift;

@@ -78,7 +78,7 @@ module rbt_calib_hist
     coarse_t      start_time;
   } run_t;
 
-  // the edges of one hit as queued; the leading edge always counts
+  // the edges of one hit as queued, the leading edge always counted
   typedef struct packed {
     slice_t slice;
     pos_t   lead_pos;
@@ -188,7 +188,7 @@ module rbt_calib_hist
     push_entry.last        = one_left[edge_slice_i] || (edge_paired_i && two_left[edge_slice_i]);
   end
 
-  // Edge queue; entries of a channel that restarts or stops are dropped at the head
+  // Queue the edges. Entries of a channel that restarts or stops are dropped at the head.
   assign head = entries_q[queue_q.read_ptr];
   assign head_valid = queue_q.fill != '0;
   assign head_live = head_valid && live_q[queue_q.read_ptr] && !kill[head.slice];
@@ -260,7 +260,7 @@ module rbt_calib_hist
       .mismatch_o(apb_mismatch)
   );
 
-  // Share the RAM port: the write of a read-modify-write owns the cycle after its read, then
+  // Share the RAM port. The write of a read-modify-write owns the cycle after its read, and
   // window reads, engine reads and edge updates take the free cycles in that order.
   assign apb_gnt = apb_q.valid && !rmw_valid_q;
   assign engine_gnt = engine_rd_req_i && !rmw_valid_q && !apb_q.valid;
@@ -293,7 +293,7 @@ module rbt_calib_hist
     end
   end
 
-  // Decode the read; a bin not written since its channel started reads as zero
+  // Decode the read. A bin not written since its channel started reads as zero.
   rbt_secded_dec #(
       .DATA_W(CALIB_COUNT_W)
   ) u_dec (

@@ -68,7 +68,7 @@ module rbt_calib_table
   typedef logic [CODE_W-1:0] code_t;
   typedef logic [CHANGE_COUNT_W-1:0] change_count_t;
 
-  // what the lookup uses: enable, active bank and the valid tables in it
+  // enable, active bank and the valid tables in it, as the lookup uses them
   typedef struct packed {
     logic                      enable;
     logic                      bank;
@@ -198,7 +198,7 @@ module rbt_calib_table
     end
   end
 
-  // Swap when some channel is complete and every enabled one is; a start this cycle goes first
+  // Swap when some channel is complete and every enabled one is, a start this cycle first
   assign done_left = control_q.done & ~start_i;
   assign swap_now  = bos_i && (|done_left) && ((done_left | ~chan_enable_i) == '1) && !in_flight;
 
@@ -249,7 +249,7 @@ module rbt_calib_table
     end
     control_d.fix_enable = cfg_copy_i;
 
-    // Queue a change at every copy; a full queue folds it into its last entry
+    // Queue a change at every copy. A full queue folds it into its last entry.
     change.key_time = bos_i ? bos_time_i : cfg_time_i;
     change.state = control_d.current;
     for (int i = 0; i < CHANGES; i++) begin
@@ -306,7 +306,7 @@ module rbt_calib_table
 
   assign calibrated = selected.enable && selected.valid[look_slice_i];
 
-  // Bank ports: lookups, then the engine, then the window, then write-backs
+  // Grant the bank ports to lookups, the engine, the window and write-backs, in that order
   assign trail_read_due = lead_q.valid && lead_q.calibrated && lead_q.paired;
   assign apb_refused = apb_q.valid && apb_q.write &&
       (apb_q.bank == newest.bank || in_flight || swap_now);
@@ -384,7 +384,7 @@ module rbt_calib_table
         clk_i, rst_ni)
   end
 
-  // Decode both edges; an edge without a valid, readable entry gets the bin's middle
+  // Decode both edges. An edge without a valid, readable entry gets the middle of its bin.
   assign lead_corrected = lead_q.valid && lead_q.calibrated && decoded_corrected[lead_q.bank];
   assign lead_uncorrectable = lead_q.valid && lead_q.calibrated &&
       decoded_uncorrectable[lead_q.bank];
@@ -485,7 +485,7 @@ module rbt_calib_table
   assign apb_uncorrectable = apb_read_q && apb_read_checked_q &&
       decoded_uncorrectable[apb_read_bank_q];
 
-  // Write back one corrected entry when its port is free; a newer write to it cancels that
+  // Write back one corrected entry when its port is free, unless a newer write gets there first
   always_comb begin
     candidate = '0;
     if (lead_corrected) begin
