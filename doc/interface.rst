@@ -318,7 +318,7 @@ derandomizer carry no edge. Counting stops when the channel's total reaches exac
 edges.
 
 The histogram can take one edge every other core cycle per group. A burst that exceeds this
-is absorbed by a queue of edges, and an edge that finds that queue full is skipped whatever
+is absorbed by a queue that holds the edges of 16 hits, and an edge that finds that queue full is skipped whatever
 its position: it is counted in ``CALIB_SKIPS`` and sets the channel's ``CALIB_SKIPPED`` bit.
 No edge is skipped at 2 MHz per channel. Writing ``CALIB_ABORT`` stops a channel's histogram
 or center computation and clears ``CALIB_RUNNING``. A ``CALIB_START`` of a running channel
@@ -330,6 +330,7 @@ is the count of bin ``i`` and ``S_i`` the sum of the counts of bins 0 to ``i - 1
 the bin center in 1/16 bin, rounded half up. The engine writes the 32 centers into the
 channel's entries of the inactive bank, then clears ``CALIB_RUNNING``, sets ``CALIB_DONE``
 and sets the sticky bit ``calib_done``. The histogram keeps its counts until the next start.
+Only the engine sets ``calib_done``. Loading entry 31 over APB sets ``CALIB_DONE`` only.
 
 Bank swap. At every begin-of-spill, each group checks its inactive bank. The bank swaps when
 at least one channel of the group has its ``CALIB_DONE`` bit set and every channel of the
@@ -343,14 +344,19 @@ The swap applies to hits by key, so it splits them exactly: with ``T`` the trigg
 the begin-of-spill, a hit whose key is before ``T`` uses the tables in force before the
 swap, and a hit whose key is at or after ``T`` uses the new ones. The active value of
 ``CALIB_ENABLE`` changes in the same way, at begin-of-spill or at ``CTRL.APPLY`` with ``T``
-the ``C`` at which the command is taken. Both edges of a hit use the same table.
+the ``C`` at which the command is taken. Both edges of a hit use the same table. A group
+keeps up to four configuration copies whose ``T`` its hit stream has not yet passed. A
+further copy replaces the newest one waiting, so hits keyed between the two use the
+configuration before the replaced copy. A fast-domain reset applies every waiting copy at
+once.
 
 Lookup. The fine value of an edge is the entry of its position in its channel's active table
 when ``CALIB_ENABLE`` is set and the channel's active table is valid, and
 ``position * 16 + 8`` otherwise. A table is valid once it has been written and swapped in; a
 core reset makes every table invalid. ToT is computed from the two fine values as in Edge
 modes and hits, and calibrated fine values are nondecreasing in position, so it never goes
-negative.
+negative. A ToT that would be negative, which only a decreasing table loaded over APB or an
+edge with a double-bit table error can cause, is sent as 0.
 
 APB window. ``CALIB_ADDR`` selects a histogram bin or a table entry: bin, channel, bank and
 whether the histogram (1) or the table (0) is meant; the bank field is ignored for the
@@ -372,7 +378,11 @@ Protection. Histograms and tables are RAMs with SECDED. A single-bit error is co
 counted (``ECC_CORRECTED``); a corrected table entry is written back. A double-bit error in a
 table entry is counted (``ECC_UNCORRECTABLE``), and that edge gets the uncalibrated value. A
 double-bit error in a histogram bin is counted, stops the channel's histogram without
-``CALIB_DONE`` and sets ``CALIB_SKIPPED``. Bank selects, table valid bits and the control
+``CALIB_DONE`` and sets ``CALIB_SKIPPED``, also when a ``CALIB_DATA`` read finds it while
+the channel is running. A ``CALIB_DATA`` read counts a table error only where the channel's
+table in that bank is valid or complete. Calibration reports at most one corrected and one
+uncorrectable error per group per cycle and carries up to seven more, so a sustained error
+rate above that is undercounted. Bank selects, table valid bits and the control
 state of histograms and engine are triplicated.
 
 Resets. A core reset clears every histogram run, ``CALIB_RUNNING``, ``CALIB_DONE``,
@@ -641,9 +651,12 @@ Requests that meet
 * The bin-center engine and an APB write of the same table entry: the engine's write goes
   first and the APB access waits, so the APB value remains. Software must not load a channel
   that is running.
-* A channel whose centers are written in the cycle of a begin-of-spill is not part of that
-  swap; its ``CALIB_DONE`` bit stays set for the next one. A center computation that is in
-  progress when a swap takes effect restarts from bin 0 into the new inactive bank.
+* A channel whose last center falls in the cycle of a begin-of-spill is not part of that
+  swap. If the group keeps its banks, the center is written and the channel's ``CALIB_DONE``
+  bit stays set for the next swap. If the group swaps, nothing is written in that cycle, and
+  the computation restarts from bin 0 into the new inactive bank once the swap has taken
+  effect for every hit. Any other center computation in progress when a swap takes effect
+  restarts in the same way.
 * ``CALIB_START`` in the cycle of a begin-of-spill: the start is taken first, so the
   channel's ``CALIB_DONE`` bit is clear for that swap.
 * A single-bit error found in a table entry by a lookup is written back when the group's
