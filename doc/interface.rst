@@ -280,6 +280,12 @@ length, in three cases:
 * A fast-domain reset ends the open frame at once. It leaves with the ``short_frame`` and
   ``time_invalid`` flags, window length 0 and no hits.
 
+A begin-of-spill taken while the core still holds the fast domain in reset does not make
+time valid. In streaming mode it opens the spill's frames all the same, and each leaves with
+the ``time_invalid`` flag and no hits. Frame 0 starts at the begin-of-spill's tick when the
+fast domain resumes less than 64 ticks after it, and otherwise at the tick at which it
+resumes.
+
 The mode, like the rest of the configuration, changes at begin-of-spill, or by
 ``CTRL.APPLY`` while no spill is open, in which case the first frame starts at the next
 begin-of-spill. When a begin-of-spill changes the mode from streaming to triggered, the open
@@ -291,7 +297,10 @@ In streaming mode a trigger message produces no event. It is counted in ``TRIGGE
 ``IGNORED_TRIGGERS`` and still takes part in the event-number and resync checks. A frame
 that finds the trigger FIFO full joins a lost run exactly as a trigger does (see Lost
 triggers), numbered with its frame number, and leaves as an empty frame with the ``lost``
-flag. ``LATENCY`` and ``WINDOW`` have no effect on frames.
+flag. A short frame that joins a lost run leaves with the run's flags. ``LATENCY`` and
+``WINDOW`` have no effect on frames. A frame carries the hit limit that its begin-of-spill
+made active, and it carries ``resync_error`` when the last message checked before it ended
+failed.
 
 A frame's header word 0 carries frame flag 1, event type 0, the frame number, the spill
 number of the begin-of-spill message that opened the spill, and the frame's length in
@@ -646,8 +655,9 @@ Requests that meet
 * A ring write and a matching read in the same cycle: the write goes first and the read
   waits one cycle. Two matching engines never share a ring.
 * A frame end and a trigger never meet in one request, because triggers make no request in
-  streaming mode. A frame that ends in the cycle of a begin-of-spill is a whole frame; the
-  begin-of-spill then ends no frame.
+  streaming mode. A frame whose end is the trigger time of a begin-of-spill or end-of-spill is a whole
+  frame, and that message ends no frame. A frame that ends one tick later is cut one tick
+  short.
 * The bin-center engine and an APB write of the same table entry: the engine's write goes
   first and the APB access waits, so the APB value remains. Software must not load a channel
   that is running.
