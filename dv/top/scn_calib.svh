@@ -649,6 +649,7 @@
     int old_uncalibrated;
     int new_total;
     int new_calibrated;
+    int straddling;
     longint start;
     longint key;
     longint bos_period;
@@ -678,6 +679,12 @@
     wait_core(2);
     bos_period = period_at(u_timing.bos_sampled);
     $display("[%0.0f ns] begin-of-spill, swap at period %0d", $realtime / 1000.0, bos_period);
+
+    // a few windows that straddle T
+    for (int k = 0; k < 4; k++) begin
+      while (period_at($realtime) < bos_period + 7963 - 31 + 8 * k) wait_core(1);
+      u_timing.trigger();
+    end
     wait_ns(60_000.0);
     u_timing.source(0.0, 0);
     wait_ns(2000.0);
@@ -695,11 +702,13 @@
     old_uncalibrated = 0;
     new_total = 0;
     new_calibrated = 0;
+    straddling = 0;
     foreach (calib_hits[h]) begin
       trigger = find_trigger(calib_hits[h].number);
       if (trigger < 0) continue;
       start = period_at(u_timing.sent[trigger].sampled) - 7963;
       key = start + calib_hits[h].rel_coarse;
+      if (start < bos_period && start + 62 > bos_period) straddling++;
       if (key < bos_period) begin
         old_total++;
         old_uncalibrated += calib_hits[h].fine % 16 == 8;
@@ -709,8 +718,9 @@
       end
     end
     calib_collect = 1'b0;
-    $display("  %0d hits keyed before T (%0d uncalibrated), %0d at or after T (%0d off the uncalibrated grid)",
-             old_total, old_uncalibrated, new_total, new_calibrated);
+    $display("  %0d hits keyed before T (%0d uncalibrated), %0d at or after T (%0d off the uncalibrated grid), %0d in windows across T",
+             old_total, old_uncalibrated, new_total, new_calibrated, straddling);
+    check(straddling > 20, $sformatf("%0d hits in windows that straddle T", straddling));
     check(old_total > 1000 && old_uncalibrated == old_total, "hits keyed before T keep the uncalibrated values");
     check(new_total > 1000 && new_calibrated > new_total / 2, "hits keyed at or after T use the new tables");
   endtask
