@@ -1370,6 +1370,14 @@ module tb_rbt_calib;
     check(corrected_seen > 0 && uncorrectable_seen == 0,
           $sformatf("%0d corrections, %0d uncorrectable", corrected_seen, uncorrectable_seen));
 
+    // entries corrected once were written back, so the same traffic again corrects far fewer
+    corrected_before = corrected_seen;
+    traffic(16'h00FF, 400, 2, KIND_PAIRED);
+    drain();
+    check(corrected_seen - corrected_before < corrected_before / 4,
+          $sformatf("corrected entries written back: %0d corrections in a second pass after %0d",
+                    corrected_seen - corrected_before, corrected_before));
+
     $display("[cycle %0d] single-bit, then double-bit errors in the histogram RAM", cycle);
     start(16'h0003, 14);
     traffic(16'h0003, 200, 3, KIND_PAIRED);
