@@ -540,17 +540,7 @@ package rbt_ref_calib_pkg;
     endfunction
 
     // ------------------------------------------------------------------
-    // Harness access
-
-    // Table the model expects in a bank, false when it cannot tell
-    function bit expected_table(int c, int bank, output int fine[CODES]);
-      int g;
-      int s;
-      g = c / GROUP_CHANNELS;
-      s = c % GROUP_CHANNELS;
-      for (int i = 0; i < CODES; i++) fine[i] = tables[g][bank][s][i];
-      return table_known[g][bank][s];
-    endfunction
+    // Results
 
     function void report();
       $display("checker: calibration: %0d swaps, %0d centers computed, %0d hits calibrated, %0d uncertain, %0d window reads and status reads checked, %0d entries loaded",

@@ -153,9 +153,7 @@
     int log2_hits;
     int channels;
     int misses;
-    bit model_only;
 
-    model_only = $test$plusargs("calib_model_only");
     if (!$value$plusargs("calib_rate=%f", rate)) rate = 16.0;
     if (!$value$plusargs("calib_log2=%d", log2_hits)) log2_hits = 16;
     calib_pick(0, 9, selected);
@@ -173,10 +171,6 @@
     u_macro.log_rises = 0;
     foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, rate);
     wait_ns(500.0);
-    if (model_only) begin
-      calib_model_figures(selected, log2_hits, rate);
-      return;
-    end
     calib_mask_write(ADDR_CALIB_START, selected);
     calib_wait_done(selected, 2.0 * real'(longint'(1) << log2_hits) / (2.0 * rate) + 200.0);
     foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, 0.0);
@@ -257,59 +251,6 @@
     check(worst_arithmetic <= 1.0 / 32.0 + 1.0e-9, "rounding to 1/16 bin costs at most 1/32 bin");
     check(worst < CalibTargetInl, $sformatf("residual INL under %0.2f bin on every channel (worst %0.4f on channel %0d, %0d of %0d over)",
                                             CalibTargetInl, worst, worst_channel, misses, inl.size()));
-  endtask
-
-  // The same figures from the reference model's own histograms, started without the design.
-  // This shows what the specification's arithmetic gives on these bins; it measures no RTL.
-  task automatic calib_model_figures(bit selected[NUM_CHANNELS], int log2_hits, real rate);
-    int fine[CalibCodes];
-    real inl[$];
-    real arithmetic[$];
-    real worst;
-    real worst_arithmetic;
-    real error;
-    real exact;
-    longint below;
-    int pending;
-    foreach (selected[c]) if (selected[c]) u_checker.model.calib.start(c, u_checker.model.tick);
-    do begin
-      wait_ns(25_000.0);
-      pending = 0;
-      foreach (selected[c]) if (selected[c] && !u_checker.model.calib.done[c]) pending++;
-      $display("[%0.0f ns] %0d channels still counting in the model", $realtime / 1000.0, pending);
-    end while (pending > 0);
-    foreach (selected[c]) if (selected[c]) u_macro.set_rate(c, 1, 0.0);
-    worst = 0.0;
-    worst_arithmetic = 0.0;
-    foreach (selected[c]) begin
-      real channel_inl;
-      real channel_arithmetic;
-      if (!selected[c]) continue;
-      void'(u_checker.model.calib.expected_table(c, 1, fine));
-      channel_inl = 0.0;
-      channel_arithmetic = 0.0;
-      below = 0;
-      for (int i = 0; i < CalibCodes; i++) begin
-        exact = (real'(below) + 0.5 * real'(u_checker.model.calib.counts[c][i])) * 32.0 /
-            real'(longint'(1) << log2_hits);
-        below += u_checker.model.calib.counts[c][i];
-        error = real'(fine[i]) / 16.0 - calib_true_center(c, i);
-        if (error < 0.0) error = -error;
-        if (error > channel_inl) channel_inl = error;
-        error = real'(fine[i]) / 16.0 - exact;
-        if (error < 0.0) error = -error;
-        if (error > channel_arithmetic) channel_arithmetic = error;
-      end
-      $display("  channel %3d: residual INL %0.4f bin (rounding %0.4f), model only", c, channel_inl,
-               channel_arithmetic);
-      inl.push_back(channel_inl);
-      arithmetic.push_back(channel_arithmetic);
-      if (channel_inl > worst) worst = channel_inl;
-      if (channel_arithmetic > worst_arithmetic) worst_arithmetic = channel_arithmetic;
-    end
-    $display("MODEL calib_inl channels=%0d hits_log2=%0d rate_mhz=%0.1f worst_bin=%0.4f median_bin=%0.4f rounding_worst_bin=%0.4f",
-             inl.size(), log2_hits, rate, worst, calib_median(inl), worst_arithmetic);
-    check(0, "model-only figures measure no RTL, so this run never passes");
   endtask
 
   // code-density DNL and INL from the histograms, and the quantization resolution
