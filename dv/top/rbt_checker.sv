@@ -87,6 +87,9 @@ module rbt_checker
     end
     core_reset_cycles = 0;
 
+    // frames that end at this edge go ahead of a begin-of-spill taken at it
+    model.frames_due();
+
     // stream first, then the message, then APB, so a same-cycle write follows a copy
     model.stream(m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o, m_axis_tlast_o);
     if ($isunknown(timing_valid_i)) model.fail("timing_valid_i unknown");
@@ -106,7 +109,40 @@ module rbt_checker
   endfunction
 
   function automatic int outstanding();
-    return model.pending.size();
+    return model.pending_required();
+  endfunction
+
+  // Streaming state for the scenarios' timing
+  function automatic longint tick_now();
+    return model.tick;
+  endfunction
+
+  function automatic bit frame_open();
+    return model.framer.open;
+  endfunction
+
+  function automatic longint frame_start();
+    return model.framer.start;
+  endfunction
+
+  function automatic longint frame_end();
+    return model.framer.open ? model.framer.start + model.framer.length : -1;
+  endfunction
+
+  function automatic bit fast_reset_active();
+    return model.fast_in_reset;
+  endfunction
+
+  function automatic longint frame_meets();
+    return model.framer.meets;
+  endfunction
+
+  function automatic longint frames_expected();
+    return model.framer.frames_issued;
+  endfunction
+
+  function automatic real frame_latency_worst_ns();
+    return model.frame_latency_worst;
   endfunction
 
   function automatic longint hits_lost();
@@ -129,6 +165,7 @@ module rbt_checker
   task automatic report();
     model.finish();
     model.report();
+    model.stream_report();
     reported = 1'b1;
   endtask
 
@@ -136,6 +173,7 @@ module rbt_checker
     if (!reported) begin
       model.finish();
       model.report();
+      model.stream_report();
     end
   end
 

@@ -27,6 +27,10 @@ module rbt_drv_axis
 
   // one event as received
   typedef struct {
+    bit                    frame;
+    event_type_t           event_type;
+    spill_num_t            spill;
+    spill_time_t           spill_time;
     event_num_t            number;
     window_t               window_len;
     request_flags_t        request_flags;
@@ -62,6 +66,8 @@ module rbt_drv_axis
   longint unsigned jump_events;
   longint unsigned time_invalid_events;
   longint unsigned loss_mask_events;
+  longint unsigned frame_events;
+  longint unsigned short_events;
   longint unsigned kind_count [4];
 
   // hold ready low for a number of cycles
@@ -87,6 +93,8 @@ module rbt_drv_axis
     jump_events = 0;
     time_invalid_events = 0;
     loss_mask_events = 0;
+    frame_events = 0;
+    short_events = 0;
     kind_count = '{default: 0};
     m_axis_tready_o = 1'b0;
   end
@@ -107,12 +115,18 @@ module rbt_drv_axis
           if (in_event) partial_events++;
           in_event = 1;
           current = '{default: 0};
+          current.frame = m_axis_tdata_i[59];
+          current.event_type = m_axis_tdata_i[58:54];
           current.number = m_axis_tdata_i[53:30];
+          current.spill = m_axis_tdata_i[29:14];
           current.window_len = m_axis_tdata_i[10:0];
           current.first_word = shown_at;
           current.first_hit = hits.size();
         end
-        TAG_HEADER1: current.request_flags = m_axis_tdata_i[59:52];
+        TAG_HEADER1: begin
+          current.request_flags = m_axis_tdata_i[59:52];
+          current.spill_time = m_axis_tdata_i[31:0];
+        end
         TAG_HIT: begin
           hit = m_axis_tdata_i;
           current.hit_count++;
@@ -131,6 +145,8 @@ module rbt_drv_axis
             expired_events += current.data_flags.expired;
             truncated_events += current.data_flags.truncated;
             loss_mask_events += (current.loss_mask != '0);
+            frame_events += current.frame;
+            short_events += current.request_flags.short_frame;
           end
           in_event = 0;
         end

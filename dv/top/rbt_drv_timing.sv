@@ -36,6 +36,14 @@ module rbt_drv_timing
     bit          taken;
   } trigger_entry_t;
 
+  // begin-of-spill or end-of-spill as the core sampled it
+  typedef struct {
+    logic [2:0] kind;
+    spill_num_t spill;
+    realtime    sampled;
+    bit         taken;
+  } spill_entry_t;
+
   // settings
   event_type_t    event_type;
   spill_num_t     spill;
@@ -58,6 +66,7 @@ module rbt_drv_timing
   longint         bos_cycle;
   message_t       queue      [$];
   trigger_entry_t sent       [$];
+  spill_entry_t   spill_log  [$];
   longint unsigned triggers_taken;
   longint unsigned messages_taken;
   longint unsigned malformed_sent;
@@ -179,6 +188,10 @@ module rbt_drv_timing
       hold_until_ready = 0;
       messages_taken += taken ? 1 : 0;
       if (kind_driven == MSG_BOS) bos_sampled = $realtime;
+      if (kind_driven == MSG_BOS || kind_driven == MSG_EOS) begin
+        spill_log.push_back('{kind: kind_driven, spill: timing_msg_o[31:16], sampled: $realtime,
+                              taken: taken});
+      end
       if (kind_driven == MSG_TRIGGER) begin
         sent.push_back('{number: timing_msg_o[55:32], event_type: timing_msg_o[60:56],
                          spill: timing_msg_o[31:16], sampled: $realtime, taken: taken});

@@ -14,6 +14,7 @@ package rbt_ref_model_pkg;
   import rbt_reg_pkg::*;
   import rbt_ref_capture_pkg::*;
   import rbt_ref_regs_pkg::*;
+  import rbt_ref_stream_pkg::*;
 
   // Periods after which every snapshot of a period has arrived
   localparam int SETTLE_TICKS = MAX_TAP_DELAY + 2;
@@ -98,6 +99,8 @@ package rbt_ref_model_pkg;
     logic        [31:0] spill_time;
     longint             cycle;
     realtime            close_time;
+    bit                 frame;
+    bit                 optional;
   endclass
 
   // One event as seen on AXI4-Stream
@@ -114,6 +117,7 @@ package rbt_ref_model_pkg;
     rbt_ref_regs           regs;
     rbt_ref_regs           regs_recent;
     rbt_ref_regs           regs_prior;
+    rbt_ref_framer         framer;
     rbt_ref_channel        channels              [NUM_CHANNELS];
     ref_hit_t              store                 [  NUM_GROUPS] [$];
 
@@ -234,6 +238,7 @@ package rbt_ref_model_pkg;
       dead_drops      = new();
       unpaired        = new();
       orphans         = new();
+      framer          = new();
       foreach (channels[c]) channels[c] = new(c, glitches, dead_drops, unpaired, orphans);
       foreach (sticky_cause[b]) begin
         sticky_cause[b]   = -FOREVER;
@@ -335,6 +340,7 @@ package rbt_ref_model_pkg;
       resync_exact     = 1'b0;
       spill_time_known = 1'b0;
       if (core_started && !core_in_reset) mark_sticky(STICKY_TIME_INVALID, cycle + CROSS_CYCLES);
+      stream_fast_reset();
       note("fast reset");
     endfunction
 
@@ -523,6 +529,8 @@ package rbt_ref_model_pkg;
       dead_drops.clear(cycle);
       unpaired.clear(cycle);
       orphans.clear(cycle);
+      framer.clear_counts(cycle);
+      framer.frames_since_reset = 0;
       counters_cleared      = cycle;
       counters_cleared_tick = tick;
       lost_since_clear      = 0;
@@ -549,6 +557,8 @@ package rbt_ref_model_pkg;
       old    = regs.active;
       if (reset_values) regs.reset();
       else regs.copy();
+      if (reset_values) framer.reset_config();
+      else framer.copy();
       copy_cycle = cycle;
       foreach (channels[c]) begin
         if (previous_cfg[c] != regs.chan_active[c]) begin
@@ -605,6 +615,7 @@ package rbt_ref_model_pkg;
 
       // begin-of-spill: new spill, configuration copy, checks restart
       if (msg.kind == MSG_BOS) begin
+        stream_begin_spill(msg.spill_num);
         old = regs.active;
         apply_copy(1'b0);
         regs.spill_open     = 1'b1;
@@ -644,6 +655,7 @@ package rbt_ref_model_pkg;
       end
 
       if (msg.kind == MSG_EOS) begin
+        stream_end_spill();
         regs.spill_open     = 1'b0;
         status_change_cycle = cycle;
         message_boundary    = 1'b1;
@@ -695,6 +707,10 @@ package rbt_ref_model_pkg;
       trigger.flags[FLAG_NO_SPILL] = no_spill;
       trigger.spill_time_known     = spill_time_known;
       trigger.spill_time           = spill_time;
+      if (framer.streaming()) begin
+        framer.ignore(cycle);
+        return;
+      end
       pending.push_back(trigger);
     endfunction
 
@@ -731,6 +747,7 @@ package rbt_ref_model_pkg;
         fail($sformatf("pslverr unknown at 0x%03h", addr));
         return;
       end
+      if (stream_apb(write, addr, wdata, strobe, rdata, slverr)) return;
       kind = rbt_ref_regs::classify(addr, index);
 
       if (write) begin
@@ -810,6 +827,7 @@ package rbt_ref_model_pkg;
       dead_drops.clear(cycle);
       unpaired.clear(cycle);
       orphans.clear(cycle);
+      framer.clear_counts(cycle);
       if (resync_state != RESYNC_EITHER) resync_exact = 1'b1;
       counters_cleared      = cycle;
       counters_cleared_tick = tick;
@@ -843,6 +861,7 @@ package rbt_ref_model_pkg;
         fail($sformatf("STATUS.busy %0d while busy_o is %0d", status.busy, busy_history[0]));
       if (irq_history != 2'b01 && irq_history != 2'b10 && status.irq != irq_history[0])
         fail($sformatf("STATUS.irq %0d while irq_o is %0d", status.irq, irq_history[0]));
+      check_stream_status(status);
     endfunction
 
     // Bits proven set since their last clear
@@ -905,7 +924,9 @@ package rbt_ref_model_pkg;
         CNT_DROPPED_EVENTS:
         check_range("DROPPED_EVENTS", value, dropped_since_clear, 64'hffff_ffff);
         CNT_EXPIRED: check_range("EXPIRED", value, expired_since_clear, 64'hffff_ffff);
-        CNT_EVENTS: check_range("EVENTS", value, events_since_clear, triggers_since_reset);
+        CNT_EVENTS:
+        check_range("EVENTS", value, events_since_clear,
+                    triggers_since_reset + framer.frames_since_reset);
         CNT_TRUNCATED: check_range("TRUNCATED", value, truncated_since_clear, 64'hffff_ffff);
         CNT_GLITCHES, CNT_DEAD_TIME_DROPS, CNT_UNPAIRED_TRAILING, CNT_ORPHANS: begin
           if (uncertain) return;
@@ -917,7 +938,7 @@ package rbt_ref_model_pkg;
           endcase
           check_range($sformatf("%0d", index), value, low, high + pending_pulses);
         end
-        default: ;
+        default: check_stream_counter(index, value);
       endcase
     endfunction
 
@@ -1055,7 +1076,7 @@ package rbt_ref_model_pkg;
       if (trailer.crc != crc)
         fail($sformatf(
              "event %0d: CRC expected 0x%08h, seen 0x%08h", header0.event_num, crc, trailer.crc));
-      if (header0.frame || header0.reserved != 0 || header1.reserved != 0 || header1.flags[7:5] != 0 ||
+      if (header0.reserved != 0 || header1.reserved != 0 || header1.flags[7:6] != 0 ||
           trailer.flags[7:6] != 0)
         fail($sformatf("event %0d: reserved or unbuilt field set", header0.event_num));
       for (int i = 2; i < size - 1; i++) begin
@@ -1072,14 +1093,15 @@ package rbt_ref_model_pkg;
 
       note($sformatf("event %0d: %0d words, request flags 0x%02h, data flags 0x%02h",
                      header0.event_num, size, header1.flags, trailer.flags));
-      trigger = match(header0, header1.flags[FLAG_LOST]);
+      trigger = match(header0, header1.flags[FLAG_LOST], header1.flags);
       if (trigger == null) return;
       seen.trigger = trigger;
       after_clear  = trigger.cycle > counters_cleared + READ_SETTLE;
       if (after_clear) events_since_clear++;
 
       // header against the trigger; a lost run only takes triggers whose flags match its own
-      for (int b = FLAG_NUMBER_JUMP; b <= FLAG_NO_SPILL; b++) begin
+      for (int b = FLAG_NUMBER_JUMP; b <= FLAG_SHORT_FRAME; b++) begin
+        if (b == FLAG_SHORT_FRAME && trigger.frame && header1.flags[FLAG_LOST]) continue;
         if (!trigger.flags_either[b] && header1.flags[b] != trigger.flags[b])
           fail($sformatf(
                "event %0d%s: request flag %0d expected %0d, seen %0d",
@@ -1116,7 +1138,8 @@ package rbt_ref_model_pkg;
                trigger.spill_time,
                header1.spill_time
                ));
-        if (!header1.flags[FLAG_TIME_INVALID]) begin
+        if (trigger.frame) frame_latency(seen);
+        else if (!header1.flags[FLAG_TIME_INVALID]) begin
           latency = (seen.first_time - trigger.close_time) / fast_period * FAST_PERIOD_NS;
           if (latency < 0) latency = 0;
           if (latency > latency_worst) latency_worst = latency;
@@ -1147,14 +1170,15 @@ package rbt_ref_model_pkg;
     endfunction
 
     // Find the trigger of a seen event; triggers skipped on the way were dropped
-    function rbt_ref_trigger match(header0_word_t header0, bit lost);
+    function rbt_ref_trigger match(header0_word_t header0, bit lost, logic [7:0] flags = '0);
       int found;
       rbt_ref_trigger trigger;
 
       found = -1;
       foreach (pending[i]) begin
         if (pending[i].number == header0.event_num && pending[i].event_type == header0.event_type &&
-            pending[i].spill == header0.spill_num) begin
+            pending[i].spill == header0.spill_num && pending[i].frame == header0.frame &&
+            (!pending[i].optional || lost || pending[i].flags[FLAG_SHORT_FRAME] == flags[FLAG_SHORT_FRAME])) begin
           found = i;
           break;
         end
@@ -1179,6 +1203,7 @@ package rbt_ref_model_pkg;
       end
       for (int i = 0; i < found; i++) begin
         trigger = pending.pop_front();
+        if (trigger.optional) continue;
         dropped_events++;
         if (trigger.cycle > counters_cleared + READ_SETTLE) dropped_since_clear++;
         mark_sticky(STICKY_EVENT_DROPPED, trigger.cycle);
@@ -1398,6 +1423,161 @@ package rbt_ref_model_pkg;
 
     static function longint identity_of(longint relative, int pos, int channel);
       return (relative << 12) | (longint'(pos) << 7) | channel;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Streaming
+
+    real                   frame_latency_worst;
+    real                   frame_latency_sum;
+    longint                frame_latency_count;
+
+    // Start of a core cycle out of reset: issue the frames whose end has passed
+    function void frames_due();
+      framer.core_edge();
+      framer.due(tick, cycle);
+      take_frames();
+    endfunction
+
+    // Queue issued frames behind the requests already taken
+    function void take_frames();
+      frame_request_t request;
+      rbt_ref_trigger frame;
+
+      while (framer.issued.size() > 0) begin
+        request                  = framer.issued.pop_front();
+        frame                    = new();
+        frame.frame              = 1'b1;
+        frame.optional           = request.optional;
+        frame.number             = request.number;
+        frame.event_type         = 0;
+        frame.spill              = request.spill;
+        frame.time_tick          = tick;
+        frame.start              = request.start;
+        frame.window             = request.length;
+        frame.latency            = 0;
+        frame.hit_limit          = regs.active.hit_limit;
+        frame.cycle              = cycle;
+        frame.close_time         = $realtime;
+        frame.flags              = '0;
+        frame.flags_either       = '0;
+        frame.spill_time_known   = request.spill_time_known;
+        frame.spill_time         = request.spill_time;
+        frame.flags[FLAG_TIME_INVALID] = request.time_invalid;
+        frame.flags[FLAG_SHORT_FRAME]  = request.short_frame;
+        if (request.time_doubt) frame.flags_either[FLAG_TIME_INVALID] = 1'b1;
+
+        // the resync flag is specified for triggers only, so a frame may carry it while it is set
+        if (resync_state != RESYNC_OK) frame.flags_either[FLAG_RESYNC] = 1'b1;
+        note($sformatf("frame %0d of spill %0d issued, start %0d, length %0d%s", frame.number,
+                       frame.spill, frame.start, frame.window,
+                       request.short_frame ? ", short" : ""));
+        pending.push_back(frame);
+      end
+    endfunction
+
+    // Begin-of-spill ends the open frame under the old configuration, then frame 0 opens
+    function void stream_begin_spill(int unsigned spill_number);
+      bit time_ok;
+      time_ok = !(fast_in_reset || time_invalid_at != FOREVER ||
+                  cycle < fast_release_cycle + CROSS_CYCLES);
+      framer.begin_spill(tick, spill_number, time_ok, cycle);
+      take_frames();
+    endfunction
+
+    function void stream_end_spill();
+      framer.end_spill(tick, cycle);
+      take_frames();
+    endfunction
+
+    function void stream_fast_reset();
+      framer.fast_reset(tick, cycle);
+      take_frames();
+    endfunction
+
+    // MODE and FRAME_LENGTH, shadow and active; returns 1 when the address is one of them
+    function bit stream_apb(logic write, logic [11:0] addr, logic [31:0] wdata,
+                            logic [3:0] strobe, logic [31:0] rdata, logic slverr);
+      bit expected_error;
+      bit either;
+      bit taken;
+      logic [31:0] expected;
+
+      if (!rbt_ref_framer::owns(addr)) return 1'b0;
+      if (write) begin
+        expected_error = framer.write(addr, wdata, strobe, slverr, either, taken);
+        if (!either && slverr != expected_error)
+          fail($sformatf("APB write 0x%03h data 0x%08h strobe %b: pslverr expected %0d, seen %0d",
+                         addr, wdata, strobe, expected_error, slverr));
+        if (taken) begin
+          regs.shadow_pending = 1'b1;
+          status_change_cycle = cycle;
+        end
+        return 1'b1;
+      end
+
+      if (slverr) begin
+        fail($sformatf("APB read 0x%03h: pslverr expected 0, seen 1", addr));
+        return 1'b1;
+      end
+      expected = framer.read_prior(addr);
+      if (rdata !== expected)
+        fail($sformatf("APB read 0x%03h: expected 0x%08h, seen 0x%08h", addr, expected, rdata));
+      return 1'b1;
+    endfunction
+
+    function void check_stream_status(status_reg_t status);
+      if (cycle - status_change_cycle > 2 && cycle - copy_cycle > 2 &&
+          status.streaming != framer.streaming())
+        fail($sformatf("STATUS.streaming expected %0d, seen %0d", framer.streaming(),
+                       status.streaming));
+    endfunction
+
+    // Frame requests cross from the time base, so their counters get a wider settling time
+    function void check_stream_counter(int index, logic [31:0] value);
+      longint low;
+      longint high;
+      case (index)
+        CNT_FRAMES: begin
+          framer.frames.bounds(cycle, 4 * READ_SETTLE, low, high);
+          check_range("FRAMES", value, low, high);
+        end
+        CNT_SHORT_FRAMES: begin
+          framer.short_frames.bounds(cycle, 4 * READ_SETTLE, low, high);
+          check_range("SHORT_FRAMES", value, low, high);
+        end
+        CNT_IGNORED_TRIGGERS: begin
+          framer.ignored.bounds(cycle, READ_SETTLE, low, high);
+          check_range("IGNORED_TRIGGERS", value, low, high);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Frame end to first word, reported beside the trigger figure
+    function void frame_latency(rbt_ref_event seen);
+      real latency;
+      latency = (seen.first_time - seen.trigger.close_time) / fast_period * FAST_PERIOD_NS;
+      if (latency < 0) latency = 0;
+      if (latency > frame_latency_worst) frame_latency_worst = latency;
+      frame_latency_sum += latency;
+      frame_latency_count++;
+    endfunction
+
+    // Requests still expected; a frame that a fast reset leaves in doubt may never come
+    function int pending_required();
+      int count;
+      count = 0;
+      foreach (pending[i]) if (!pending[i].optional) count++;
+      return count;
+    endfunction
+
+    function void stream_report();
+      framer.report();
+      if (frame_latency_count > 0)
+        $display("checker: frame end to first word: worst %0.1f ns, mean %0.1f ns over %0d frames",
+                 frame_latency_worst, frame_latency_sum / frame_latency_count,
+                 frame_latency_count);
     endfunction
 
     // ------------------------------------------------------------------

@@ -3,6 +3,7 @@
 -F ../models/models.f
 rbt_ref_capture_pkg.sv
 rbt_ref_regs_pkg.sv
+rbt_ref_stream_pkg.sv
 rbt_ref_model_pkg.sv
 rbt_checker.sv
 rbt_drv_macro.sv
