@@ -160,6 +160,7 @@ package rbt_ref_stream_pkg;
         merged &= apb_data_t'((1 << WINDOW_W) - 1);
         error = merged < FRAME_MIN || merged > FRAME_MAX;
       end
+      either = either && !error;
       if (error || slverr) return error;
       if (index == WORD_MODE) mode_shadow = run_mode_e'(merged[0]);
       else length_shadow = int'(merged);

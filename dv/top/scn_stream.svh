@@ -449,6 +449,7 @@
     wait_core(8);
     stream_mode(1, 1991);
     apply();
+    wait_core(4);
     u_apb.read_ok(ADDR_STATUS, value);
     check(value[5] && !value[0], $sformatf("STATUS 0x%08h: streaming after APPLY, no spill",
                                            value));
@@ -622,14 +623,15 @@
     read_counter(CNT_IGNORED_TRIGGERS, value);
   endtask
 
-  // Lost frames in a full trigger FIFO, a lost run closed by begin-of-spill, and the hit limit
+  // Lost frames in a full trigger FIFO, a lost run closed by begin-of-spill, expiry and the
+  // hit limit
   task automatic run_stream_overflow();
     apb_data_t value;
-    bring_up(7963, 62, 20);
+    bring_up(7963, 62, 12);
     set_channels(0, 32, 1, MODE_PAIRED, 2, 0);
     stream_mode(1, 128);
     start_run();
-    u_macro.set_rate(0, 32, 4.0);
+    u_macro.set_rate(0, 32, 2.0);
     u_timing.source(0.3, 1);
     wait_ns(5000.0);
 
@@ -648,11 +650,21 @@
     wait_ns(6_000.0);
     u_sink.hold_low = 0;
     wait_ns(10_000.0);
+
+    $display("[%0.0f ns] output stalled past the expiry time", $realtime / 1000.0);
+    u_sink.hold_low = 1;
+    wait_ns(45_000.0);
+    u_sink.hold_low = 0;
+    wait_ns(10_000.0);
+    check(u_sink.expired_events > 0, $sformatf("%0d expired frames", u_sink.expired_events));
     u_timing.end_spill();
     wait_ns(1000.0);
     u_macro.set_rate(0, 32, 0.0);
     stream_drain(60.0);
 
+    read_counter(CNT_EXPIRED, value);
+    check(longint'(value) == u_sink.expired_events,
+          $sformatf("EXPIRED %0d matches %0d expired frames", value, u_sink.expired_events));
     read_counter(CNT_LOST_TRIGGERS, value);
     check(longint'(value) == u_sink.lost_events,
           $sformatf("LOST_TRIGGERS %0d matches %0d lost frames", value, u_sink.lost_events));
