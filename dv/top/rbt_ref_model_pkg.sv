@@ -101,6 +101,7 @@ package rbt_ref_model_pkg;
     realtime            close_time;
     bit                 frame;
     bit                 optional;
+    bit                 doubtful;
   endclass
 
   // One event as seen on AXI4-Stream
@@ -1173,6 +1174,7 @@ package rbt_ref_model_pkg;
     function rbt_ref_trigger match(header0_word_t header0, bit lost, logic [7:0] flags = '0);
       int found;
       rbt_ref_trigger trigger;
+      rbt_ref_trigger target;
 
       found = -1;
       foreach (pending[i]) begin
@@ -1201,8 +1203,12 @@ package rbt_ref_model_pkg;
                ));
         return null;
       end
+      target = pending[found];
       for (int i = 0; i < found; i++) begin
         trigger = pending.pop_front();
+        if (trigger.doubtful && target.frame && target.spill == trigger.spill)
+          fail($sformatf("frame %0d of spill %0d missing before frame %0d", trigger.number,
+                         trigger.spill, target.number));
         if (trigger.optional) continue;
         dropped_events++;
         if (trigger.cycle > counters_cleared + READ_SETTLE) dropped_since_clear++;
@@ -1449,6 +1455,7 @@ package rbt_ref_model_pkg;
         frame                    = new();
         frame.frame              = 1'b1;
         frame.optional           = request.optional;
+        frame.doubtful           = request.time_doubt;
         frame.number             = request.number;
         frame.event_type         = 0;
         frame.spill              = request.spill;

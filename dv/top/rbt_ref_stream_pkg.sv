@@ -29,7 +29,9 @@ package rbt_ref_stream_pkg;
   localparam int WORD_MODE_ACTIVE = 2;
   localparam int WORD_LENGTH_ACTIVE = 3;
 
-  // One frame request as the framer issues it
+  // One frame request as the framer issues it. A begin-of-spill taken while the core may not
+  // yet know that a fast reset has ended may leave time invalid, and then no frame of that
+  // spill leaves, so such frames are optional as a group.
   typedef struct {
     int unsigned number;
     int unsigned spill;
@@ -187,10 +189,10 @@ package rbt_ref_stream_pkg;
       request.short_frame      = short_frame;
       request.time_invalid     = time_invalid;
       request.time_doubt       = time_doubt;
-      request.optional         = optional;
+      request.optional         = optional || time_doubt;
       issued.push_back(request);
       frames_since_reset++;
-      if (optional) begin
+      if (optional || time_doubt) begin
         frames.add_maybe(cycle);
         if (short_frame) short_frames.add_maybe(cycle);
       end else begin

@@ -380,11 +380,13 @@
   // Mode changes at begin-of-spill with requests pending, end-of-spill in a frame, triggers
   // in streaming mode, and APPLY with no spill open
   task automatic run_stream_mode_change();
+    bit pending;
     apb_data_t value;
     int last_trigger_event;
     int first_frame_event;
     int mark;
     longint frames_before;
+    if (!$value$plusargs("pending=%d", pending)) pending = 1;
     bring_up(400, 300);
     set_channels(0, 16, 1, MODE_PAIRED, 2, 0);
     set_channels(16, 16, 1, MODE_LEADING, 2, 0);
@@ -395,16 +397,24 @@
     u_timing.source(0.5, 1);
     wait_ns(10_000.0);
 
-    // triggered to streaming with events pending
-    $display("[%0.0f ns] triggered to streaming at begin-of-spill", $realtime / 1000.0);
+    // triggered to streaming, with events pending unless +pending=0
+    $display("[%0.0f ns] triggered to streaming at begin-of-spill%s", $realtime / 1000.0,
+             pending ? " with events pending" : "");
     stream_mode(1, 200);
     u_apb.read_ok(ADDR_STATUS, value);
     check(value[3] && !value[5], $sformatf("STATUS 0x%08h: shadow pending, not streaming", value));
     mark = u_sink.events.size();
-    u_sink.hold_low = 1;
-    u_timing.burst(12);
-    wait_ns(1500.0);
+    if (pending) begin
+      u_sink.hold_low = 1;
+      u_timing.burst(12);
+      wait_ns(1500.0);
+    end else begin
+      u_timing.burst(12);
+      u_timing.source(0.0, 0);
+      wait_ns(8000.0);
+    end
     u_timing.begin_spill();
+    u_timing.source(0.5, 1);
     wait_ns(2000.0);
     u_sink.hold_low = 0;
     wait_ns(15_000.0);
@@ -607,11 +617,9 @@
       end
       check(invalid_frames == 1, $sformatf("%0d empty time-invalid short frames after fast reset %0d",
                                            invalid_frames, k + 1));
-      if (k == 0) begin
-        begin_spill();
-        u_apb.read_ok(ADDR_STATUS, value);
-        check(value[1], "time valid after begin-of-spill");
-      end
+      begin_spill();
+      u_apb.read_ok(ADDR_STATUS, value);
+      check(value[1], "time valid after begin-of-spill");
       wait_ns(10_000.0);
     end
     u_timing.end_spill();
@@ -626,7 +634,9 @@
   // Lost frames in a full trigger FIFO, a lost run closed by begin-of-spill, expiry and the
   // hit limit
   task automatic run_stream_overflow();
+    bit expiry;
     apb_data_t value;
+    if (!$value$plusargs("expiry=%d", expiry)) expiry = 1;
     bring_up(7963, 62, 12);
     set_channels(0, 32, 1, MODE_PAIRED, 2, 0);
     stream_mode(1, 128);
@@ -651,12 +661,14 @@
     u_sink.hold_low = 0;
     wait_ns(10_000.0);
 
-    $display("[%0.0f ns] output stalled past the expiry time", $realtime / 1000.0);
-    u_sink.hold_low = 1;
-    wait_ns(45_000.0);
-    u_sink.hold_low = 0;
-    wait_ns(10_000.0);
-    check(u_sink.expired_events > 0, $sformatf("%0d expired frames", u_sink.expired_events));
+    if (expiry) begin
+      $display("[%0.0f ns] output stalled past the expiry time", $realtime / 1000.0);
+      u_sink.hold_low = 1;
+      wait_ns(45_000.0);
+      u_sink.hold_low = 0;
+      wait_ns(10_000.0);
+      check(u_sink.expired_events > 0, $sformatf("%0d expired frames", u_sink.expired_events));
+    end
     u_timing.end_spill();
     wait_ns(1000.0);
     u_macro.set_rate(0, 32, 0.0);
