@@ -12,9 +12,9 @@ package rbt_ref_model_pkg;
 
   import rbt_pkg::*;
   import rbt_reg_pkg::*;
+  import rbt_ref_stream_pkg::*;
   import rbt_ref_capture_pkg::*;
   import rbt_ref_regs_pkg::*;
-  import rbt_ref_stream_pkg::*;
 
   // Periods after which every snapshot of a period has arrived
   localparam int SETTLE_TICKS = MAX_TAP_DELAY + 2;
@@ -555,11 +555,11 @@ package rbt_ref_model_pkg;
       global_cfg_t   old;
 
       previous_cfg = regs.chan_active;
+      if (reset_values) framer.reset_config();
+      else framer.copy();
       old    = regs.active;
       if (reset_values) regs.reset();
       else regs.copy();
-      if (reset_values) framer.reset_config();
-      else framer.copy();
       copy_cycle = cycle;
       foreach (channels[c]) begin
         if (previous_cfg[c] != regs.chan_active[c]) begin

@@ -14,7 +14,6 @@ package rbt_ref_stream_pkg;
   import rbt_pkg::*;
   import rbt_reg_pkg::*;
   import rbt_ref_capture_pkg::*;
-  import rbt_ref_regs_pkg::*;
 
   // Request flag bit of a frame that ended early
   localparam int FLAG_SHORT_FRAME = 5;
@@ -153,7 +152,8 @@ package rbt_ref_stream_pkg;
       taken  = 1'b0;
       index  = index_of(addr);
       if (index >= WORD_MODE_ACTIVE) return 1'b1;
-      merged = rbt_ref_regs::merge(word(index), data, strobe);
+      merged = word(index);
+      for (int b = 0; b < 4; b++) if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
       if (index == WORD_MODE) begin
         either = merged[31:1] != 0;
         error  = 1'b0;

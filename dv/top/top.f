@@ -2,8 +2,8 @@
 -F ../../rtl/rbt_top.f
 -F ../models/models.f
 rbt_ref_capture_pkg.sv
-rbt_ref_regs_pkg.sv
 rbt_ref_stream_pkg.sv
+rbt_ref_regs_pkg.sv
 rbt_ref_model_pkg.sv
 rbt_checker.sv
 rbt_drv_macro.sv
