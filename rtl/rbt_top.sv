@@ -114,7 +114,9 @@ module rbt_top
   calib_access_t [NUM_GROUPS-1:0] calib_access;
   calib_answer_t [NUM_GROUPS-1:0] calib_answer;
   calib_state_t [NUM_GROUPS-1:0] calib_state;
-  logic [NUM_GROUPS-1:0] calib_done;
+  logic [NUM_GROUPS-1:0] calib_done, calib_swap;
+  logic [NUM_GROUPS-1:0][1:0] calib_skip;
+  logic [NUM_GROUPS-1:0] calib_ecc_corrected, calib_ecc_uncorrectable;
 
   // Trigger unit
   logic [CONSUMERS-1:0] req_valid, req_pop;
@@ -179,43 +181,60 @@ module rbt_top
     rbt_group #(
         .GROUP(group_t'(g))
     ) u_group (
-        .clk_fast_i         (clk_fast_i),
-        .rst_fast_ni        (rst_fast_n),
-        .core_in_reset_i    (core_in_reset),
-        .core_toggle_i      (core_toggle),
-        .now_fast_i         (now_fast[g]),
-        .tap_valid_i        (tap_valid_i[FIRST+:GROUP_CHANNELS]),
-        .tap_snapshot_i     (tap_snapshot_i[FIRST+:GROUP_CHANNELS]),
-        .tap_cycle_i        (tap_cycle_i[FIRST+:GROUP_CHANNELS]),
-        .clk_core_i         (clk_core_i),
-        .rst_core_ni        (rst_core_n),
-        .fast_in_reset_i    (fast_in_reset),
-        .now_i              (now),
-        .chan_cfg_i         (chan_cfg[FIRST+:GROUP_CHANNELS]),
-        .orphan_timeout_i   (global_cfg.orphan_timeout),
-        .latency_i          (global_cfg.latency),
-        .req_valid_i        (req_valid[g]),
-        .req_i              (req[g]),
-        .req_pop_o          (req_pop[g]),
-        .oldest_valid_i     (oldest_valid[g]),
-        .oldest_start_i     (oldest_start[g]),
-        .status_valid_o     (status_valid[g]),
-        .status_o           (status[g]),
-        .status_pop_i       (status_pop[g]),
-        .frag_valid_o       (frag_valid[g]),
-        .frag_o             (frag[g]),
-        .frag_pop_i         (frag_pop[g]),
-        .frag_fill_o        (frag_fill[g]),
-        .chan_hit_o         (chan_hit[FIRST+:GROUP_CHANNELS]),
-        .glitch_o           (glitch[FIRST+:GROUP_CHANNELS]),
-        .dead_drop_o        (dead_drop[FIRST+:GROUP_CHANNELS]),
-        .orphan_o           (orphan[FIRST+:GROUP_CHANNELS]),
-        .unpaired_trailing_o(unpaired_trailing[FIRST+:GROUP_CHANNELS]),
-        .queue_loss_o       (chan_queue_loss[FIRST+:GROUP_CHANNELS]),
-        .ring_loss_o        (chan_ring_loss[FIRST+:GROUP_CHANNELS]),
-        .ecc_corrected_o    (group_ecc_corrected[g]),
-        .ecc_uncorrectable_o(group_ecc_uncorrectable[g]),
-        .tmr_error_o        (group_tmr_error[g])
+        .clk_fast_i               (clk_fast_i),
+        .rst_fast_ni              (rst_fast_n),
+        .core_in_reset_i          (core_in_reset),
+        .core_toggle_i            (core_toggle),
+        .now_fast_i               (now_fast[g]),
+        .tap_valid_i              (tap_valid_i[FIRST+:GROUP_CHANNELS]),
+        .tap_snapshot_i           (tap_snapshot_i[FIRST+:GROUP_CHANNELS]),
+        .tap_cycle_i              (tap_cycle_i[FIRST+:GROUP_CHANNELS]),
+        .clk_core_i               (clk_core_i),
+        .rst_core_ni              (rst_core_n),
+        .fast_in_reset_i          (fast_in_reset),
+        .now_i                    (now),
+        .chan_cfg_i               (chan_cfg[FIRST+:GROUP_CHANNELS]),
+        .orphan_timeout_i         (global_cfg.orphan_timeout),
+        .latency_i                (global_cfg.latency),
+        .calib_enable_i           (run_cfg.calib_enable),
+        .cfg_copy_i               (cfg_copy),
+        .cfg_time_i               (cfg_time),
+        .bos_i                    (bos),
+        .bos_time_i               (bos_time),
+        .calib_log2_i             (calib_log2),
+        .calib_start_i            (calib_start[FIRST+:GROUP_CHANNELS]),
+        .calib_abort_i            (calib_abort[FIRST+:GROUP_CHANNELS]),
+        .calib_start_time_i       (calib_start_time),
+        .calib_access_i           (calib_access[g]),
+        .calib_answer_o           (calib_answer[g]),
+        .calib_state_o            (calib_state[g]),
+        .calib_done_o             (calib_done[g]),
+        .calib_skip_o             (calib_skip[g]),
+        .calib_swap_o             (calib_swap[g]),
+        .calib_ecc_corrected_o    (calib_ecc_corrected[g]),
+        .calib_ecc_uncorrectable_o(calib_ecc_uncorrectable[g]),
+        .req_valid_i              (req_valid[g]),
+        .req_i                    (req[g]),
+        .req_pop_o                (req_pop[g]),
+        .oldest_valid_i           (oldest_valid[g]),
+        .oldest_start_i           (oldest_start[g]),
+        .status_valid_o           (status_valid[g]),
+        .status_o                 (status[g]),
+        .status_pop_i             (status_pop[g]),
+        .frag_valid_o             (frag_valid[g]),
+        .frag_o                   (frag[g]),
+        .frag_pop_i               (frag_pop[g]),
+        .frag_fill_o              (frag_fill[g]),
+        .chan_hit_o               (chan_hit[FIRST+:GROUP_CHANNELS]),
+        .glitch_o                 (glitch[FIRST+:GROUP_CHANNELS]),
+        .dead_drop_o              (dead_drop[FIRST+:GROUP_CHANNELS]),
+        .orphan_o                 (orphan[FIRST+:GROUP_CHANNELS]),
+        .unpaired_trailing_o      (unpaired_trailing[FIRST+:GROUP_CHANNELS]),
+        .queue_loss_o             (chan_queue_loss[FIRST+:GROUP_CHANNELS]),
+        .ring_loss_o              (chan_ring_loss[FIRST+:GROUP_CHANNELS]),
+        .ecc_corrected_o          (group_ecc_corrected[g]),
+        .ecc_uncorrectable_o      (group_ecc_uncorrectable[g]),
+        .tmr_error_o              (group_tmr_error[g])
     );
   end
 
@@ -304,9 +323,11 @@ module rbt_top
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS-1:0] = group_ecc_corrected;
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS] = readout_ecc_corrected;
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS+1] = trigger_ecc_corrected;
+    cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS+2+:NUM_GROUPS] = calib_ecc_corrected;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS-1:0] = group_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS] = readout_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+1] = trigger_ecc_uncorrectable;
+    cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+2+:NUM_GROUPS] = calib_ecc_uncorrectable;
     cnt_pulse[CNT_TMR_DISAGREE][0] = time_tmr_error || trigger_tmr_error ||
         (|group_tmr_error) || builder_tmr_error || readout_tmr_error || throttle_tmr_error;
     cnt_pulse[CNT_EVENTS][0] = count_event;
@@ -315,17 +336,9 @@ module rbt_top
     cnt_pulse[CNT_FRAMES][0] = count_frame;
     cnt_pulse[CNT_SHORT_FRAMES][0] = count_short_frame;
     cnt_pulse[CNT_IGNORED_TRIGGERS][0] = count_ignored;
+    cnt_pulse[CNT_CALIB_SKIPS][2*NUM_GROUPS-1:0] = calib_skip;
+    cnt_pulse[CNT_CALIB_SWAPS][NUM_GROUPS-1:0] = calib_swap;
   end
-
-  // Placeholders until the groups and the time base have their new ports
-  assign calib_answer = '0;
-  assign calib_state  = '0;
-  assign calib_done   = '0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_new;
-  assign unused_new = ^{cfg_copy, cfg_time, calib_log2, calib_start, calib_abort,
-      calib_start_time, calib_access};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   rbt_regs u_regs (
       .clk_i             (clk_core_i),
