@@ -13,7 +13,7 @@
     u_apb.write_ok(ADDR_FRAME_LENGTH, apb_data_t'(length));
   endtask
 
-  // a quarter period after a core edge, where the checker has taken that edge
+  // just after a core edge, once the checker has taken it
   task automatic after_core_edge();
     @(posedge clk_core_i);
     #(FastHalf / 2);
