@@ -148,6 +148,10 @@ module rbt_checker
     return model.framer.meets;
   endfunction
 
+  function automatic longint short_frames_expected();
+    return model.framer.short_issued;
+  endfunction
+
   function automatic longint frames_expected();
     return model.framer.frames_issued;
   endfunction

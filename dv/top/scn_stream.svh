@@ -19,10 +19,10 @@
     #(FastHalf / 2);
   endtask
 
-  // Queue a begin-of-spill whose trigger time lands 'offset' ticks before the open frame's end.
-  // A message queued now is driven at the next core edge and sampled at the one after, four
-  // ticks on.
-  task automatic begin_spill_at_end(int offset);
+  // Queue a begin-of-spill, or an end-of-spill, whose trigger time lands 'offset' ticks before
+  // the open frame's end. A message queued now is driven at the next core edge and sampled at
+  // the one after, four ticks on.
+  task automatic spill_message_at_end(bit end_of_spill, int offset);
     longint end_tick;
     int guard;
     guard = 0;
@@ -37,9 +37,10 @@
         return;
       end
     end
-    u_timing.begin_spill();
-    $display("[%0.0f ns] begin-of-spill %0d ticks before a frame end", $realtime / 1000.0,
-             offset);
+    if (end_of_spill) u_timing.end_spill();
+    else u_timing.begin_spill();
+    $display("[%0.0f ns] %s %0d ticks before a frame end", $realtime / 1000.0,
+             end_of_spill ? "end-of-spill" : "begin-of-spill", offset);
     wait_core(4);
   endtask
 
@@ -249,6 +250,8 @@
     int crossed;
     int spills;
     int offsets[4];
+    longint meets;
+    longint short_frames;
     coarse_t previous;
     realtime stop;
     if (!$value$plusargs("rollovers=%d", rollovers)) rollovers = 2;
@@ -280,7 +283,7 @@
       end
       previous = u_macro.coarse_now;
       if (spills % 2 == 1) begin
-        begin_spill_at_end(offsets[(spills / 2) % 4]);
+        spill_message_at_end(0, offsets[(spills / 2) % 4]);
       end else begin
         u_timing.begin_spill();
         $display("[%0.0f ns] begin-of-spill", $realtime / 1000.0);
@@ -288,8 +291,16 @@
       spills++;
     end
     if (u_macro.coarse_now < previous) crossed++;
+
+    // end the spill exactly at a frame end, so no short frame follows
     wait_ns(2000.0);
-    u_timing.end_spill();
+    meets = u_checker.frame_meets();
+    short_frames = u_checker.short_frames_expected();
+    spill_message_at_end(1, 0);
+    wait_core(8);
+    check(u_checker.frame_meets() == meets + 1 &&
+          u_checker.short_frames_expected() == short_frames,
+          "end-of-spill landed on a frame end, so the model expects no short frame");
     wait_ns(1000.0);
     u_macro.set_rate(0, 32, 0.0);
     stream_drain(60.0);
