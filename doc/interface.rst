@@ -805,7 +805,9 @@ reset, and ``tap_valid_i`` is ignored during a fast reset.
 ends: the core domain takes APB transfers and timing messages from the first core edge at
 which ``pready_o`` is high. Likewise the fast domain takes snapshots again from the first
 fast cycle in which ``coarse_tag_o`` advances after a fast reset; ``C`` is 0 in the period
-before that advance.
+before that advance. The core domain stops blocking the fast domain a few core cycles after
+that advance, at most 16. A begin-of-spill taken before then does not make time valid, and
+a trigger taken before then leaves flagged ``time_invalid``.
 
 Core-domain reset alone. Configuration returns to its reset values, and every queue and ring
 is emptied: pending requests, hits and events are dropped, and an event in progress on
