@@ -61,7 +61,11 @@ First review
      - duplication or routine loss
      - Frames are requested at their end, the open frame's start holds age-out back, and
        begin-of-spill ends the open frame as a flagged short frame.
-     - not covered: the streaming framer is not built
+     - ``top_stream_tiling_short``, ``top_stream_tiling_short_long_frames``,
+       ``top_stream_tiling_long``, ``top_stream_tiling_long_long_frames`` (latency 16 and
+       15,926, frames of 128 and 1,991 ticks, rollovers and about 20 begin-of-spill messages
+       inside frames, every hit in exactly one frame);
+       ``time_base`` and ``trigger_unit`` (unit level)
    * - DR-6
      - The serializer holds ready low for 64 µs at latency 7,963. A queued request is never
        reached, so it never expires. Its window start wraps past half the counter range and
@@ -94,7 +98,10 @@ First review
      - flagged loss at rated load
      - Fragment ends and group errors move to status entries, so an empty group costs no
        cycle, and the shortest frame is 128 ticks.
-     - not covered: the streaming framer is not built
+     - ``top_stream_rated`` and ``top_stream_rated_backpressure``: all 128 channels at
+       2 MHz with 128-tick frames over 2,041 frames, 0.847 output words per core cycle, no
+       hit lost, no busy, no flag. The builder spends one cycle per event before the trailer,
+       so a frame takes 56.6 of its 64 cycles.
    * - DR-10
      - With 2^16 random-phase hits and bin widths off by up to 32%, about half the channels
        exceed 0.1 bin of residual INL from counting statistics alone.
@@ -102,7 +109,10 @@ First review
      - No design change beats counting statistics at this number of hits. The target
        stands, and the report gives measured worst and median channels and the design's
        own rounding error separately.
-     - not covered: calibration is not built
+     - ``top_calib_target``, a known issue: with 2^16 edges per channel on 16 channels, the
+       residual INL is 0.169 bin on the worst channel and 0.089 bin on the median one, and 6
+       channels exceed 0.1 bin. The design's own rounding accounts for at most 0.031 bin;
+       its histograms and centers equal the reference model's.
 
 Second review
 -------------
