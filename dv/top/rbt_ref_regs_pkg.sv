@@ -14,6 +14,30 @@ package rbt_ref_regs_pkg;
   import rbt_pkg::*;
   import rbt_reg_pkg::*;
 
+  // Identity, reset values and limits as the specification gives them
+  localparam apb_data_t SPEC_ID = 32'h5254_4443;
+  localparam apb_data_t SPEC_VERSION = 32'h0001_0000;
+  localparam apb_data_t SPEC_RATE_GATE = 32'd311_040;
+  localparam int SPEC_LATENCY = 7963;
+  localparam int SPEC_WINDOW = 62;
+  localparam int SPEC_HIT_LIMIT = 2047;
+  localparam int SPEC_ORPHAN_TIMEOUT = 249;
+  localparam int SPEC_RESYNC_OFFSET = 0;
+  localparam int SPEC_BUSY_HIGH[3] = '{24, 48, 192};
+  localparam int SPEC_BUSY_LOW[3] = '{8, 16, 64};
+  localparam int SPEC_BUSY_LIMIT[3] = '{32, 64, 256};
+  localparam apb_data_t SPEC_CHAN_CFG = 32'h0000_0014;
+  localparam int SPEC_LATENCY_MIN = 16;
+  localparam int SPEC_LATENCY_MAX = 15926;
+  localparam int SPEC_WINDOW_MIN = 1;
+  localparam int SPEC_WINDOW_MAX = 1991;
+  localparam int SPEC_ORPHAN_MIN = 1;
+  localparam int SPEC_DEAD_TIME_MIN = 2;
+  localparam int SPEC_GLITCH_MAX = 64;
+  localparam int SPEC_COUNTERS = 19;
+  localparam apb_data_t SPEC_STICKY_BITS = 32'h0000_1fff;
+  localparam apb_data_t SPEC_CTRL_BITS = 32'h0000_0003;
+
   // What the model knows about one APB read
   typedef struct {
     bit        error;
@@ -56,35 +80,27 @@ package rbt_ref_regs_pkg;
     endfunction
 
     function void reset();
-      shadow.latency = LATENCY_RESET;
-      shadow.window = WINDOW_RESET;
-      shadow.hit_limit = HIT_LIMIT_RESET;
-      shadow.orphan_timeout = ORPHAN_TIMEOUT_RESET;
-      shadow.resync_offset = RESYNC_OFFSET_RESET;
-      shadow.busy_trigger = '{
-          high: BUSY_TRIGGER_HIGH_RESET,
-          low: BUSY_TRIGGER_LOW_RESET,
-          default: '0
-      };
-      shadow.busy_fragment = '{
-          high: BUSY_FRAGMENT_HIGH_RESET,
-          low: BUSY_FRAGMENT_LOW_RESET,
-          default: '0
-      };
-      shadow.busy_readout = '{
-          high: BUSY_READOUT_HIGH_RESET,
-          low: BUSY_READOUT_LOW_RESET,
-          default: '0
-      };
+      shadow.latency = latency_t'(SPEC_LATENCY);
+      shadow.window = window_t'(SPEC_WINDOW);
+      shadow.hit_limit = hit_limit_t'(SPEC_HIT_LIMIT);
+      shadow.orphan_timeout = orphan_t'(SPEC_ORPHAN_TIMEOUT);
+      shadow.resync_offset = ref_tick_t'(SPEC_RESYNC_OFFSET);
+      shadow.busy_trigger = busy_word(SPEC_BUSY_HIGH[0], SPEC_BUSY_LOW[0]);
+      shadow.busy_fragment = busy_word(SPEC_BUSY_HIGH[1], SPEC_BUSY_LOW[1]);
+      shadow.busy_readout = busy_word(SPEC_BUSY_HIGH[2], SPEC_BUSY_LOW[2]);
       active = shadow;
       foreach (chan_shadow[c]) begin
-        chan_shadow[c] = CHAN_CFG_RESET;
-        chan_active[c] = CHAN_CFG_RESET;
+        chan_shadow[c] = chan_cfg_reg_t'(SPEC_CHAN_CFG);
+        chan_active[c] = chan_cfg_reg_t'(SPEC_CHAN_CFG);
       end
       irq_mask       = '0;
-      rate_gate      = RATE_GATE_RESET;
+      rate_gate      = SPEC_RATE_GATE;
       spill_open     = 1'b0;
       shadow_pending = 1'b0;
+    endfunction
+
+    static function busy_reg_t busy_word(int high, int low);
+      return busy_reg_t'((apb_data_t'(high) << 16) | apb_data_t'(low));
     endfunction
 
     // Copy shadow to active
@@ -112,7 +128,7 @@ package rbt_ref_regs_pkg;
         index = (addr - ADDR_LATENCY - ACTIVE_OFFSET) >> 2;
         return REG_GLOBAL_ACTIVE;
       end
-      if (addr >= ADDR_COUNTERS && addr < ADDR_COUNTERS + 4 * NUM_COUNTERS) begin
+      if (addr >= ADDR_COUNTERS && addr < ADDR_COUNTERS + 4 * SPEC_COUNTERS) begin
         index = (addr - ADDR_COUNTERS) >> 2;
         return REG_COUNTER;
       end
@@ -166,14 +182,12 @@ package rbt_ref_regs_pkg;
       high = value[25:16];
       low  = value[9:0];
       case (index)
-        0: return value >= LATENCY_MIN && value <= LATENCY_MAX;
-        1: return value >= WINDOW_MIN && value <= WINDOW_MAX;
+        0: return value >= SPEC_LATENCY_MIN && value <= SPEC_LATENCY_MAX;
+        1: return value >= SPEC_WINDOW_MIN && value <= SPEC_WINDOW_MAX;
         2: return 1'b1;
-        3: return value >= ORPHAN_MIN;
+        3: return value >= SPEC_ORPHAN_MIN;
         4: return 1'b1;
-        5: return low <= high && high <= TRIG_FIFO_DEPTH;
-        6: return low <= high && high <= FRAG_FIFO_DEPTH;
-        default: return low <= high && high <= READOUT_FIFO_DEPTH;
+        default: return low <= high && high <= SPEC_BUSY_LIMIT[index-5];
       endcase
     endfunction
 
@@ -221,11 +235,11 @@ package rbt_ref_regs_pkg;
           return 1'b0;
         end
         REG_STICKY: begin
-          sticky_clear = merge('0, data, strobe) & 32'h0000_1fff;
+          sticky_clear = merge('0, data, strobe) & SPEC_STICKY_BITS;
           return 1'b0;
         end
         REG_IRQ_MASK: begin
-          irq_mask = merge(irq_mask, data, strobe) & 32'h0000_1fff;
+          irq_mask = merge(irq_mask, data, strobe) & SPEC_STICKY_BITS;
           return 1'b0;
         end
         REG_RATE_GATE: begin
@@ -248,7 +262,7 @@ package rbt_ref_regs_pkg;
           either = merged[31:16] != 0;
           merged &= 32'h0000_ffff;
           chan = chan_cfg_reg_t'(merged);
-          if (chan.dead_time < DEAD_TIME_MIN || chan.glitch > GLITCH_MAX_BINS) return 1'b1;
+          if (chan.dead_time < SPEC_DEAD_TIME_MIN || chan.glitch > SPEC_GLITCH_MAX) return 1'b1;
           chan_shadow[index] = chan;
           shadow_pending = 1'b1;
           return 1'b0;
@@ -269,8 +283,8 @@ package rbt_ref_regs_pkg;
       result.mask  = '1;
       result.value = '0;
       case (kind)
-        REG_ID: result.value = ID_VALUE;
-        REG_VERSION: result.value = VERSION_VALUE;
+        REG_ID: result.value = SPEC_ID;
+        REG_VERSION: result.value = SPEC_VERSION;
         REG_CTRL: result.value = '0;
         REG_IRQ_MASK: result.value = irq_mask;
         REG_RATE_GATE: result.value = rate_gate;
