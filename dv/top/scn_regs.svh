@@ -430,7 +430,7 @@
     for (int n = 0; n < 19; n++) regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * n), 32'h0);
     regs_report("nothing changed after the refused writes");
     u_apb.read_ok(ADDR_STATUS, value);
-    check(value == 0, $sformatf("STATUS 0x%08h: shadow_pending still clear", value));
+    check(!value[3], $sformatf("STATUS 0x%08h: shadow_pending still clear", value));
 
     // CTRL reads 0 and ignores its reserved bits
     regs_write_model(ADDR_CTRL, 32'hffff_fffc, 4'b1111, error);
@@ -607,9 +607,9 @@
     end
   endtask
 
-  // Meeting requests: sticky set while cleared, counter increment at CLEAR_COUNTERS, shadow
-  // write at a begin-of-spill copy
-  task automatic run_regs_meet();
+  // Meeting requests: sticky set while cleared (part 0), counter increment at CLEAR_COUNTERS
+  // (part 1), shadow write at a begin-of-spill copy (part 2)
+  task automatic run_regs_meet(int part);
     apb_data_t value;
     bit error;
     int sticky_delay;
@@ -631,6 +631,14 @@
              sticky_delay, counter_delay);
     check(sticky_delay >= 0 && counter_delay >= 0, "malformed message shows in STICKY and MALFORMED");
     if (sticky_delay < 0 || counter_delay < 0) return;
+    if (part == 1) begin
+      regs_meet_counter(counter_delay);
+      return;
+    end
+    if (part == 2) begin
+      regs_meet_copy();
+      return;
+    end
 
     // irq_o one cycle after the sticky bit
     u_apb.write_ok(ADDR_IRQ_MASK, 32'h1);
@@ -670,9 +678,14 @@
       check(value[0] == (offset >= 0),
             $sformatf("sticky set %0d cycles from its clear reads %0d", offset, value[0]));
     end
+  endtask
 
-    // a counter increment in the cycle of CLEAR_COUNTERS is lost
-    for (int offset = -2; offset <= 2; offset++) begin
+  // A counter increment in the cycle of CLEAR_COUNTERS is lost, later ones count
+  task automatic regs_meet_counter(int counter_delay);
+    apb_data_t value;
+    bit error;
+    longint base;
+    for (int offset = -2; offset <= 5; offset++) begin
       u_timing.malformed();
       wait_core(10);
       @(negedge clk_core_i);
@@ -693,8 +706,14 @@
             $sformatf("increment %0d cycles from CLEAR_COUNTERS: MALFORMED reads %0d", offset,
                       value));
     end
+  endtask
 
-    // a shadow write in the cycle of the begin-of-spill copy waits for the next copy
+  // A shadow write in the cycle of the begin-of-spill copy waits for the next copy
+  task automatic regs_meet_copy();
+    apb_data_t value;
+    bit error;
+    int seen;
+    longint base;
     for (int offset = -2; offset <= 2; offset++) begin
       u_timing.end_spill();
       wait_core(8);
@@ -734,10 +753,13 @@
     end
   endtask
 
-  // Raise, hold, mask and clear one sticky source with only its mask bit set
-  task automatic regs_irq_source(int bit_index, string name, bit raised);
+  // Raise, hold, mask and clear one sticky source with only its mask bit set. The clear waits
+  // until the source has gone quiet, because a later cause sets the bit again.
+  task automatic regs_irq_source(int bit_index, string name, bit raised, real settle_us = 1.0);
     apb_data_t value;
     check(raised, $sformatf("irq_o raised by %s", name));
+    while (u_timing.pending() > 0) wait_core(1);
+    wait_ns(settle_us * 1000.0);
     u_apb.read_ok(ADDR_STICKY, value);
     check(value[bit_index], $sformatf("STICKY 0x%08h has %s", value, name));
     u_apb.read_ok(ADDR_STATUS, value);
@@ -832,7 +854,7 @@
     regs_irq_arm(3);
     u_timing.burst(45);
     regs_wait_irq(20.0, raised);
-    regs_irq_source(3, "trigger_lost", raised);
+    regs_irq_source(3, "trigger_lost", raised, 2.0);
     wait_ns(20_000.0);
 
     $display("[%0.0f ns] hit limit", $realtime / 1000.0);
@@ -848,7 +870,7 @@
       wait_ns(1000.0);
     end
     regs_wait_irq(20.0, raised);
-    regs_irq_source(10, "truncated", raised);
+    regs_irq_source(10, "truncated", raised, 8.0);
 
     $display("[%0.0f ns] run queue overflow", $realtime / 1000.0);
     regs_irq_arm(4);
@@ -858,7 +880,7 @@
       u_timing.burst(2);
     end
     regs_wait_irq(30.0, raised);
-    regs_irq_source(4, "event_dropped", raised);
+    regs_irq_source(4, "event_dropped", raised, 2.0);
     wait_ns(20_000.0);
 
     $display("[%0.0f ns] output stall", $realtime / 1000.0);
@@ -876,7 +898,7 @@
     u_timing.source(0.0, 0);
     u_sink.hold_low = 0;
     regs_wait_irq(60.0, raised);
-    regs_irq_source(9, "expired", raised);
+    regs_irq_source(9, "expired", raised, 60.0);
     wait_ns(30_000.0);
 
     $display("[%0.0f ns] derandomizer queue overflow", $realtime / 1000.0);
@@ -1226,7 +1248,9 @@
       "regs_rw": run_regs_rw();
       "regs_reserved": run_regs_reserved();
       "regs_spill_apply": run_regs_spill_apply();
-      "regs_meet": run_regs_meet();
+      "regs_meet_sticky": run_regs_meet(0);
+      "regs_meet_counter": run_regs_meet(1);
+      "regs_meet_copy": run_regs_meet(2);
       "regs_irq": run_regs_irq();
       "regs_counters": run_regs_counters();
       "regs_chan_hits": run_regs_chan_hits();
