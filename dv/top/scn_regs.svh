@@ -676,7 +676,7 @@
       wait_core(4);
       u_apb.read_ok(ADDR_STICKY, value);
       check(value[0] == (offset >= 0),
-            $sformatf("sticky set %0d cycles from its clear reads %0d", offset, value[0]));
+            $sformatf("sticky set %0d cycles after its clear reads %0d", offset, value[0]));
     end
   endtask
 
@@ -703,7 +703,7 @@
       wait_core(4);
       read_counter(CNT_MALFORMED, value);
       check(value == (offset > 0 ? 1 : 0),
-            $sformatf("increment %0d cycles from CLEAR_COUNTERS: MALFORMED reads %0d", offset,
+            $sformatf("increment %0d cycles after CLEAR_COUNTERS: MALFORMED reads %0d", offset,
                       value));
     end
   endtask
@@ -737,7 +737,7 @@
       seen = value;
       u_apb.read_ok(ADDR_STATUS, value);
       check(seen == (offset > 0 ? 200 : 100) && value[3] == (offset <= 0),
-            $sformatf("shadow write %0d cycles from the copy: active WINDOW %0d, shadow_pending %0d",
+            $sformatf("shadow write %0d cycles after the copy: active WINDOW %0d, shadow_pending %0d",
                       -offset, seen, value[3]));
     end
   endtask
