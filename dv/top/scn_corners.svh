@@ -13,7 +13,7 @@
     longint key;
     int channel;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      foreach (u_checker.model.store[g][i]) begin
+      for (int i = 0; i < u_checker.model.store[g].size(); i++) begin
         channel = u_checker.model.store[g][i].channel;
         key = u_checker.model.store[g][i].key;
         if (!corner_hits.exists(key)) begin
@@ -105,6 +105,7 @@
     int latency;
     int window;
     int dead;
+    int hit_limit;
     string mode_name;
     real trigger_us;
     edge_mode_e mode;
@@ -129,11 +130,12 @@
     if (!$value$plusargs("dead=%d", dead)) dead = 2;
     if (!$value$plusargs("mode=%s", mode_name)) mode_name = "mix";
     if (!$value$plusargs("trigger_us=%f", trigger_us)) trigger_us = 25.0;
-    $display("corner: latency %0d, window %0d, dead time %0d, mode %s, %0.0f us of triggers",
-             latency, window, dead, mode_name, trigger_us);
+    if (!$value$plusargs("hit_limit=%d", hit_limit)) hit_limit = 2047;
+    $display("corner: latency %0d, window %0d, dead time %0d, mode %s, hit limit %0d, %0.0f us of triggers",
+             latency, window, dead, mode_name, hit_limit, trigger_us);
 
     // every channel in the chosen mode
-    bring_up(latency, window);
+    bring_up(latency, window, hit_limit);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       case (mode_name)
         "leading": mode = MODE_LEADING;
