@@ -26,8 +26,8 @@
     end
   endfunction
 
-  // The model prunes after 1,024 ticks at the earliest, so a scan every 256 core cycles sees
-  // every hit.
+  // Record each new trigger and scan the rings every 256 core cycles. The model drops a hit
+  // only once it is LATENCY_REACH ticks old, so no hit escapes the scan.
   always @(negedge clk_core_i) begin
     if (corner_archive_on) begin
       if (u_checker.model.pending.size() > 0 && u_checker.model.pending[$] != corner_newest) begin
@@ -106,6 +106,7 @@
     int window;
     int dead;
     int hit_limit;
+    int bursts;
     string mode_name;
     real trigger_us;
     edge_mode_e mode;
@@ -134,7 +135,7 @@
     $display("corner: latency %0d, window %0d, dead time %0d, mode %s, hit limit %0d, %0.0f us of triggers",
              latency, window, dead, mode_name, hit_limit, trigger_us);
 
-    // every channel in the chosen mode
+    // Configure every channel in the chosen mode
     bring_up(latency, window, hit_limit);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       case (mode_name)
@@ -149,7 +150,7 @@
     start_run();
     corner_archive_on = 1;
 
-    // Poisson hits with short and long pulses, bubbles, and a stalling sink
+    // Start Poisson hits with short and long pulses and bubbles, and stall the sink
     u_macro.width_min_ns = 0.5;
     u_macro.width_max_ns = 60.0;
     u_macro.long_width_ns = 600.0;
@@ -161,27 +162,28 @@
     u_sink.stall_ppm = 200;
     u_sink.stall_max_cycles = 3000;
 
-    // windows reach back to traffic only after one latency
+    // Wait one latency, so that the first window holds traffic
     wait_ns(latency * TickNs + 2000.0);
     $display("[%0.0f ns] triggers at 2 MHz", $realtime / 1000.0);
     u_timing.source(2.0, 0);
 
-    // a burst of 40 pulses 2 ticks apart on one group every 3 us fills its queues
-    for (int k = 0; k < int'(trigger_us / 3.0); k++) begin
+    // Fill one group's queues every 3 us with 40 pulses 2 ticks apart
+    bursts = $rtoi(trigger_us / 3.0);
+    for (int k = 0; k < bursts; k++) begin
       wait_ns(3000.0);
       for (int p = 0; p < 40; p++) begin
         for (int c = 0; c < GROUP_CHANNELS; c++)
           void'(u_macro.inject((k % NUM_GROUPS) * GROUP_CHANNELS + c, 10.0 + 2.0 * p, 1.0));
       end
     end
-    wait_ns(trigger_us * 1000.0 - 3000.0 * int'(trigger_us / 3.0));
+    wait_ns(trigger_us * 1000.0 - 3000.0 * bursts);
     u_timing.source(0.0, 0);
     wait_ns(window * TickNs + 1000.0);
     u_macro.set_rate(0, NUM_CHANNELS, 0.0);
     drain(250.0);
     corner_scan();
 
-    // still taking triggers after the overload
+    // Trigger again after the overload
     events_before = u_sink.events.size();
     for (int k = 0; k < 3; k++) begin
       u_timing.trigger();
@@ -197,7 +199,7 @@
                     u_sink.events.size() - events_before, late_bad));
     corner_archive_on = 0;
 
-    // every loss flagged and counted
+    // Compare the event counters with the events received
     read_counter(CNT_TRIGGERS, value);
     check(value == u_timing.triggers_taken,
           $sformatf("TRIGGERS %0d, %0d taken", value, u_timing.triggers_taken));
@@ -218,12 +220,12 @@
           $sformatf("DROPPED_EVENTS %0d and %0d events for %0d triggers", dropped,
                     u_sink.events.size(), u_timing.triggers_taken));
 
-    // trigger order and consecutive numbers
+    // Check trigger order and consecutive numbers
     check(corner_number_gaps(backwards) == longint'(dropped) && backwards == 0,
           $sformatf("event numbers consecutive except %0d dropped (%0d gaps, %0d backwards)",
                     dropped, corner_number_gaps(backwards), backwards));
 
-    // hits lost inside clean windows against the loss counters
+    // Compare hits lost inside clean windows with the loss counters
     corner_count_losses(lost, checked, unflagged, flagged_events);
     read_counter(CNT_QUEUE_LOSSES, queue_losses);
     read_counter(CNT_RING_LOSSES, ring_losses);
@@ -255,7 +257,7 @@
           $sformatf("CHAN_LOSSES total %0d, QUEUE_LOSSES + RING_LOSSES %0d", loss_total,
                     longint'(queue_losses) + longint'(ring_losses)));
 
-    // sticky bits follow their causes, and nothing else is set
+    // Check that each sticky bit follows its cause
     u_apb.read_ok(ADDR_STICKY, value);
     check(value[3] == (u_sink.lost_events > 0) && value[4] == (dropped > 0) &&
           value[5] == (queue_losses + ring_losses > 0) && value[9] == (u_sink.expired_events > 0) &&

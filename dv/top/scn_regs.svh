@@ -202,7 +202,7 @@
     regs_report("CTRL, STATUS, STICKY (time_invalid either way), IRQ_MASK and RATE_GATE");
     check(irq_o === 1'b0, "irq_o low after reset");
 
-    // shadow and active copies of the global configuration
+    // Read the global configuration and its active copy
     regs_read_expect(ADDR_LATENCY, 32'd7963);
     regs_read_expect(ADDR_WINDOW, 32'd62);
     regs_read_expect(ADDR_HIT_LIMIT, 32'd2047);
@@ -232,11 +232,11 @@
     end
     regs_report("CHAN_CFG, its active copy, CHAN_HITS and CHAN_LOSSES of 128 channels");
 
-    // the register model agrees with the table above
+    // Compare the register model with the table above
     regs_sweep_config();
     regs_report("register model agrees with the reset table");
 
-    // gaps and unaligned addresses are refused
+    // Read gaps and unaligned addresses
     regs_unmapped(list);
     foreach (list[i]) begin
       u_apb.read(list[i], value, error);
@@ -262,7 +262,7 @@
     spec_regs = new();
     regs_wrong = 0;
 
-    // walking ones and random values in every global register
+    // Walk a one through every global register, then random values
     $display("[%0.0f ns] walking ones and random values", $realtime / 1000.0);
     for (int i = 0; i < 8; i++) begin
       addr = ADDR_LATENCY + apb_addr_t'(4 * i);
@@ -288,7 +288,7 @@
     regs_write_model(ADDR_IRQ_MASK, 32'h0, 4'b1111, error);
     regs_report("walking ones and random values in the global registers, active copies unchanged");
 
-    // every channel word, then the copy by APPLY
+    // Write every channel word, then copy by APPLY
     for (int c = 0; c < NUM_CHANNELS; c++)
       regs_write_model(chan_addr(ADDR_CHAN_CFG, c), regs_random_chan(), 4'b1111, error);
     for (int b = 0; b < 32; b++) begin
@@ -306,7 +306,7 @@
     u_apb.read_ok(ADDR_STATUS, value);
     check(!value[3], $sformatf("STATUS 0x%08h: shadow_pending clear after APPLY", value));
 
-    // each range limit and one past it
+    // Write each range limit and one past it
     $display("[%0.0f ns] range limits", $realtime / 1000.0);
     regs_write_limit(ADDR_LATENCY, 32'd16, 0);
     regs_write_limit(ADDR_LATENCY, 32'd15, 1);
@@ -355,7 +355,7 @@
     regs_write_limit(addr, chan_word(0, MODE_OFF, 2, 0), 0);
     regs_report("each range limit taken and one past it refused");
 
-    // byte strobes: lanes with a low strobe keep their value, checks apply to the merged word
+    // Write with every strobe pattern; the range checks apply to the merged word
     $display("[%0.0f ns] byte strobes", $realtime / 1000.0);
     for (int s = 0; s < 16; s++) begin
       regs_write_model(ADDR_RATE_GATE, $urandom | 32'h1, 4'(s), error);
@@ -389,7 +389,7 @@
     regs_sweep_config();
     regs_report("byte strobes merge lanes and the checks apply to the merged value");
 
-    // refused writes change nothing, shadow_pending included
+    // Write to gaps, unaligned and read-only addresses, then check that nothing changed
     $display("[%0.0f ns] refused accesses", $realtime / 1000.0);
     regs_write_model(ADDR_CTRL, 32'h1 << CTRL_APPLY, 4'b1111, error);
     regs_unmapped(list);
@@ -432,7 +432,7 @@
     u_apb.read_ok(ADDR_STATUS, value);
     check(!value[3], $sformatf("STATUS 0x%08h: shadow_pending still clear", value));
 
-    // CTRL reads 0 and ignores its reserved bits
+    // Write CTRL reserved bits and an unstrobed APPLY
     regs_write_model(ADDR_CTRL, 32'hffff_fffc, 4'b1111, error);
     check(!error, "CTRL write with only reserved bits is taken");
     regs_read_expect(ADDR_CTRL, 32'h0);
@@ -505,7 +505,7 @@
     regs_report("active copies after APPLY with no spill");
     u_macro.set_rate(0, 16, 2.0);
 
-    // a trigger before any spill carries no_spill and the applied window
+    // Trigger before any spill
     u_timing.trigger();
     wait_ns(3000.0);
     last = u_sink.events.size() - 1;
@@ -513,7 +513,7 @@
           u_sink.events[last].request_flags.no_spill,
           "event before the first spill has window 100 and no_spill");
 
-    // shadow writes in an open spill wait for the next begin-of-spill
+    // Write shadows in an open spill
     regs_begin_spill();
     regs_write_model(ADDR_WINDOW, 32'd250, 4'b1111, error);
     regs_write_model(ADDR_HIT_LIMIT, 32'd3, 4'b1111, error);
@@ -526,7 +526,7 @@
     read_counter(CNT_TRIGGERS, earlier);
     check(earlier >= 4, $sformatf("TRIGGERS %0d before the refused APPLY", earlier));
 
-    // APPLY, alone or with CLEAR_COUNTERS, is refused and changes nothing
+    // Try APPLY, alone and with CLEAR_COUNTERS, in the open spill
     regs_write_model(ADDR_CTRL, 32'h1 << CTRL_APPLY, 4'b1111, error);
     check(error, "APPLY in an open spill is refused");
     regs_write_model(ADDR_CTRL, 32'h3, 4'b1111, error);
@@ -544,13 +544,13 @@
     read_counter(CNT_TRIGGERS, value);
     check(value == 0, $sformatf("TRIGGERS %0d after CLEAR_COUNTERS", value));
 
-    // events still use the old window until the next begin-of-spill
+    // Trigger with the old active window
     u_timing.trigger();
     wait_ns(3000.0);
     last = u_sink.events.size() - 1;
     check(u_sink.events[last].window_len == 100, "trigger in the spill uses window 100");
 
-    // begin-of-spill with a trigger on the very next cycle takes the new configuration
+    // Send begin-of-spill and a trigger on the next cycle
     u_timing.begin_spill();
     u_timing.trigger();
     while (u_timing.pending() > 0) wait_core(1);
@@ -567,7 +567,7 @@
     u_apb.read_ok(ADDR_STATUS, value);
     check(value[0] && !value[3], $sformatf("STATUS 0x%08h: spill open, nothing pending", value));
 
-    // after end-of-spill, APPLY copies at once
+    // Close the spill and APPLY
     regs_end_spill();
     regs_write_model(ADDR_WINDOW, 32'd40, 4'b1111, error);
     regs_write_model(ADDR_HIT_LIMIT, 32'd2047, 4'b1111, error);
@@ -640,7 +640,7 @@
       return;
     end
 
-    // irq_o one cycle after the sticky bit
+    // Time irq_o against the sticky bit
     u_apb.write_ok(ADDR_IRQ_MASK, 32'h1);
     u_apb.write_ok(ADDR_STICKY, 32'h1fff);
     wait_core(6);
@@ -657,7 +657,7 @@
           $sformatf("irq_o rises at edge %0d after the message, sticky bit at %0d", rise - base - 2,
                     sticky_delay));
 
-    // sticky bit set in the cycle software clears it stays set; offsets are set minus clear
+    // Set the sticky bit around its W1C; the offset is set cycle minus clear cycle
     for (int offset = -2; offset <= 2; offset++) begin
       u_apb.write_ok(ADDR_STICKY, 32'h1fff);
       wait_core(6);
@@ -792,7 +792,7 @@
     u_macro.set_rate(0, 16, 2.0);
     begin_spill();
 
-    // a sticky bit with its mask bit clear leaves irq_o low
+    // Set a sticky bit with its mask bit clear
     $display("[%0.0f ns] malformed message with IRQ_MASK clear", $realtime / 1000.0);
     u_timing.malformed();
     wait_core(20);
@@ -802,7 +802,7 @@
     u_apb.read_ok(ADDR_STATUS, value);
     check(!value[4], "STATUS.irq clear with the mask bit clear");
 
-    // set the mask bit, then hold
+    // Set the mask bit and hold
     u_apb.write_ok(ADDR_IRQ_MASK, 32'h1);
     wait_core(2);
     check(irq_o === 1'b1, "irq_o high once the mask bit is set");
@@ -813,7 +813,7 @@
     end
     check(high_cycles == 300, $sformatf("irq_o held for %0d of 300 cycles", high_cycles));
 
-    // other mask bits, then this one again
+    // Mask with the other bits, then with this one again
     u_apb.write_ok(ADDR_IRQ_MASK, 32'h1ffe);
     wait_core(2);
     check(irq_o === 1'b0, "irq_o low with only other mask bits set");
@@ -821,7 +821,7 @@
     wait_core(2);
     check(irq_o === 1'b1, "irq_o high again with the mask bit set");
 
-    // W1C of other bits, with no strobe, and of this bit
+    // Clear other bits, clear with no strobe, then clear this bit
     u_apb.write_ok(ADDR_STICKY, 32'h1ffe);
     wait_core(3);
     check(irq_o === 1'b1, "irq_o held after W1C of other bits");
@@ -835,7 +835,7 @@
     u_apb.read_ok(ADDR_STICKY, value);
     check(value[0] == 1'b0, $sformatf("STICKY 0x%08h after W1C", value));
 
-    // every source the testbench can reach
+    // Raise every source the testbench can reach
     $display("[%0.0f ns] number jump", $realtime / 1000.0);
     regs_irq_arm(1);
     u_timing.trigger();
@@ -909,7 +909,7 @@
     regs_wait_irq(40.0, raised);
     regs_irq_source(5, "hit_lost", raised);
 
-    // time_invalid stays set while the fast domain is in reset
+    // Try to clear time_invalid during a fast reset
     $display("[%0.0f ns] fast reset", $realtime / 1000.0);
     u_macro.set_rate(0, 16, 0.0);
     wait_ns(5000.0);
@@ -977,7 +977,7 @@
                                                       u_sink.truncated_events));
     for (int n = 0; n < 19; n++) read_counter(counter_e'(n), value);
 
-    // every counter and CHAN_LOSSES read 0 after CLEAR_COUNTERS
+    // Clear the counters
     u_apb.write(ADDR_CTRL, 32'h1 << CTRL_CLEAR_COUNTERS, 4'b1111, error);
     check(!error, "CLEAR_COUNTERS taken in an open spill");
     regs_wrong = 0;
@@ -985,7 +985,7 @@
     for (int c = 0; c < NUM_CHANNELS; c++) regs_read_expect(chan_addr(ADDR_CHAN_LOSSES, c), 32'h0);
     regs_report("every counter and CHAN_LOSSES reads 0 after CLEAR_COUNTERS");
 
-    // counting resumes from 0
+    // Count again from 0
     expected = u_timing.triggers_taken;
     u_timing.malformed();
     u_timing.burst(7);
@@ -1020,7 +1020,7 @@
     start_run();
     clean_traffic();
 
-    // gate of 20 us, restarted by the write
+    // Restart the gate at 20 us
     gate_cycles = 6220;
     @(negedge clk_core_i);
     u_apb.write_ok(ADDR_RATE_GATE, 32'(gate_cycles));
@@ -1028,13 +1028,13 @@
     $display("[%0.0f ns] gate of %0d cycles restarted at cycle %0d", $realtime / 1000.0,
              gate_cycles, gate_start);
 
-    // pulses in the middle of the second gate, counted from the edge modes and filters
+    // Place pulses in the middle of the second gate
     regs_at(gate_start + gate_cycles + 800);
     foreach (expected[c]) begin
       expected[c] = 0;
       pulses = (c * 7 + 3) % 11;
       for (int k = 0; k < pulses; k++) begin
-        // glitch channels get pulses shorter than 64 bins, dead-time channels pairs 20 ticks apart
+        // Give the glitch channels 20-bin pulses and the dead-time channels pairs 20 ticks apart
         if (c >= 56 && c < 60) unused = u_macro.inject(c, 10.0 + 300.0 * k, 1.0);
         else if (c >= 60 && c < 64) begin
           unused = u_macro.inject(c, 10.0 + 300.0 * k, 5.0);
@@ -1050,13 +1050,13 @@
     regs_report("CHAN_HITS of 128 channels after the gate with traffic");
     check(core_cycles < gate_start + 3 * gate_cycles, "CHAN_HITS read within the next gate");
 
-    // the following gate had no hits
+    // Read the following gate, which had no hits
     @(negedge clk_core_i);
     regs_at(gate_start + 3 * gate_cycles + 200);
     for (int c = 0; c < NUM_CHANNELS; c++) regs_read_expect(chan_addr(ADDR_CHAN_HITS, c), 32'h0);
     regs_report("CHAN_HITS read 0 after a gate with no hits");
 
-    // shortest gate
+    // Write the shortest gate
     u_apb.write_ok(ADDR_RATE_GATE, 32'd1);
     u_apb.read_ok(ADDR_RATE_GATE, value);
     check(value == 1, "RATE_GATE of 1 taken");
@@ -1079,7 +1079,7 @@
     set_channels(64, 16, 1, MODE_PAIRED, 2, 0);
     start_run();
 
-    // queue overflow in group 0, ring overflow in group 2, light traffic in group 4
+    // Overflow the queues of group 0 and the ring of group 2, with light traffic in group 4
     $display("[%0.0f ns] bursts on group 0, 8 MHz on group 2", $realtime / 1000.0);
     for (int r = 0; r < 6; r++) begin
       for (int k = 0; k < 40; k++) begin
@@ -1164,7 +1164,7 @@
     regs_sweep_config();
     regs_report("programmed registers before the core reset");
 
-    // hold the core alone in reset, with a write waiting for its first cycle
+    // Hold the core alone in reset, with a write waiting for its first cycle
     @(negedge clk_core_i);
     rst_core_ni = 1'b0;
     $display("[%0.0f ns] core reset asserted", $realtime / 1000.0);
@@ -1184,7 +1184,7 @@
     spec_regs.reset();
     regs_mirror(ADDR_WINDOW, 32'd1234);
 
-    // configuration back at reset values, counters and sticky bits clear
+    // Compare everything with the reset values
     regs_sweep_config();
     regs_report("configuration at reset values after the core reset, WINDOW as written");
     for (int n = 0; n < 19; n++) regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * n), 32'h0);
@@ -1220,7 +1220,7 @@
     @(negedge clk_fast_i);
     rst_fast_ni = 1'b1;
 
-    // write in the first cycle in which coarse_tag_o advances
+    // Write when coarse_tag_o first advances
     while (coarse_tag_o == 0) @(posedge clk_fast_i);
     @(negedge clk_core_i);
     u_apb.write(ADDR_HIT_LIMIT, 32'd9, 4'b1111, error);
