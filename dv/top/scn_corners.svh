@@ -27,16 +27,19 @@
   endfunction
 
   // Record each new trigger and scan the rings every 256 core cycles. The model drops a hit
-  // only once it is LATENCY_REACH ticks old, so no hit escapes the scan.
-  always @(negedge clk_core_i) begin
-    if (corner_archive_on) begin
+  // only once it is LATENCY_REACH ticks old, so no hit escapes the scan. This runs as a forked
+  // thread, not an always block, because a new static process would reseed the random
+  // streams of every other scenario.
+  task automatic corner_follow();
+    while (corner_archive_on) begin
+      @(negedge clk_core_i);
       if (u_checker.model.pending.size() > 0 && u_checker.model.pending[$] != corner_newest) begin
         corner_newest = u_checker.model.pending[$];
         corner_start[corner_newest.number] = corner_newest.start;
       end
       if ((core_cycles & 255) == 0) corner_scan();
     end
-  end
+  endtask
 
   // Every hit of every clean window once, unless its group's loss bit is set; those count
   // once each as lost on their channel
@@ -149,6 +152,9 @@
     end
     start_run();
     corner_archive_on = 1;
+    fork
+      corner_follow();
+    join_none
 
     // Start Poisson hits with short and long pulses and bubbles, and stall the sink
     u_macro.width_min_ns = 0.5;
