@@ -34,8 +34,30 @@ package rbt_ref_regs_pkg;
   localparam int SPEC_ORPHAN_MIN = 1;
   localparam int SPEC_DEAD_TIME_MIN = 2;
   localparam int SPEC_GLITCH_MAX = 64;
-  localparam int SPEC_COUNTERS = 19;
-  localparam apb_data_t SPEC_STICKY_BITS = 32'h0000_1fff;
+  localparam int SPEC_FRAME_LENGTH = 128;
+  localparam int SPEC_FRAME_MIN = 128;
+  localparam int SPEC_FRAME_MAX = 1991;
+  localparam int SPEC_CALIB_HITS = 16;
+  localparam int SPEC_CALIB_HITS_MIN = 12;
+  localparam int SPEC_CALIB_HITS_MAX = 20;
+  localparam apb_data_t SPEC_CALIB_ADDR_BITS = 32'h0000_3fff;
+  localparam int SPEC_COUNTERS = 24;
+  localparam apb_data_t SPEC_STICKY_BITS = 32'h0000_3fff;
+
+  // Shadow configuration words from LATENCY (index 0) to CALIB_ENABLE (index 10)
+  localparam int SPEC_GLOBAL_WORDS = 11;
+  localparam apb_addr_t SPEC_GLOBAL_LAST = 12'h048;
+
+  // Calibration control words
+  localparam apb_addr_t SPEC_CALIB_HITS_ADDR = 12'h04C;
+  localparam apb_addr_t SPEC_CALIB_START = 12'h050;
+  localparam apb_addr_t SPEC_CALIB_ABORT = 12'h060;
+  localparam apb_addr_t SPEC_CALIB_RUNNING = 12'h070;
+  localparam apb_addr_t SPEC_CALIB_DONE = 12'h080;
+  localparam apb_addr_t SPEC_CALIB_SKIPPED = 12'h090;
+  localparam apb_addr_t SPEC_CALIB_BANK = 12'h0A0;
+  localparam apb_addr_t SPEC_CALIB_ADDR = 12'h0A4;
+  localparam apb_addr_t SPEC_CALIB_DATA = 12'h0A8;
   localparam apb_data_t SPEC_CTRL_BITS = 32'h0000_0003;
 
   // What the model knows about one APB read
@@ -62,7 +84,12 @@ package rbt_ref_regs_pkg;
     REG_CHAN_CFG,
     REG_CHAN_CFG_ACTIVE,
     REG_CHAN_HITS,
-    REG_CHAN_LOSSES
+    REG_CHAN_LOSSES,
+    REG_CALIB_HITS,
+    REG_CALIB_COMMAND,
+    REG_CALIB_STATUS,
+    REG_CALIB_ADDR,
+    REG_CALIB_DATA
   } reg_class_e;
 
   class rbt_ref_regs;
@@ -70,8 +97,11 @@ package rbt_ref_regs_pkg;
     global_cfg_t   active;
     chan_cfg_reg_t chan_shadow    [NUM_CHANNELS];
     chan_cfg_reg_t chan_active    [NUM_CHANNELS];
+    apb_data_t     run_shadow     [3];
+    apb_data_t     run_active     [3];
     apb_data_t     irq_mask;
     apb_data_t     rate_gate;
+    apb_data_t     calib_hits;
     bit            spill_open;
     bit            shadow_pending;
 
@@ -93,8 +123,11 @@ package rbt_ref_regs_pkg;
         chan_shadow[c] = chan_cfg_reg_t'(SPEC_CHAN_CFG);
         chan_active[c] = chan_cfg_reg_t'(SPEC_CHAN_CFG);
       end
+      run_shadow     = '{0, SPEC_FRAME_LENGTH, 0};
+      run_active     = run_shadow;
       irq_mask       = '0;
       rate_gate      = SPEC_RATE_GATE;
+      calib_hits     = SPEC_CALIB_HITS;
       spill_open     = 1'b0;
       shadow_pending = 1'b0;
     endfunction
@@ -107,6 +140,7 @@ package rbt_ref_regs_pkg;
     function void copy();
       active = shadow;
       chan_active = chan_shadow;
+      run_active = run_shadow;
       shadow_pending = 1'b0;
     endfunction
 
@@ -120,14 +154,25 @@ package rbt_ref_regs_pkg;
       if (addr == ADDR_STICKY) return REG_STICKY;
       if (addr == ADDR_IRQ_MASK) return REG_IRQ_MASK;
       if (addr == ADDR_RATE_GATE) return REG_RATE_GATE;
-      if (addr >= ADDR_LATENCY && addr <= ADDR_BUSY_READOUT) begin
+      if (addr >= ADDR_LATENCY && addr <= SPEC_GLOBAL_LAST) begin
         index = (addr - ADDR_LATENCY) >> 2;
         return REG_GLOBAL;
       end
-      if (addr >= ADDR_LATENCY + ACTIVE_OFFSET && addr <= ADDR_BUSY_READOUT + ACTIVE_OFFSET) begin
+      if (addr >= ADDR_LATENCY + ACTIVE_OFFSET && addr <= SPEC_GLOBAL_LAST + ACTIVE_OFFSET) begin
         index = (addr - ADDR_LATENCY - ACTIVE_OFFSET) >> 2;
         return REG_GLOBAL_ACTIVE;
       end
+      if (addr == SPEC_CALIB_HITS_ADDR) return REG_CALIB_HITS;
+      if (addr >= SPEC_CALIB_START && addr < SPEC_CALIB_RUNNING) begin
+        index = (addr - SPEC_CALIB_START) >> 2;
+        return REG_CALIB_COMMAND;
+      end
+      if (addr >= SPEC_CALIB_RUNNING && addr <= SPEC_CALIB_BANK) begin
+        index = (addr - SPEC_CALIB_RUNNING) >> 2;
+        return REG_CALIB_STATUS;
+      end
+      if (addr == SPEC_CALIB_ADDR) return REG_CALIB_ADDR;
+      if (addr == SPEC_CALIB_DATA) return REG_CALIB_DATA;
       if (addr >= ADDR_COUNTERS && addr < ADDR_COUNTERS + 4 * SPEC_COUNTERS) begin
         index = (addr - ADDR_COUNTERS) >> 2;
         return REG_COUNTER;
@@ -151,6 +196,12 @@ package rbt_ref_regs_pkg;
       return REG_UNMAPPED;
     endfunction
 
+    // Configuration word by index, 0 (LATENCY) to 10 (CALIB_ENABLE), shadow or active
+    function apb_data_t config_word(bit from_active, int index);
+      if (index >= 8) return from_active ? run_active[index-8] : run_shadow[index-8];
+      return global_word(from_active ? active : shadow, index);
+    endfunction
+
     // Global configuration word by index 0 (LATENCY) to 7 (BUSY_READOUT)
     static function apb_data_t global_word(global_cfg_t cfg, int index);
       case (index)
@@ -172,6 +223,8 @@ package rbt_ref_regs_pkg;
         1, 2: return apb_data_t'((1 << WINDOW_W) - 1);
         3: return apb_data_t'((1 << ORPHAN_W) - 1);
         4: return 32'h0000_ffff;
+        8, 10: return 32'h0000_0001;
+        9: return 32'h0000_07ff;
         default: return 32'h03ff_03ff;
       endcase
     endfunction
@@ -186,7 +239,8 @@ package rbt_ref_regs_pkg;
         1: return value >= SPEC_WINDOW_MIN && value <= SPEC_WINDOW_MAX;
         2: return 1'b1;
         3: return value >= SPEC_ORPHAN_MIN;
-        4: return 1'b1;
+        4, 8, 10: return 1'b1;
+        9: return value >= SPEC_FRAME_MIN && value <= SPEC_FRAME_MAX;
         default: return low <= high && high <= SPEC_BUSY_LIMIT[index-5];
       endcase
     endfunction
@@ -249,12 +303,29 @@ package rbt_ref_regs_pkg;
           return 1'b0;
         end
         REG_GLOBAL: begin
-          merged = merge(global_word(shadow, index), data, strobe);
+          merged = merge(config_word(1'b0, index), data, strobe);
           either = (merged & ~global_mask(index)) != 0;
           merged &= global_mask(index);
           if (!global_in_range(index, merged)) return 1'b1;
-          shadow = set_global(shadow, index, merged);
+          if (index >= 8) run_shadow[index-8] = merged;
+          else shadow = set_global(shadow, index, merged);
           shadow_pending = 1'b1;
+          return 1'b0;
+        end
+        REG_CALIB_HITS: begin
+          merged = merge(calib_hits, data, strobe);
+          either = merged[31:5] != 0;
+          merged &= 32'h0000_001f;
+          if (merged < SPEC_CALIB_HITS_MIN || merged > SPEC_CALIB_HITS_MAX) return 1'b1;
+          calib_hits = merged;
+          return 1'b0;
+        end
+        REG_CALIB_COMMAND, REG_CALIB_ADDR: return 1'b0;
+
+        // A table write is refused when it targets the active bank, which the model does
+        // not follow
+        REG_CALIB_DATA: begin
+          either = 1'b1;
           return 1'b0;
         end
         REG_CHAN_CFG: begin
@@ -288,10 +359,15 @@ package rbt_ref_regs_pkg;
         REG_CTRL: result.value = '0;
         REG_IRQ_MASK: result.value = irq_mask;
         REG_RATE_GATE: result.value = rate_gate;
-        REG_GLOBAL: result.value = global_word(shadow, index);
-        REG_GLOBAL_ACTIVE: result.value = global_word(active, index);
+        REG_GLOBAL: result.value = config_word(1'b0, index);
+        REG_GLOBAL_ACTIVE: result.value = config_word(1'b1, index);
+        REG_CALIB_HITS: result.value = calib_hits;
+        REG_CALIB_COMMAND: result.value = '0;
         REG_CHAN_CFG: result.value = apb_data_t'(chan_shadow[index]);
         REG_CHAN_CFG_ACTIVE: result.value = apb_data_t'(chan_active[index]);
+
+        // CALIB_ADDR moves with every CALIB_DATA access, reads included, which the model
+        // does not see, so the scenarios check it themselves
         default: result.known = 1'b0;
       endcase
       return result;

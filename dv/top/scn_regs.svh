@@ -133,8 +133,8 @@
 
   // Unmapped addresses, one or more in every gap of the map
   function automatic void regs_unmapped(ref apb_addr_t list[$]);
-    list = '{12'h01C, 12'h040, 12'h044, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h140, 12'h1FC,
-             12'h24C, 12'h250, 12'h3FC, 12'hC00, 12'hD10, 12'hFFC};
+    list = '{12'h01C, 12'h0AC, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h260,
+             12'h3FC, 12'hC00, 12'hD10, 12'hFFC};
   endfunction
 
   // Read-only addresses, a few of each kind
@@ -277,13 +277,16 @@
         regs_read_model(addr + ACTIVE_OFFSET);
       end
     end
+    // Bit 13 (calib_done) of IRQ_MASK is left to the calibration register scenario
     for (int b = 0; b < 32; b++) begin
-      regs_write_model(ADDR_IRQ_MASK, 32'h1 << b, 4'b1111, error);
-      regs_read_model(ADDR_IRQ_MASK);
+      if (b != 13) begin
+        regs_write_model(ADDR_IRQ_MASK, 32'h1 << b, 4'b1111, error);
+        regs_read_model(ADDR_IRQ_MASK);
+      end
       regs_write_model(ADDR_RATE_GATE, 32'h1 << b, 4'b1111, error);
       regs_read_model(ADDR_RATE_GATE);
     end
-    regs_write_model(ADDR_IRQ_MASK, 32'hffff_ffff, 4'b1111, error);
+    regs_write_model(ADDR_IRQ_MASK, 32'hffff_dfff, 4'b1111, error);
     regs_read_model(ADDR_IRQ_MASK);
     regs_write_model(ADDR_IRQ_MASK, 32'h0, 4'b1111, error);
     regs_report("walking ones and random values in the global registers, active copies unchanged");
@@ -360,7 +363,7 @@
     for (int s = 0; s < 16; s++) begin
       regs_write_model(ADDR_RATE_GATE, $urandom | 32'h1, 4'(s), error);
       regs_read_model(ADDR_RATE_GATE);
-      regs_write_model(ADDR_IRQ_MASK, $urandom, 4'(s), error);
+      regs_write_model(ADDR_IRQ_MASK, $urandom & 32'hffff_dfff, 4'(s), error);
       regs_read_model(ADDR_IRQ_MASK);
       regs_write_model(ADDR_BUSY_READOUT, regs_random_value(7), 4'(s), error);
       regs_read_model(ADDR_BUSY_READOUT);
@@ -478,10 +481,10 @@
     u_apb.read_ok(chan_addr(ADDR_CHAN_CFG, 3), value);
     check(!error && value == chan_word(1, MODE_LEADING, 9, 3),
           $sformatf("CHAN_CFG[3] with reserved bits: pslverr %0d, reads 0x%08h", error, value));
-    u_apb.write(ADDR_IRQ_MASK, 32'hffff_ffff, 4'b1111, error);
+    u_apb.write(ADDR_IRQ_MASK, 32'hffff_dfff, 4'b1111, error);
     u_apb.read_ok(ADDR_IRQ_MASK, value);
     check(!error && value == 32'h0000_1fff,
-          $sformatf("IRQ_MASK all ones: pslverr %0d, reads 0x%08h", error, value));
+          $sformatf("IRQ_MASK all ones but calib_done: pslverr %0d, reads 0x%08h", error, value));
     u_apb.write(ADDR_IRQ_MASK, 32'h0, 4'b1111, error);
   endtask
 
@@ -1241,6 +1244,175 @@
     drain(40.0);
   endtask
 
+  //--------------------------------------------------------------------------------------
+  // Streaming and calibration registers
+  //--------------------------------------------------------------------------------------
+
+  // Reset values of the streaming and calibration registers
+  task automatic run_regs_calib_stream_reset();
+    apb_data_t value;
+    bit error;
+    reset_all();
+    spec_regs = new();
+    regs_wrong = 0;
+    $display("[%0.0f ns] reading the streaming and calibration registers after reset",
+             $realtime / 1000.0);
+    regs_read_expect(12'h040, 32'd0);
+    regs_read_expect(12'h044, 32'd128);
+    regs_read_expect(12'h048, 32'd0);
+    regs_read_expect(12'h140, 32'd0);
+    regs_read_expect(12'h144, 32'd128);
+    regs_read_expect(12'h148, 32'd0);
+    regs_read_expect(12'h04C, 32'd16);
+    for (int k = 0; k < 4; k++) begin
+      regs_read_expect(12'h050 + apb_addr_t'(4 * k), 32'h0);
+      regs_read_expect(12'h060 + apb_addr_t'(4 * k), 32'h0);
+      regs_read_expect(12'h070 + apb_addr_t'(4 * k), 32'h0);
+      regs_read_expect(12'h080 + apb_addr_t'(4 * k), 32'h0);
+      regs_read_expect(12'h090 + apb_addr_t'(4 * k), 32'h0);
+    end
+    regs_read_expect(12'h0A0, 32'h0);
+    regs_read_expect(12'h0A4, 32'h0);
+    for (int n = 19; n < 24; n++) regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * n), 32'h0);
+    regs_read_expect(ADDR_STATUS, 32'h0, 32'h20);
+    regs_read_expect(ADDR_STICKY, 32'h0, 32'h2000);
+    regs_report("MODE, FRAME_LENGTH, CALIB_*, their active copies and counters 19 to 23 at reset");
+    for (int i = 8; i < 11; i++) begin
+      regs_read_model(ADDR_LATENCY + apb_addr_t'(4 * i));
+      regs_read_model(ADDR_LATENCY + ACTIVE_OFFSET + apb_addr_t'(4 * i));
+    end
+    regs_read_model(12'h04C);
+    regs_report("register model agrees with the reset table");
+
+    // Read CALIB_DATA once, which moves CALIB_ADDR to the next bin
+    u_apb.read(12'h0A8, value, error);
+    check(!error && u_apb.last_waits <= 16,
+          $sformatf("CALIB_DATA read with %0d wait states", u_apb.last_waits));
+    u_apb.read_ok(12'h0A4, value);
+    check(value == 32'h1, $sformatf("CALIB_ADDR 0x%08h after one CALIB_DATA read", value));
+  endtask
+
+  // Write and read back the streaming and calibration registers
+  task automatic run_regs_calib_stream_rw();
+    apb_data_t value;
+    apb_data_t bank;
+    apb_data_t inactive;
+    bit error;
+    reset_all();
+    spec_regs = new();
+    regs_wrong = 0;
+
+    // Write the new shadow words and their limits
+    $display("[%0.0f ns] shadow words", $realtime / 1000.0);
+    regs_write_limit(12'h040, 32'd1, 0);
+    regs_write_limit(12'h040, 32'd0, 0);
+    regs_write_limit(12'h044, 32'd127, 1);
+    regs_write_limit(12'h044, 32'd128, 0);
+    regs_write_limit(12'h044, 32'd1991, 0);
+    regs_write_limit(12'h044, 32'd1992, 1);
+    regs_write_limit(12'h044, 32'd0, 1);
+    regs_write_limit(12'h044, 32'd700, 0);
+    regs_write_limit(12'h048, 32'd1, 0);
+    regs_write_limit(12'h04C, 32'd11, 1);
+    regs_write_limit(12'h04C, 32'd12, 0);
+    regs_write_limit(12'h04C, 32'd20, 0);
+    regs_write_limit(12'h04C, 32'd21, 1);
+    regs_write_limit(12'h04C, 32'd0, 1);
+    regs_write_limit(12'h04C, 32'd14, 0);
+    for (int s = 0; s < 16; s++) begin
+      regs_write_model(12'h044, 32'd128 + $urandom_range(1863), 4'(s), error);
+      regs_read_model(12'h044);
+    end
+    for (int i = 8; i < 11; i++) regs_read_model(ADDR_LATENCY + ACTIVE_OFFSET + apb_addr_t'(4 * i));
+    regs_report("MODE, FRAME_LENGTH, CALIB_ENABLE and CALIB_HITS limits, active copies unchanged");
+
+    // Copy by APPLY, then check that CALIB_HITS is not shadow configuration
+    regs_write_model(12'h040, 32'd1, 4'b1111, error);
+    regs_write_model(ADDR_CTRL, 32'h1 << CTRL_APPLY, 4'b1111, error);
+    for (int i = 8; i < 11; i++) regs_read_model(ADDR_LATENCY + ACTIVE_OFFSET + apb_addr_t'(4 * i));
+    regs_report("MODE, FRAME_LENGTH and CALIB_ENABLE copied by APPLY");
+    u_apb.read_ok(ADDR_STATUS, value);
+    check(value[5] && !value[3], $sformatf("STATUS 0x%08h: streaming, nothing pending", value));
+    regs_write_model(12'h04C, 32'd18, 4'b1111, error);
+    u_apb.read_ok(ADDR_STATUS, value);
+    check(!value[3], $sformatf("STATUS 0x%08h: CALIB_HITS write leaves shadow_pending clear", value));
+    regs_write_model(12'h040, 32'd0, 4'b1111, error);
+    regs_write_model(ADDR_CTRL, 32'h1 << CTRL_APPLY, 4'b1111, error);
+    u_apb.read_ok(ADDR_STATUS, value);
+    check(!value[5], $sformatf("STATUS 0x%08h: triggered again", value));
+
+    // Walk a one through CALIB_ADDR and set IRQ_MASK bit 13
+    for (int b = 0; b < 32; b++) begin
+      u_apb.write_ok(12'h0A4, 32'h1 << b);
+      regs_read_expect(12'h0A4, (32'h1 << b) & 32'h3fff);
+    end
+    regs_write_model(ADDR_IRQ_MASK, 32'h2000, 4'b1111, error);
+    regs_read_model(ADDR_IRQ_MASK);
+    regs_write_model(ADDR_IRQ_MASK, 32'h0, 4'b1111, error);
+    regs_report("CALIB_ADDR keeps bits 13:0 and IRQ_MASK takes calib_done");
+
+    // Wrap CALIB_ADDR over bin and channel, keeping bank and histogram
+    for (int k = 0; k < 4; k++) begin
+      u_apb.write_ok(12'h0A4, apb_data_t'(k << 12) | 32'h0fff);
+      u_apb.read(12'h0A8, value, error);
+      if (error || u_apb.last_waits > 16)
+        regs_miss($sformatf("CALIB_DATA read: pslverr %0d, %0d wait states", error,
+                            u_apb.last_waits));
+      regs_read_expect(12'h0A4, apb_data_t'(k << 12));
+    end
+    regs_report("CALIB_ADDR wraps from channel 127 bin 31 to channel 0 bin 0");
+
+    // Load channel 5 into its group's inactive bank and read it back
+    u_apb.read_ok(12'h0A0, bank);
+    inactive = apb_data_t'(!bank[0]);
+    u_apb.write_ok(12'h0A4, (inactive << 12) | (32'd5 << 5));
+    for (int i = 0; i < 32; i++) begin
+      u_apb.write(12'h0A8, 32'hffff_fe00 | apb_data_t'(16 * i + 8), 4'b1111, error);
+      if (error) regs_miss($sformatf("table write of bin %0d refused", i));
+    end
+    regs_read_expect(12'h0A4, (inactive << 12) | (32'd6 << 5));
+    regs_read_expect(12'h080, 32'h20, 32'h20);
+    u_apb.write_ok(12'h0A4, (inactive << 12) | (32'd5 << 5));
+    for (int i = 0; i < 32; i++) begin
+      u_apb.read(12'h0A8, value, error);
+      if (error || value[8:0] != 9'(16 * i + 8))
+        regs_miss($sformatf("table bin %0d reads 0x%08h", i, value));
+    end
+    regs_report("channel 5 loaded into the inactive bank sets CALIB_DONE and reads back");
+
+    // Refuse table writes to a histogram and to the active bank, CALIB_ADDR unchanged
+    u_apb.write_ok(12'h0A4, 32'h2000 | (32'd9 << 5) | 32'd3);
+    u_apb.write(12'h0A8, 32'h55, 4'b1111, error);
+    if (!error) regs_miss("histogram write accepted");
+    regs_read_expect(12'h0A4, 32'h2000 | (32'd9 << 5) | 32'd3);
+    u_apb.write_ok(12'h0A4, (apb_data_t'(bank[0]) << 12) | (32'd9 << 5) | 32'd3);
+    u_apb.write(12'h0A8, 32'h55, 4'b1111, error);
+    if (!error) regs_miss("active bank write accepted");
+    regs_read_expect(12'h0A4, (apb_data_t'(bank[0]) << 12) | (32'd9 << 5) | 32'd3);
+    for (int k = 0; k < 4; k++) begin
+      for (int r = 0; r < 3; r++) begin
+        u_apb.write(12'h070 + apb_addr_t'(16 * r + 4 * k), 32'hffff_ffff, 4'b1111, error);
+        if (!error) regs_miss($sformatf("write to 0x%03h accepted", 12'h070 + 16 * r + 4 * k));
+      end
+    end
+    u_apb.write(12'h0A0, 32'hffff_ffff, 4'b1111, error);
+    if (!error) regs_miss("write to CALIB_BANK accepted");
+    regs_report("histogram, active bank and read-only calibration writes raise pslverr");
+
+    // Start and abort a disabled channel, which never reaches its count
+    u_apb.write(12'h054, 32'h80, 4'b1111, error);
+    check(!error, "CALIB_START[1] taken");
+    regs_read_expect(12'h054, 32'h0);
+    regs_read_expect(12'h074, 32'h80);
+    u_apb.write(12'h064, 32'h80, 4'b1111, error);
+    check(!error, "CALIB_ABORT[1] taken");
+    regs_read_expect(12'h064, 32'h0);
+    regs_read_expect(12'h074, 32'h0);
+    regs_report("channel 39 runs after CALIB_START and stops after CALIB_ABORT");
+    for (int n = 19; n < 24; n++) regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * n), 32'h0);
+    regs_report("counters 19 to 23 still 0");
+  endtask
+
   task automatic dispatch_regs(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1257,6 +1429,8 @@
       "regs_chan_losses": run_regs_chan_losses();
       "regs_reset_core": run_regs_reset_core();
       "regs_reset_fast": run_regs_reset_fast();
+      "regs_calib_stream_reset": run_regs_calib_stream_reset();
+      "regs_calib_stream_rw": run_regs_calib_stream_rw();
       default: found = 1'b0;
     endcase
   endtask
