@@ -44,21 +44,16 @@ package rbt_ref_regs_pkg;
   localparam int SPEC_COUNTERS = 24;
   localparam apb_data_t SPEC_STICKY_BITS = 32'h0000_3fff;
 
-  // Shadow configuration words from LATENCY (index 0) to CALIB_ENABLE (index 10)
-  localparam int SPEC_GLOBAL_WORDS = 11;
+  // Last shadow configuration word, CALIB_ENABLE (index 10 from LATENCY)
   localparam apb_addr_t SPEC_GLOBAL_LAST = 12'h048;
 
   // Calibration control words
   localparam apb_addr_t SPEC_CALIB_HITS_ADDR = 12'h04C;
   localparam apb_addr_t SPEC_CALIB_START = 12'h050;
-  localparam apb_addr_t SPEC_CALIB_ABORT = 12'h060;
   localparam apb_addr_t SPEC_CALIB_RUNNING = 12'h070;
-  localparam apb_addr_t SPEC_CALIB_DONE = 12'h080;
-  localparam apb_addr_t SPEC_CALIB_SKIPPED = 12'h090;
   localparam apb_addr_t SPEC_CALIB_BANK = 12'h0A0;
   localparam apb_addr_t SPEC_CALIB_ADDR = 12'h0A4;
   localparam apb_addr_t SPEC_CALIB_DATA = 12'h0A8;
-  localparam apb_data_t SPEC_CTRL_BITS = 32'h0000_0003;
 
   // What the model knows about one APB read
   typedef struct {

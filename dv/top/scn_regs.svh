@@ -1344,7 +1344,7 @@
     // Walk a one through CALIB_ADDR and set IRQ_MASK bit 13
     for (int b = 0; b < 32; b++) begin
       u_apb.write_ok(12'h0A4, 32'h1 << b);
-      regs_read_expect(12'h0A4, (32'h1 << b) & 32'h3fff);
+      regs_read_expect(12'h0A4, (32'h1 << b) & rbt_ref_regs_pkg::SPEC_CALIB_ADDR_BITS);
     end
     regs_write_model(ADDR_IRQ_MASK, 32'h2000, 4'b1111, error);
     regs_read_model(ADDR_IRQ_MASK);
