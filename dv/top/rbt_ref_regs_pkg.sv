@@ -14,6 +14,47 @@ package rbt_ref_regs_pkg;
   import rbt_pkg::*;
   import rbt_reg_pkg::*;
 
+  // Identity, reset values and limits as the specification gives them
+  localparam apb_data_t SPEC_ID = 32'h5254_4443;
+  localparam apb_data_t SPEC_VERSION = 32'h0001_0000;
+  localparam apb_data_t SPEC_RATE_GATE = 32'd311_040;
+  localparam int SPEC_LATENCY = 7963;
+  localparam int SPEC_WINDOW = 62;
+  localparam int SPEC_HIT_LIMIT = 2047;
+  localparam int SPEC_ORPHAN_TIMEOUT = 249;
+  localparam int SPEC_RESYNC_OFFSET = 0;
+  localparam int SPEC_BUSY_HIGH[3] = '{24, 48, 192};
+  localparam int SPEC_BUSY_LOW[3] = '{8, 16, 64};
+  localparam int SPEC_BUSY_LIMIT[3] = '{32, 64, 256};
+  localparam apb_data_t SPEC_CHAN_CFG = 32'h0000_0014;
+  localparam int SPEC_LATENCY_MIN = 16;
+  localparam int SPEC_LATENCY_MAX = 15926;
+  localparam int SPEC_WINDOW_MIN = 1;
+  localparam int SPEC_WINDOW_MAX = 1991;
+  localparam int SPEC_ORPHAN_MIN = 1;
+  localparam int SPEC_DEAD_TIME_MIN = 2;
+  localparam int SPEC_GLITCH_MAX = 64;
+  localparam int SPEC_FRAME_LENGTH = 128;
+  localparam int SPEC_FRAME_MIN = 128;
+  localparam int SPEC_FRAME_MAX = 1991;
+  localparam int SPEC_CALIB_HITS = 16;
+  localparam int SPEC_CALIB_HITS_MIN = 12;
+  localparam int SPEC_CALIB_HITS_MAX = 20;
+  localparam apb_data_t SPEC_CALIB_ADDR_BITS = 32'h0000_3fff;
+  localparam int SPEC_COUNTERS = 24;
+  localparam apb_data_t SPEC_STICKY_BITS = 32'h0000_3fff;
+
+  // Last shadow configuration word, CALIB_ENABLE (index 10 from LATENCY)
+  localparam apb_addr_t SPEC_GLOBAL_LAST = 12'h048;
+
+  // Calibration control words
+  localparam apb_addr_t SPEC_CALIB_HITS_ADDR = 12'h04C;
+  localparam apb_addr_t SPEC_CALIB_START = 12'h050;
+  localparam apb_addr_t SPEC_CALIB_RUNNING = 12'h070;
+  localparam apb_addr_t SPEC_CALIB_BANK = 12'h0A0;
+  localparam apb_addr_t SPEC_CALIB_ADDR = 12'h0A4;
+  localparam apb_addr_t SPEC_CALIB_DATA = 12'h0A8;
+
   // What the model knows about one APB read
   typedef struct {
     bit        error;
@@ -38,7 +79,12 @@ package rbt_ref_regs_pkg;
     REG_CHAN_CFG,
     REG_CHAN_CFG_ACTIVE,
     REG_CHAN_HITS,
-    REG_CHAN_LOSSES
+    REG_CHAN_LOSSES,
+    REG_CALIB_HITS,
+    REG_CALIB_COMMAND,
+    REG_CALIB_STATUS,
+    REG_CALIB_ADDR,
+    REG_CALIB_DATA
   } reg_class_e;
 
   class rbt_ref_regs;
@@ -46,8 +92,11 @@ package rbt_ref_regs_pkg;
     global_cfg_t   active;
     chan_cfg_reg_t chan_shadow    [NUM_CHANNELS];
     chan_cfg_reg_t chan_active    [NUM_CHANNELS];
+    apb_data_t     run_shadow     [3];
+    apb_data_t     run_active     [3];
     apb_data_t     irq_mask;
     apb_data_t     rate_gate;
+    apb_data_t     calib_hits;
     bit            spill_open;
     bit            shadow_pending;
 
@@ -56,41 +105,37 @@ package rbt_ref_regs_pkg;
     endfunction
 
     function void reset();
-      shadow.latency = LATENCY_RESET;
-      shadow.window = WINDOW_RESET;
-      shadow.hit_limit = HIT_LIMIT_RESET;
-      shadow.orphan_timeout = ORPHAN_TIMEOUT_RESET;
-      shadow.resync_offset = RESYNC_OFFSET_RESET;
-      shadow.busy_trigger = '{
-          high: BUSY_TRIGGER_HIGH_RESET,
-          low: BUSY_TRIGGER_LOW_RESET,
-          default: '0
-      };
-      shadow.busy_fragment = '{
-          high: BUSY_FRAGMENT_HIGH_RESET,
-          low: BUSY_FRAGMENT_LOW_RESET,
-          default: '0
-      };
-      shadow.busy_readout = '{
-          high: BUSY_READOUT_HIGH_RESET,
-          low: BUSY_READOUT_LOW_RESET,
-          default: '0
-      };
+      shadow.latency = latency_t'(SPEC_LATENCY);
+      shadow.window = window_t'(SPEC_WINDOW);
+      shadow.hit_limit = hit_limit_t'(SPEC_HIT_LIMIT);
+      shadow.orphan_timeout = orphan_t'(SPEC_ORPHAN_TIMEOUT);
+      shadow.resync_offset = ref_tick_t'(SPEC_RESYNC_OFFSET);
+      shadow.busy_trigger = busy_word(SPEC_BUSY_HIGH[0], SPEC_BUSY_LOW[0]);
+      shadow.busy_fragment = busy_word(SPEC_BUSY_HIGH[1], SPEC_BUSY_LOW[1]);
+      shadow.busy_readout = busy_word(SPEC_BUSY_HIGH[2], SPEC_BUSY_LOW[2]);
       active = shadow;
       foreach (chan_shadow[c]) begin
-        chan_shadow[c] = CHAN_CFG_RESET;
-        chan_active[c] = CHAN_CFG_RESET;
+        chan_shadow[c] = chan_cfg_reg_t'(SPEC_CHAN_CFG);
+        chan_active[c] = chan_cfg_reg_t'(SPEC_CHAN_CFG);
       end
+      run_shadow     = '{0, SPEC_FRAME_LENGTH, 0};
+      run_active     = run_shadow;
       irq_mask       = '0;
-      rate_gate      = RATE_GATE_RESET;
+      rate_gate      = SPEC_RATE_GATE;
+      calib_hits     = SPEC_CALIB_HITS;
       spill_open     = 1'b0;
       shadow_pending = 1'b0;
+    endfunction
+
+    static function busy_reg_t busy_word(int high, int low);
+      return busy_reg_t'((apb_data_t'(high) << 16) | apb_data_t'(low));
     endfunction
 
     // Copy shadow to active
     function void copy();
       active = shadow;
       chan_active = chan_shadow;
+      run_active = run_shadow;
       shadow_pending = 1'b0;
     endfunction
 
@@ -104,15 +149,26 @@ package rbt_ref_regs_pkg;
       if (addr == ADDR_STICKY) return REG_STICKY;
       if (addr == ADDR_IRQ_MASK) return REG_IRQ_MASK;
       if (addr == ADDR_RATE_GATE) return REG_RATE_GATE;
-      if (addr >= ADDR_LATENCY && addr <= ADDR_BUSY_READOUT) begin
+      if (addr >= ADDR_LATENCY && addr <= SPEC_GLOBAL_LAST) begin
         index = (addr - ADDR_LATENCY) >> 2;
         return REG_GLOBAL;
       end
-      if (addr >= ADDR_LATENCY + ACTIVE_OFFSET && addr <= ADDR_BUSY_READOUT + ACTIVE_OFFSET) begin
+      if (addr >= ADDR_LATENCY + ACTIVE_OFFSET && addr <= SPEC_GLOBAL_LAST + ACTIVE_OFFSET) begin
         index = (addr - ADDR_LATENCY - ACTIVE_OFFSET) >> 2;
         return REG_GLOBAL_ACTIVE;
       end
-      if (addr >= ADDR_COUNTERS && addr < ADDR_COUNTERS + 4 * NUM_COUNTERS) begin
+      if (addr == SPEC_CALIB_HITS_ADDR) return REG_CALIB_HITS;
+      if (addr >= SPEC_CALIB_START && addr < SPEC_CALIB_RUNNING) begin
+        index = (addr - SPEC_CALIB_START) >> 2;
+        return REG_CALIB_COMMAND;
+      end
+      if (addr >= SPEC_CALIB_RUNNING && addr <= SPEC_CALIB_BANK) begin
+        index = (addr - SPEC_CALIB_RUNNING) >> 2;
+        return REG_CALIB_STATUS;
+      end
+      if (addr == SPEC_CALIB_ADDR) return REG_CALIB_ADDR;
+      if (addr == SPEC_CALIB_DATA) return REG_CALIB_DATA;
+      if (addr >= ADDR_COUNTERS && addr < ADDR_COUNTERS + 4 * SPEC_COUNTERS) begin
         index = (addr - ADDR_COUNTERS) >> 2;
         return REG_COUNTER;
       end
@@ -133,6 +189,12 @@ package rbt_ref_regs_pkg;
         return REG_CHAN_CFG_ACTIVE;
       end
       return REG_UNMAPPED;
+    endfunction
+
+    // Configuration word by index, 0 (LATENCY) to 10 (CALIB_ENABLE), shadow or active
+    function apb_data_t config_word(bit from_active, int index);
+      if (index >= 8) return from_active ? run_active[index-8] : run_shadow[index-8];
+      return global_word(from_active ? active : shadow, index);
     endfunction
 
     // Global configuration word by index 0 (LATENCY) to 7 (BUSY_READOUT)
@@ -156,6 +218,8 @@ package rbt_ref_regs_pkg;
         1, 2: return apb_data_t'((1 << WINDOW_W) - 1);
         3: return apb_data_t'((1 << ORPHAN_W) - 1);
         4: return 32'h0000_ffff;
+        8, 10: return 32'h0000_0001;
+        9: return 32'h0000_07ff;
         default: return 32'h03ff_03ff;
       endcase
     endfunction
@@ -166,14 +230,13 @@ package rbt_ref_regs_pkg;
       high = value[25:16];
       low  = value[9:0];
       case (index)
-        0: return value >= LATENCY_MIN && value <= LATENCY_MAX;
-        1: return value >= WINDOW_MIN && value <= WINDOW_MAX;
+        0: return value >= SPEC_LATENCY_MIN && value <= SPEC_LATENCY_MAX;
+        1: return value >= SPEC_WINDOW_MIN && value <= SPEC_WINDOW_MAX;
         2: return 1'b1;
-        3: return value >= ORPHAN_MIN;
-        4: return 1'b1;
-        5: return low <= high && high <= TRIG_FIFO_DEPTH;
-        6: return low <= high && high <= FRAG_FIFO_DEPTH;
-        default: return low <= high && high <= READOUT_FIFO_DEPTH;
+        3: return value >= SPEC_ORPHAN_MIN;
+        4, 8, 10: return 1'b1;
+        9: return value >= SPEC_FRAME_MIN && value <= SPEC_FRAME_MAX;
+        default: return low <= high && high <= SPEC_BUSY_LIMIT[index-5];
       endcase
     endfunction
 
@@ -221,11 +284,11 @@ package rbt_ref_regs_pkg;
           return 1'b0;
         end
         REG_STICKY: begin
-          sticky_clear = merge('0, data, strobe) & 32'h0000_1fff;
+          sticky_clear = merge('0, data, strobe) & SPEC_STICKY_BITS;
           return 1'b0;
         end
         REG_IRQ_MASK: begin
-          irq_mask = merge(irq_mask, data, strobe) & 32'h0000_1fff;
+          irq_mask = merge(irq_mask, data, strobe) & SPEC_STICKY_BITS;
           return 1'b0;
         end
         REG_RATE_GATE: begin
@@ -235,12 +298,29 @@ package rbt_ref_regs_pkg;
           return 1'b0;
         end
         REG_GLOBAL: begin
-          merged = merge(global_word(shadow, index), data, strobe);
+          merged = merge(config_word(1'b0, index), data, strobe);
           either = (merged & ~global_mask(index)) != 0;
           merged &= global_mask(index);
           if (!global_in_range(index, merged)) return 1'b1;
-          shadow = set_global(shadow, index, merged);
+          if (index >= 8) run_shadow[index-8] = merged;
+          else shadow = set_global(shadow, index, merged);
           shadow_pending = 1'b1;
+          return 1'b0;
+        end
+        REG_CALIB_HITS: begin
+          merged = merge(calib_hits, data, strobe);
+          either = merged[31:5] != 0;
+          merged &= 32'h0000_001f;
+          if (merged < SPEC_CALIB_HITS_MIN || merged > SPEC_CALIB_HITS_MAX) return 1'b1;
+          calib_hits = merged;
+          return 1'b0;
+        end
+        REG_CALIB_COMMAND, REG_CALIB_ADDR: return 1'b0;
+
+        // A table write is refused when it targets the active bank, which the model does
+        // not follow
+        REG_CALIB_DATA: begin
+          either = 1'b1;
           return 1'b0;
         end
         REG_CHAN_CFG: begin
@@ -248,7 +328,7 @@ package rbt_ref_regs_pkg;
           either = merged[31:16] != 0;
           merged &= 32'h0000_ffff;
           chan = chan_cfg_reg_t'(merged);
-          if (chan.dead_time < DEAD_TIME_MIN || chan.glitch > GLITCH_MAX_BINS) return 1'b1;
+          if (chan.dead_time < SPEC_DEAD_TIME_MIN || chan.glitch > SPEC_GLITCH_MAX) return 1'b1;
           chan_shadow[index] = chan;
           shadow_pending = 1'b1;
           return 1'b0;
@@ -269,15 +349,20 @@ package rbt_ref_regs_pkg;
       result.mask  = '1;
       result.value = '0;
       case (kind)
-        REG_ID: result.value = ID_VALUE;
-        REG_VERSION: result.value = VERSION_VALUE;
+        REG_ID: result.value = SPEC_ID;
+        REG_VERSION: result.value = SPEC_VERSION;
         REG_CTRL: result.value = '0;
         REG_IRQ_MASK: result.value = irq_mask;
         REG_RATE_GATE: result.value = rate_gate;
-        REG_GLOBAL: result.value = global_word(shadow, index);
-        REG_GLOBAL_ACTIVE: result.value = global_word(active, index);
+        REG_GLOBAL: result.value = config_word(1'b0, index);
+        REG_GLOBAL_ACTIVE: result.value = config_word(1'b1, index);
+        REG_CALIB_HITS: result.value = calib_hits;
+        REG_CALIB_COMMAND: result.value = '0;
         REG_CHAN_CFG: result.value = apb_data_t'(chan_shadow[index]);
         REG_CHAN_CFG_ACTIVE: result.value = apb_data_t'(chan_active[index]);
+
+        // CALIB_ADDR moves with every CALIB_DATA access, reads included, which the model
+        // does not see, so the scenarios check it themselves
         default: result.known = 1'b0;
       endcase
       return result;
