@@ -643,9 +643,14 @@ Requests that meet
 ------------------
 
 * A sticky bit set by hardware in the cycle in which software clears it stays set.
-* A counter increment in the cycle of ``CLEAR_COUNTERS`` is lost; the counter reads 0.
-* A shadow write in the same cycle as a begin-of-spill copy takes effect at the next copy;
-  the copy uses the shadow value before the write.
+* ``CTRL.CLEAR_COUNTERS`` taken at core edge ``n`` clears every counter at that edge and
+  also drops the increments still on their way, so an increment that would have shown in a
+  counter at edge ``n + 1`` or ``n + 2`` is lost, and one that shows at ``n + 3`` or later
+  counts.
+* A begin-of-spill message taken at core edge ``n`` copies the shadow configuration to the
+  active one at edge ``n + 1``. A shadow write taken at that same edge takes effect at the
+  next copy, because the copy uses the shadow value before the write, and
+  ``shadow_pending`` stays set. A write taken at an earlier edge is in the copy.
 * A trigger and a begin-of-spill never meet, because a message has one kind. A trigger on
   the core cycle right after a begin-of-spill uses the new active configuration.
 * A trigger that arrives in the cycle in which a FIFO entry is freed may enter or become

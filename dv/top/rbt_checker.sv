@@ -94,8 +94,10 @@ module rbt_checker
     // frames that end at this edge go ahead of a begin-of-spill taken at it
     model.frames_due();
 
-    // stream first, then the message, then APB, so a same-cycle write follows a copy
+    // stream first, then a copy due from the last edge's begin-of-spill, then the message,
+    // then APB, so a write taken at the copy's edge follows the copy
     model.stream(m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o, m_axis_tlast_o);
+    model.copy_if_due();
     if ($isunknown(timing_valid_i)) model.fail("timing_valid_i unknown");
     else if (timing_valid_i) model.timing(timing_msg_i);
     if ($isunknown({psel_i, penable_i})) model.fail("psel_i or penable_i unknown");

@@ -137,6 +137,7 @@ package rbt_ref_model_pkg;
     realtime               fast_period;
     int                    tag_history           [          16];
     bit                    tag_known             [          16];
+    bit                    copy_due;
     int                    previous_tag;
 
     // reset state of both domains
@@ -493,6 +494,7 @@ package rbt_ref_model_pkg;
 
     function void core_reset_begin();
       core_in_reset  = 1'b1;
+      copy_due       = 1'b0;
       core_fall_tick = tick;
 
       // compare what was seen, then drop everything the reset empties
@@ -553,6 +555,13 @@ package rbt_ref_model_pkg;
       mask_change_cycle = cycle;
       copy_cycle        = cycle;
       note("core reset released");
+    endfunction
+
+    // Copy at the edge after a begin-of-spill, ahead of the writes taken at that edge
+    function void copy_if_due();
+      if (!copy_due) return;
+      copy_due = 1'b0;
+      apply_copy(1'b0);
     endfunction
 
     // Copy shadow to active, or reset both, and mark the keys the change makes uncertain
@@ -626,7 +635,7 @@ package rbt_ref_model_pkg;
         stream_begin_spill(msg.spill_num);
         old = regs.active;
         calib.begin_spill(tick, regs.chan_active);
-        apply_copy(1'b0);
+        copy_due            = 1'b1;
         regs.spill_open     = 1'b1;
         status_change_cycle = cycle;
         message_boundary    = 1'b1;
@@ -642,7 +651,7 @@ package rbt_ref_model_pkg;
         end
         time_invalid_at = FOREVER;
         resync_active   = 1'b1;
-        pass            = resync_pass(0, msg.ref_tick, regs.active.resync_offset);
+        pass            = resync_pass(0, msg.ref_tick, regs.shadow.resync_offset);
         pass_old        = resync_pass(0, msg.ref_tick, old.resync_offset);
         if (pass != pass_old) begin
           resync_state = RESYNC_EITHER;

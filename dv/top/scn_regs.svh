@@ -683,7 +683,8 @@
     end
   endtask
 
-  // A counter increment in the cycle of CLEAR_COUNTERS is lost, later ones count
+  // Increments that would show up to two edges after CLEAR_COUNTERS are lost, later ones
+  // count; offset is the edge at which the increment would show minus the clear's edge
   task automatic regs_meet_counter(int counter_delay);
     apb_data_t value;
     bit error;
@@ -705,19 +706,21 @@
       join
       wait_core(4);
       read_counter(CNT_MALFORMED, value);
-      check(value == (offset > 0 ? 1 : 0),
+      check(value == (offset >= 3 ? 1 : 0),
             $sformatf("increment %0d cycles after CLEAR_COUNTERS: MALFORMED reads %0d", offset,
                       value));
     end
   endtask
 
-  // A shadow write in the cycle of the begin-of-spill copy waits for the next copy
+  // A shadow write taken at the edge of the begin-of-spill copy waits for the next copy.
+  // Offset is the message's edge minus the write's edge, and the copy follows the message by
+  // one edge, so offset -1 meets the write and a larger offset copies after it.
   task automatic regs_meet_copy();
     apb_data_t value;
     bit error;
     int seen;
     longint base;
-    for (int offset = -2; offset <= 2; offset++) begin
+    for (int offset = -3; offset <= 2; offset++) begin
       u_timing.end_spill();
       wait_core(8);
       u_apb.write_ok(ADDR_WINDOW, 32'd100);
@@ -739,7 +742,7 @@
       u_apb.read_ok(ADDR_WINDOW + ACTIVE_OFFSET, value);
       seen = value;
       u_apb.read_ok(ADDR_STATUS, value);
-      check(seen == (offset > 0 ? 200 : 100) && value[3] == (offset <= 0),
+      check(seen == (offset >= 0 ? 200 : 100) && value[3] == (offset < 0),
             $sformatf("shadow write %0d cycles after the copy: active WINDOW %0d, shadow_pending %0d",
                       -offset, seen, value[3]));
     end
