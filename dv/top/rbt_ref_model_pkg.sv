@@ -73,7 +73,6 @@ package rbt_ref_model_pkg;
   localparam int STICKY_TRUNCATED = 10;
   localparam int STICKY_TIME_INVALID = 11;
   localparam int STICKY_STATUS = 12;
-  localparam int STICKY_CALIB_DONE = 13;
   localparam int STICKY_BITS = 14;
 
   // IEEE CRC-32 of one word, eight bytes, least significant first
