@@ -19,6 +19,7 @@ module rbt_capture_group
     output edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_o,
     output logic       [GROUP_CHANNELS-1:0]      glitch_o,
     output logic       [GROUP_CHANNELS-1:0]      dead_drop_o,
+    output logic       [GROUP_CHANNELS-1:0]      repair_o,
     output logic                                 tmr_error_o
 );
 
@@ -211,11 +212,13 @@ module rbt_capture_group
 
   assign lanes_o = lanes_q;
 
-  // Drop counts: one pulse per core cycle, the excess carried to later core cycles
+  // Drop and repair counts: one pulse per core cycle, the excess carried to later core cycles
   logic [GROUP_CHANNELS-1:0][CARRY_W-1:0] glitch_carry_q;
   logic [GROUP_CHANNELS-1:0][CARRY_W-1:0] dead_carry_q;
+  logic [GROUP_CHANNELS-1:0][CARRY_W-1:0] repair_carry_q;
   logic [GROUP_CHANNELS-1:0]              glitch_q;
   logic [GROUP_CHANNELS-1:0]              dead_drop_q;
+  logic [GROUP_CHANNELS-1:0]              repair_q;
 
   function automatic logic [CARRY_W-1:0] carry_next(logic [CARRY_W-1:0] carry, logic add,
                                                     logic take);
@@ -231,21 +234,27 @@ module rbt_capture_group
     if (!rst_fast_ni) begin
       glitch_carry_q <= '0;
       dead_carry_q   <= '0;
+      repair_carry_q <= '0;
       glitch_q       <= '0;
       dead_drop_q    <= '0;
+      repair_q       <= '0;
     end else begin
       for (int c = 0; c < GROUP_CHANNELS; c++) begin
         if (flush[c]) begin
           glitch_carry_q[c] <= '0;
           dead_carry_q[c]   <= '0;
+          repair_carry_q[c] <= '0;
           glitch_q[c]       <= 1'b0;
           dead_drop_q[c]    <= 1'b0;
+          repair_q[c]       <= 1'b0;
         end else begin
           glitch_carry_q[c] <= carry_next(glitch_carry_q[c], slice_glitch[c], core_edge[c]);
           dead_carry_q[c]   <= carry_next(dead_carry_q[c], slice_dead_drop[c], core_edge[c]);
+          repair_carry_q[c] <= carry_next(repair_carry_q[c], slice_repair[c], core_edge[c]);
           if (core_edge[c]) begin
             glitch_q[c]    <= glitch_carry_q[c] != '0;
             dead_drop_q[c] <= dead_carry_q[c] != '0;
+            repair_q[c]    <= repair_carry_q[c] != '0;
           end
         end
       end
@@ -254,6 +263,7 @@ module rbt_capture_group
 
   assign glitch_o    = glitch_q;
   assign dead_drop_o = dead_drop_q;
+  assign repair_o    = repair_q;
 
   // Disagreements, collected over a core cycle
   logic tmr_any;
@@ -279,8 +289,8 @@ module rbt_capture_group
 
   // Outputs to the core hold for a whole core cycle
   `RBT_ASSERT(LanesHeld, !core_edge[0] && flush == '0 |=> $stable(lanes_o), clk_fast_i, rst_fast_ni)
-  `RBT_ASSERT(PulsesHeld, !core_edge[0] && flush == '0 |=> $stable({glitch_o, dead_drop_o}),
-              clk_fast_i, rst_fast_ni)
+  `RBT_ASSERT(PulsesHeld, !core_edge[0] && flush == '0 |=> $stable
+                          ({glitch_o, dead_drop_o, repair_o}), clk_fast_i, rst_fast_ni)
   `RBT_ASSERT(NoLanesInReset, flush[0] |=> lanes_o == '0, clk_fast_i, rst_fast_ni)
   `RBT_COVER(CountCarried, glitch_carry_q[0] > CARRY_W'(1), clk_fast_i, rst_fast_ni)
   `RBT_COVER(LevelRepaired, |slice_repair, clk_fast_i, rst_fast_ni)

@@ -58,6 +58,7 @@ module rbt_group
     output logic          [GROUP_CHANNELS-1:0] chan_hit_o,
     output logic          [GROUP_CHANNELS-1:0] glitch_o,
     output logic          [GROUP_CHANNELS-1:0] dead_drop_o,
+    output logic          [GROUP_CHANNELS-1:0] repair_o,
     output logic          [GROUP_CHANNELS-1:0] orphan_o,
     output logic          [GROUP_CHANNELS-1:0] unpaired_trailing_o,
     output logic          [GROUP_CHANNELS-1:0] queue_loss_o,
@@ -71,7 +72,7 @@ module rbt_group
 
   // Capture, fast domain
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_fast;
-  logic [GROUP_CHANNELS-1:0] glitch_fast, dead_drop_fast;
+  logic [GROUP_CHANNELS-1:0] glitch_fast, dead_drop_fast, repair_fast;
   logic capture_tmr_error;
 
   rbt_capture_group u_capture (
@@ -87,6 +88,7 @@ module rbt_group
       .lanes_o        (lanes_fast),
       .glitch_o       (glitch_fast),
       .dead_drop_o    (dead_drop_fast),
+      .repair_o       (repair_fast),
       .tmr_error_o    (capture_tmr_error)
   );
 
@@ -97,6 +99,7 @@ module rbt_group
   assign lanes = fast_in_reset_i ? '0 : lanes_fast;
   assign glitch_o = fast_in_reset_i ? '0 : glitch_fast;
   assign dead_drop_o = fast_in_reset_i ? '0 : dead_drop_fast;
+  assign repair_o = fast_in_reset_i ? '0 : repair_fast;
   assign capture_tmr_seen = !fast_in_reset_i && capture_tmr_error;
 
   // Flush the hit path while the fast domain is blocked and for FLUSH_TAIL core cycles after

@@ -75,9 +75,10 @@ package rbt_reg_pkg;
     CNT_SHORT_FRAMES      = 5'd20,
     CNT_IGNORED_TRIGGERS  = 5'd21,
     CNT_CALIB_SKIPS       = 5'd22,
-    CNT_CALIB_SWAPS       = 5'd23
+    CNT_CALIB_SWAPS       = 5'd23,
+    CNT_DECODE_REPAIRS    = 5'd24
   } counter_e;
-  localparam int unsigned NUM_COUNTERS = 24;
+  localparam int unsigned NUM_COUNTERS = 25;
 
   // per-channel registers, 4 bytes a channel
   localparam apb_addr_t ADDR_CHAN_CFG = 12'h400;
@@ -102,7 +103,8 @@ package rbt_reg_pkg;
 
   // STICKY and IRQ_MASK bits
   typedef struct packed {
-    logic [17:0] reserved;
+    logic [16:0] reserved;
+    logic        decode_repair;
     logic        calib_done;
     logic        status_error;
     logic        time_invalid;

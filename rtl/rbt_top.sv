@@ -171,7 +171,7 @@ module rbt_top
   status_t status[NUM_GROUPS];
   fragment_t frag[NUM_GROUPS];
   fill_t frag_fill[NUM_GROUPS];
-  logic [NUM_CHANNELS-1:0] glitch, dead_drop, orphan, unpaired_trailing;
+  logic [NUM_CHANNELS-1:0] glitch, dead_drop, decode_repair, orphan, unpaired_trailing;
   logic [NUM_GROUPS-1:0][2:0] group_ecc_corrected, group_ecc_uncorrectable;
   logic [NUM_GROUPS-1:0] group_tmr_error;
 
@@ -228,6 +228,7 @@ module rbt_top
         .chan_hit_o               (chan_hit[FIRST+:GROUP_CHANNELS]),
         .glitch_o                 (glitch[FIRST+:GROUP_CHANNELS]),
         .dead_drop_o              (dead_drop[FIRST+:GROUP_CHANNELS]),
+        .repair_o                 (decode_repair[FIRST+:GROUP_CHANNELS]),
         .orphan_o                 (orphan[FIRST+:GROUP_CHANNELS]),
         .unpaired_trailing_o      (unpaired_trailing[FIRST+:GROUP_CHANNELS]),
         .queue_loss_o             (chan_queue_loss[FIRST+:GROUP_CHANNELS]),
@@ -338,6 +339,7 @@ module rbt_top
     cnt_pulse[CNT_IGNORED_TRIGGERS][0] = count_ignored;
     cnt_pulse[CNT_CALIB_SKIPS][2*NUM_GROUPS-1:0] = calib_skip;
     cnt_pulse[CNT_CALIB_SWAPS][NUM_GROUPS-1:0] = calib_swap;
+    cnt_pulse[CNT_DECODE_REPAIRS] = decode_repair;
   end
 
   rbt_regs u_regs (

@@ -78,9 +78,10 @@ enum rbt_counter {
   RBT_CNT_SHORT_FRAMES = 20,
   RBT_CNT_IGNORED_TRIGGERS = 21,
   RBT_CNT_CALIB_SKIPS = 22,
-  RBT_CNT_CALIB_SWAPS = 23
+  RBT_CNT_CALIB_SWAPS = 23,
+  RBT_CNT_DECODE_REPAIRS = 24
 };
-#define RBT_NUM_COUNTERS 24u
+#define RBT_NUM_COUNTERS 25u
 
 /* Per-channel registers, 4 bytes a channel */
 #define RBT_NUM_CHANNELS        128u
@@ -120,7 +121,8 @@ enum rbt_counter {
 #define RBT_STICKY_TIME_INVALID      (1u << 11)
 #define RBT_STICKY_STATUS_ERROR      (1u << 12)
 #define RBT_STICKY_CALIB_DONE        (1u << 13)
-#define RBT_STICKY_ALL               0x00003FFFu
+#define RBT_STICKY_DECODE_REPAIR     (1u << 14)
+#define RBT_STICKY_ALL               0x00007FFFu
 
 /* Field limits */
 #define RBT_LATENCY_MIN        16u
