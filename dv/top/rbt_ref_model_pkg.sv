@@ -72,7 +72,8 @@ package rbt_ref_model_pkg;
   localparam int STICKY_TRUNCATED = 10;
   localparam int STICKY_TIME_INVALID = 11;
   localparam int STICKY_STATUS = 12;
-  localparam int STICKY_BITS = 13;
+  localparam int STICKY_DECODE_REPAIR = 14;
+  localparam int STICKY_BITS = 15;
 
   // IEEE CRC-32 of one word, eight bytes, least significant first
   function automatic logic [31:0] crc32_word(logic [31:0] crc, logic [63:0] word);
@@ -181,6 +182,7 @@ package rbt_ref_model_pkg;
     rbt_ref_tally          dead_drops;
     rbt_ref_tally          unpaired;
     rbt_ref_tally          orphans;
+    rbt_ref_tally          repairs_tally;
     longint                counters_cleared;
     longint                counters_cleared_tick;
     longint                lost_since_clear;
@@ -236,6 +238,7 @@ package rbt_ref_model_pkg;
       dead_drops      = new();
       unpaired        = new();
       orphans         = new();
+      repairs_tally   = new();
       foreach (channels[c]) channels[c] = new(c, glitches, dead_drops, unpaired, orphans);
       calib = new();
       foreach (sticky_cause[b]) begin
@@ -328,6 +331,12 @@ package rbt_ref_model_pkg;
         else channels[c].open_soft(tick - SOFT_MARGIN, FOREVER);
         channels[c].reset_fast();
       end
+
+      // repairs still in the capture carry are lost with it
+      foreach (repairs_tally.stamps[i])
+      if (repairs_tally.stamps[i] > cycle - CROSS_CYCLES) repairs_tally.maybe[i] = 1'b1;
+      if (sticky_cause[STICKY_DECODE_REPAIR] > cycle - CROSS_CYCLES)
+        sticky_cause[STICKY_DECODE_REPAIR] = -FOREVER;
       foreach (tag_known[i]) tag_known[i] = 1'b0;
       calib.reset_fast(tick);
 
@@ -355,6 +364,7 @@ package rbt_ref_model_pkg;
     function void snapshot(int channel, snapshot_t taps, logic [3:0] capture_tag);
       longint period;
       int timeout;
+      longint repairs;
 
       if (fast_in_reset || !fast_started) return;
       if ($isunknown(taps) || $isunknown(capture_tag)) begin
@@ -389,8 +399,20 @@ package rbt_ref_model_pkg;
             taps,
             channels[channel].level
         );
+      repairs = channels[channel].repairs;
       channels[channel].snapshot(period, taps, regs.chan_active[channel], timeout);
       take_hits(channel);
+
+      // count a repair, which the core may still block just after a reset of either domain
+      if (channels[channel].repairs != repairs) begin
+        if (core_in_reset || cycle < core_release_cycle + READ_SETTLE ||
+            cycle < fast_release_cycle + CROSS_CYCLES) begin
+          repairs_tally.add_maybe(cycle);
+        end else begin
+          repairs_tally.add(cycle);
+          mark_sticky(STICKY_DECODE_REPAIR, cycle);
+        end
+      end
     endfunction
 
     function void take_hits(int channel);
@@ -529,6 +551,7 @@ package rbt_ref_model_pkg;
       dead_drops.clear(cycle);
       unpaired.clear(cycle);
       orphans.clear(cycle);
+      repairs_tally.clear(cycle);
       counters_cleared      = cycle;
       counters_cleared_tick = tick;
       lost_since_clear      = 0;
@@ -829,6 +852,7 @@ package rbt_ref_model_pkg;
       dead_drops.clear(cycle);
       unpaired.clear(cycle);
       orphans.clear(cycle);
+      repairs_tally.clear(cycle);
       if (resync_state != RESYNC_EITHER) resync_exact = 1'b1;
       counters_cleared      = cycle;
       counters_cleared_tick = tick;
@@ -926,6 +950,10 @@ package rbt_ref_model_pkg;
         CNT_EXPIRED: check_range("EXPIRED", value, expired_since_clear, 64'hffff_ffff);
         CNT_EVENTS: check_range("EVENTS", value, events_since_clear, triggers_since_reset);
         CNT_TRUNCATED: check_range("TRUNCATED", value, truncated_since_clear, 64'hffff_ffff);
+        CNT_DECODE_REPAIRS: begin
+          repairs_tally.bounds(cycle, 2 * READ_SETTLE, low, high);
+          check_range("DECODE_REPAIRS", value, low, high);
+        end
         CNT_GLITCHES, CNT_DEAD_TIME_DROPS, CNT_UNPAIRED_TRAILING, CNT_ORPHANS: begin
           if (uncertain) return;
           case (index)

@@ -221,11 +221,11 @@ package rbt_ref_regs_pkg;
           return 1'b0;
         end
         REG_STICKY: begin
-          sticky_clear = merge('0, data, strobe) & 32'h0000_1fff;
+          sticky_clear = merge('0, data, strobe) & 32'h0000_7fff;
           return 1'b0;
         end
         REG_IRQ_MASK: begin
-          irq_mask = merge(irq_mask, data, strobe) & 32'h0000_1fff;
+          irq_mask = merge(irq_mask, data, strobe) & 32'h0000_7fff;
           return 1'b0;
         end
         REG_RATE_GATE: begin

@@ -1,16 +1,5 @@
 // Protection and decode scenarios
 
-  // Level repairs made by the capture slices, counted from their repair pulses
-  longint slice_repairs = 0;
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_repair_count
-    always @(posedge clk_fast_i) begin
-      if (rst_fast_ni === 1'b1) begin
-        slice_repairs += $countones(u_dut.gen_group[g].u_group.u_capture.slice_repair);
-      end
-    end
-  end
-
   // Repairs the reference model made
   function automatic longint model_repairs();
     longint total;
@@ -58,7 +47,10 @@
 
   // pulses and gaps that end in the last bin of their own period, in every edge mode
   task automatic run_capture_last_bin();
-    longint repairs;
+    longint    repairs;
+    longint    low;
+    longint    high;
+    apb_data_t value;
     bring_up(500, 300);
     set_channels(0, 8, 1, MODE_LEADING, 2, 0);
     set_channels(8, 8, 1, MODE_PAIRED, 2, 0);
@@ -68,7 +60,6 @@
     u_macro.bubble_ppm = 50_000;
     u_macro.set_rate(0, 32, 1.0);
     u_timing.source(1.0, 1);
-    slice_repairs = 0;
     for (int k = 0; k < 1500; k++) begin
       late_end($urandom_range(31), $urandom_range(3) == 0);
       wait_ns(20.0 + $urandom_range(20));
@@ -77,12 +68,17 @@
     u_macro.set_rate(0, 32, 0.0);
     drain(20.0);
 
-    // every repair was made by the design and the model alike
+    // read the repair count and compare it with the model's, which no reset or clear has
+    // left in doubt here
     repairs = model_repairs();
-    $display("  %0d level repairs in the model, %0d in the design", repairs, slice_repairs);
     check(repairs > 200, $sformatf("%0d level repairs exercised", repairs));
-    check(slice_repairs == repairs, $sformatf("design repairs %0d, model %0d", slice_repairs,
-                                              repairs));
+    read_counter(CNT_DECODE_REPAIRS, value);
+    u_checker.model.repairs_tally.bounds(u_checker.model.cycle, 16, low, high);
+    $display("  DECODE_REPAIRS %0d, model %0d to %0d", value, low, high);
+    check(low == high && longint'(value) == low,
+          $sformatf("DECODE_REPAIRS %0d, model %0d to %0d", value, low, high));
+    u_apb.read_ok(ADDR_STICKY, value);
+    check(value[14], "sticky decode_repair set");
   endtask
 
   // flip one or two bits in one word or every word of a fragment FIFO

@@ -79,6 +79,7 @@ module rbt_capture_tb;
   edge_lane_t [CH-1:0][1:0] lanes;
   logic       [CH-1:0]      glitch;
   logic       [CH-1:0]      dead_drop;
+  logic       [CH-1:0]      repair;
   logic                     tmr_error;
 
   rbt_capture_group dut (
@@ -94,6 +95,7 @@ module rbt_capture_tb;
       .lanes_o        (lanes),
       .glitch_o       (glitch),
       .dead_drop_o    (dead_drop),
+      .repair_o       (repair),
       .tmr_error_o    (tmr_error)
   );
 
@@ -123,6 +125,8 @@ module rbt_capture_tb;
   bit        ref_doubt         [CH];
   int        ref_repairs       [CH];
   int        seen_repairs      [CH];
+  int        ref_group_repairs [CH];
+  int        seen_group_repairs[CH];
   int        late_ends         [CH];
   bit        ref_muted         [CH];
   bit        ref_pending       [CH];
@@ -260,6 +264,7 @@ module rbt_capture_tb;
     decode(s.taps, ref_level[c], ref_doubt[c], count, rising, pos, next_level, next_doubt,
            repaired);
     if (repaired) ref_repairs[c]++;
+    if (repaired && !core_in_reset) ref_group_repairs[c]++;
     if (stim == STIM_DR3 && s.in_period && count != 2) begin
       $error("DR-3: in-period pulse on channel %0d decoded as %0d edges (taps %h)", c, count,
              s.taps);
@@ -575,6 +580,7 @@ module rbt_capture_tb;
         end
         if (glitch[c]) seen_glitches[c]++;
         if (dead_drop[c]) seen_dead_drops[c]++;
+        if (repair[c]) seen_group_repairs[c]++;
         while (delivered[c].size() > 0 && expected[c].size() > 0) begin
           e = delivered[c].pop_front();
           x = expected[c].pop_front();
@@ -674,6 +680,11 @@ module rbt_capture_tb;
                ref_repairs[c]);
         errors++;
       end
+      if (seen_group_repairs[c] != ref_group_repairs[c]) begin
+        $error("%s: channel %0d repair pulses %0d, expected %0d", name, c, seen_group_repairs[c],
+               ref_group_repairs[c]);
+        errors++;
+      end
       if (seen_glitches[c] != ref_glitches[c] || seen_dead_drops[c] != ref_dead_drops[c]) begin
         $error("%s: channel %0d glitches %0d/%0d, dead-time drops %0d/%0d (seen/expected)", name,
                c, seen_glitches[c], ref_glitches[c], seen_dead_drops[c], ref_dead_drops[c]);
@@ -756,6 +767,8 @@ module rbt_capture_tb;
       ref_doubt[c] = 0;
       ref_repairs[c] = 0;
       seen_repairs[c] = 0;
+      ref_group_repairs[c] = 0;
+      seen_group_repairs[c] = 0;
       late_ends[c] = 0;
       ref_muted[c] = 0;
       ref_pending[c] = 0;
@@ -922,6 +935,18 @@ module rbt_capture_tb;
     core_in_reset = 1'b1;
     repeat (20) @(posedge clk_fast);
     run_phase("pulses during a core reset", STIM_PULSES, 1000);
+    begin
+      int held;
+      held = 0;
+      for (int c = 0; c < CH; c++) held -= ref_repairs[c];
+      run_phase("pulses and gaps ending in the last bin during a core reset", STIM_LATE_END, 1500);
+      for (int c = 0; c < CH; c++) held += ref_repairs[c];
+      $display("  %0d level repairs during the core reset, none passed on", held);
+      if (held == 0) begin
+        $error("no level repair was made during the core reset");
+        errors++;
+      end
+    end
     @(posedge clk_core);
     core_in_reset = 1'b0;
     run_phase("pulses after the core reset", STIM_PULSES, 1000);

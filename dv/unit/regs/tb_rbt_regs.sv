@@ -33,7 +33,7 @@ module tb_rbt_regs;
   localparam int unsigned BUSY_DEPTH[8] = '{0, 0, 0, 0, 0, 32, 64, 256};
   localparam logic [31:0] CHAN_RESET = 32'h0000_0014;
   localparam logic [31:0] RATE_RESET = 32'd311_040;
-  localparam logic [31:0] STICKY_ALL = 32'h0000_3FFF;
+  localparam logic [31:0] STICKY_ALL = 32'h0000_7FFF;
   localparam logic [31:0] RUN_RESET[3] = '{32'd0, 32'd128, 32'd0};
   localparam logic [31:0] RUN_FIELDS[3] = '{32'h1, 32'h7FF, 32'h1};
   localparam logic [31:0] CALIB_HITS_RESET_VALUE = 32'd16;
@@ -834,6 +834,7 @@ module tb_rbt_regs;
       CNT_EXPIRED: return 32'h1 << 9;
       CNT_TRUNCATED: return 32'h1 << 10;
       CNT_STATUS_ERRORS: return 32'h1 << 12;
+      CNT_DECODE_REPAIRS: return 32'h1 << 14;
       default: return '0;
     endcase
   endfunction
@@ -1347,6 +1348,28 @@ module tb_rbt_regs;
     if (irq !== 1'b0) fail("irq stays after clearing calib_done");
     check_addr(12'h010);
     write(12'h014, 32'h0);
+
+    // Decode repairs count every channel of a cycle and raise irq through sticky bit 14
+    $display("tb_rbt_regs: decode repairs");
+    write(12'h008, 32'h2);
+    write(12'h010, STICKY_ALL);
+    write(12'h014, 32'h0000_4000);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq before a decode repair");
+    pulse_counters(CNT_DECODE_REPAIRS, 128, 2);
+    pulse_counters(CNT_DECODE_REPAIRS, 1, 3);
+    cycles(4);
+    if (irq !== 1'b1) fail("no irq for decode_repair");
+    check_addr(12'h200 + 4 * CNT_DECODE_REPAIRS);
+    check_addr(12'h010);
+    check_addr(12'h00C);
+    write(12'h010, 32'h0000_4000);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq stays after clearing decode_repair");
+    check_addr(12'h010);
+    write(12'h014, 32'h0);
+    write(12'h008, 32'h2);
+    check_all();
 
     // New counters take several pulses of a row in one cycle
     $display("tb_rbt_regs: streaming and calibration counters");
