@@ -129,8 +129,9 @@ A shorter pulse or gap with both edges in one period is resolved when it covers 
 taps and ends at position 30 or earlier. When it ends at position 31, that ending edge is
 taken for a bubble and is missing from the snapshot, and the channel's next snapshot repairs
 the level with an edge at its own position 0 instead. A bubble on tap 31 that rule 5 takes
-for an edge is undone the same way. A pulse or gap that covers a single tap reads as a bubble
-and yields no edge.
+for an edge is undone the same way. Every repair, on enabled and disabled channels alike, is
+counted in ``DECODE_REPAIRS`` and sets the sticky bit ``decode_repair``. A pulse or gap that
+covers a single tap reads as a bubble and yields no edge.
 
 Pulses, glitch filter and dead time
 -----------------------------------
@@ -619,21 +620,23 @@ n   Name                  Counts
 21  IGNORED_TRIGGERS      trigger messages taken in streaming mode
 22  CALIB_SKIPS           edges skipped by a histogram
 23  CALIB_SWAPS           bank swaps, one per group that swaps
+24  DECODE_REPAIRS        snapshots that repaired the tracked level (rule 1 of the decode)
 === ===================== ====================================================================
 
 Sticky bits (``STICKY`` and ``IRQ_MASK``): 0 ``malformed``, 1 ``number_jump``,
 2 ``resync_error``, 3 ``trigger_lost``, 4 ``event_dropped``, 5 ``hit_lost``,
 6 ``ecc_corrected``, 7 ``ecc_uncorrectable``, 8 ``tmr_disagree``, 9 ``expired``,
-10 ``truncated``, 11 ``time_invalid``, 12 ``status_error``, 13 ``calib_done``. Each is set
+10 ``truncated``, 11 ``time_invalid``, 12 ``status_error``, 13 ``calib_done``,
+14 ``decode_repair``. Each is set
 by the event that increments the counter of the same name (``hit_lost`` by queue and ring
 losses, ``time_invalid`` by a fast-domain reset, ``calib_done`` when a channel's centers are
 written). ``irq_o`` is high while any sticky bit is set whose
 mask bit is set, one core cycle after the sticky bit. ``time_invalid`` cannot be cleared
 while the fast domain is in reset.
 
-The glitch and dead-time counters take at most one drop per channel per core cycle and
-carry up to seven more, so a sustained storm of more than one dropped pulse per channel per
-core cycle is undercounted. All other counters are exact.
+The glitch, dead-time and repair counters take at most one count per channel per core cycle
+and carry up to seven more, so a sustained storm of more than one dropped pulse or repair per
+channel per core cycle is undercounted. All other counters are exact.
 
 Per-channel monitors. ``CHAN_HITS[c]`` holds the number of hits of channel ``c`` that entered
 the level-1 buffer stage during the last complete gate of ``RATE_GATE`` core cycles.
@@ -714,6 +717,10 @@ Errors
      - none
      - UNPAIRED_TRAILING
      - none
+   * - level repaired after a doubtful tap 31
+     - none (edge at position 0 of the next snapshot)
+     - DECODE_REPAIRS
+     - decode_repair
    * - orphan
      - hit kind ORPHAN
      - ORPHANS
