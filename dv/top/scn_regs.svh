@@ -133,7 +133,7 @@
 
   // Unmapped addresses, one or more in every gap of the map
   function automatic void regs_unmapped(ref apb_addr_t list[$]);
-    list = '{12'h01C, 12'h0AC, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h260,
+    list = '{12'h01C, 12'h0AC, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h264,
              12'h3FC, 12'hC00, 12'hD10, 12'hFFC};
   endfunction
 
@@ -483,7 +483,7 @@
           $sformatf("CHAN_CFG[3] with reserved bits: pslverr %0d, reads 0x%08h", error, value));
     u_apb.write(ADDR_IRQ_MASK, 32'hffff_dfff, 4'b1111, error);
     u_apb.read_ok(ADDR_IRQ_MASK, value);
-    check(!error && value == 32'h0000_1fff,
+    check(!error && value == 32'h0000_5fff,
           $sformatf("IRQ_MASK all ones but calib_done: pslverr %0d, reads 0x%08h", error, value));
     u_apb.write(ADDR_IRQ_MASK, 32'h0, 4'b1111, error);
   endtask
@@ -1276,10 +1276,10 @@
     end
     regs_read_expect(12'h0A0, 32'h0);
     regs_read_expect(12'h0A4, 32'h0);
-    for (int n = 19; n < 24; n++) regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * n), 32'h0);
+    for (int n = 19; n < 25; n++) regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * n), 32'h0);
     regs_read_expect(ADDR_STATUS, 32'h0, 32'h20);
-    regs_read_expect(ADDR_STICKY, 32'h0, 32'h2000);
-    regs_report("MODE, FRAME_LENGTH, CALIB_*, their active copies and counters 19 to 23 at reset");
+    regs_read_expect(ADDR_STICKY, 32'h0, 32'h6000);
+    regs_report("MODE, FRAME_LENGTH, CALIB_*, their active copies and counters 19 to 24 at reset");
     for (int i = 8; i < 11; i++) begin
       regs_read_model(ADDR_LATENCY + apb_addr_t'(4 * i));
       regs_read_model(ADDR_LATENCY + ACTIVE_OFFSET + apb_addr_t'(4 * i));
