@@ -75,6 +75,8 @@ module rbt_l1_ageout
   logic                     below_floor;
   logic                     wm_older;
   logic                     index_older;
+  logic                     export_passed;
+  logic                     index_done;
 
   function automatic logic bucket_before(coarse_t a, coarse_t b);
     return time_before(a & ~coarse_t'(BUCKET_TICKS - 1), b & ~coarse_t'(BUCKET_TICKS - 1));
@@ -172,11 +174,24 @@ module rbt_l1_ageout
       .mismatch_o(ctrl_mismatch)
   );
 
-  assign index_req_o    = (ctrl_q.state == AGE_READ) && !flush_i;
+  // A lost run can reach the FIFO long after its first trigger, so its export can show a start
+  // that the bound pipeline has already passed. Drop an apply that would free the bucket of
+  // such a start, because the target was chosen before the export was seen. The next bound
+  // honours the start.
+  assign export_passed = oldest_valid_i && !bucket_before(
+      oldest_start_i, {freed_bucket_i, BUCKET_SHIFT'(0)}
+  ) && bucket_before(
+      oldest_start_i, {ctrl_q.target, BUCKET_SHIFT'(0)}
+  ) && !time_before(
+      oldest_start_i, expiry_bound_q
+  );
+
+  assign index_done = (ctrl_q.state == AGE_WAIT) && index_valid_i && !flush_i;
+  assign index_req_o = (ctrl_q.state == AGE_READ) && !flush_i;
   assign index_bucket_o = ctrl_q.target;
-  assign apply_o        = (ctrl_q.state == AGE_WAIT) && index_valid_i && !flush_i;
+  assign apply_o = index_done && !export_passed;
   assign apply_bucket_o = ctrl_q.target;
-  assign tmr_error_o    = ctrl_mismatch;
+  assign tmr_error_o = ctrl_mismatch;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -223,6 +238,7 @@ module rbt_l1_ageout
 `endif
 
   `RBT_ASSERT_INIT(FloorInRange, FLOOR_TICKS < (1 << (COARSE_W - 1)))
+  `RBT_COVER(ApplyDropped, index_done && export_passed, clk_i, rst_ni)
   `RBT_ASSERT(GrantOnlyWhenAsked, index_gnt_i |-> index_req_o, clk_i, rst_ni)
   `RBT_ASSERT(ResultOnlyWhenWaiting, index_valid_i |-> ctrl_q.state == AGE_WAIT || flush_i || $past
                                      (flush_i), clk_i, rst_ni)
