@@ -37,7 +37,7 @@ setattr -unset keep
 setattr -unset dont_touch
 opt_merge -share_all
 opt_clean
-prove: select -set keep rbt_l1_match_fv/u_props.StatusAtPop rbt_l1_match_fv/u_props.StatusCount rbt_l1_match_fv/u_props.StatusEventNumber rbt_l1_match_fv/u_props.FragmentEventNumber rbt_l1_match_fv/u_props.FragmentOnlyForRequest
+prove: select -set keep rbt_l1_match_fv/u_props.StatusAtPop rbt_l1_match_fv/u_props.StatusCount rbt_l1_match_fv/u_props.StatusTag rbt_l1_match_fv/u_props.FragmentTag rbt_l1_match_fv/u_props.FragmentOnlyForRequest
 prove: chformal -assert -remove rbt_l1_match_fv/t:$check @keep %d
 bmc_once: select -set keep rbt_l1_match_fv/u_props.HitInWindowSentOnce
 bmc_once: chformal -assert -remove rbt_l1_match_fv/t:$check @keep %d

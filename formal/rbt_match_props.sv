@@ -85,6 +85,7 @@ module rbt_match_props
   hit_limit_t emitted_q;
   logic    emitted_any_q;
   window_t last_rel_q;
+  request_tag_t taken_q;
 
   assign expiry_floor = now_i - coarse_t'(EXPIRY_TICKS);
 
@@ -158,10 +159,18 @@ module rbt_match_props
     if (frag_push_i) last_rel_q <= frag_i.rel_coarse;
   end
 
+  // Count the requests taken since the reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (req_pop_i) begin
+      taken_q <= taken_q + 1'b1;
+    end
+  end
+
   // Fragments belong to the request at the engine, inside its window, in time order
   `RBT_PROP(FragmentOnlyForRequest, !frag_push_i || (req_valid_i && reads_hits))
-  `RBT_PROP(FragmentEventNumber,
-            !frag_push_i || frag_i.event_low == req_i.event_num[EVENT_LOW_W-1:0])
+  `RBT_PROP(FragmentTag, !frag_push_i || frag_i.request_tag == taken_q)
   `RBT_PROP(FragmentInsideWindow,
             !frag_push_i || coarse_t'(frag_i.rel_coarse) < coarse_t'(req_i.window_len))
   `RBT_PROP(FragmentsInOrder, !frag_push_i || !emitted_any_q || frag_i.rel_coarse >= last_rel_q)
@@ -169,8 +178,7 @@ module rbt_match_props
   // One status per request, at its pop, with the count of its fragments
   `RBT_PROP(StatusAtPop, status_push_i == req_pop_i)
   `RBT_PROP(StatusCount, !status_push_i || status_i.hit_count == emitted_q)
-  `RBT_PROP(StatusEventNumber,
-            !status_push_i || status_i.event_low == req_i.event_num[EVENT_LOW_W-1:0])
+  `RBT_PROP(StatusTag, !status_push_i || status_i.request_tag == taken_q)
 
   // The watched hit: never outside the window, at most once, and once in a clean request
   `RBT_PROP(HitOutsideWindowNotSent, !watch_q || !frag_push_i || !frag_matches || in_window)

@@ -47,9 +47,11 @@ module rbt_event_builder
     logic [NUM_GROUPS-1:0] done;
     event_num_t            event_num;
     run_count_t            left;
+    request_tag_t          request_tag;
   } control_t;
 
-  localparam control_t CONTROL_RESET = '{state: StIdle, default: '0};
+  // The tag steps at every pop, so the first request after the reset takes tag 0.
+  localparam control_t CONTROL_RESET = '{state: StIdle, request_tag: '1, default: '0};
 
   // gap to the next readable request, one cycle after it was seen, triplicated
   typedef struct packed {
@@ -72,7 +74,7 @@ module rbt_event_builder
   logic           [NUM_GROUPS-1:0] loss_d;
   logic           [NUM_GROUPS-1:0] loss_q;
 
-  event_low_t                      current_low;
+  request_tag_t                    current_tag;
   logic                            unreadable;
   logic                            renumber;
   event_num_t                      next_num;
@@ -82,7 +84,7 @@ module rbt_event_builder
   logic                            fill_mismatch;
   logic                            fill_more;
   logic                            control_mismatch;
-  event_low_t                      low_diff         [NUM_GROUPS];
+  request_tag_t                    tag_diff         [NUM_GROUPS];
   logic           [NUM_GROUPS-1:0] ours;
   logic           [NUM_GROUPS-1:0] older;
   logic           [NUM_GROUPS-1:0] garbage;
@@ -116,7 +118,7 @@ module rbt_event_builder
   trailer_word_t                   trailer;
   request_flags_t                  request_flags;
 
-  assign current_low = current_q.event_num[EVENT_LOW_W-1:0];
+  assign current_tag = control_q.request_tag;
   assign in_groups = (control_q.state == StGroups) && out_ready_i;
 
   // A request read with a double-bit error reads no hits, so its fragment words are left alone
@@ -147,9 +149,9 @@ module rbt_event_builder
   // classify each group's next fragment word against the current request
   always_comb begin
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      low_diff[g] = frag_i[g].event_low - current_low;
-      ours[g] = frag_valid_i[g] && !unreadable && (low_diff[g] == '0);
-      older[g] = frag_valid_i[g] && !unreadable && low_diff[g][EVENT_LOW_W-1];
+      tag_diff[g] = frag_i[g].request_tag - current_tag;
+      ours[g] = frag_valid_i[g] && !unreadable && (tag_diff[g] == '0);
+      older[g] = frag_valid_i[g] && !unreadable && tag_diff[g][REQUEST_TAG_W-1];
       garbage[g] = older[g] || (ours[g] && current_q.is_run);
       done[g] = status_valid_i[g] && !ours[g] && !older[g];
     end
@@ -197,7 +199,7 @@ module rbt_event_builder
   always_comb begin
     count_error = 1'b0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if (finish[g] && !status_i[g].uncorrectable && (status_i[g].event_low == current_low)
+      if (finish[g] && !status_i[g].uncorrectable && (status_i[g].request_tag == current_tag)
           && (status_i[g].hit_count != (lowest[g] ? taken_q : '0))) begin
         count_error = 1'b1;
       end
@@ -281,6 +283,7 @@ module rbt_event_builder
           control_d.done = '0;
           control_d.event_num = req_i.event_num;
           control_d.left = req_i.uncorrectable ? '0 : req_i.run_count - 1'b1;
+          control_d.request_tag = control_q.request_tag + 1'b1;
           words_d = word_count_t'(1);
           budget_d = req_i.hit_limit;
           taken_d = '0;
@@ -356,7 +359,7 @@ module rbt_event_builder
               flags_d.expired = flags_d.expired || status_i[g].expired;
               flags_d.ecc_error = flags_d.ecc_error || status_i[g].ecc_error;
               flags_d.status_mismatch =
-                  flags_d.status_mismatch || (status_i[g].event_low != current_low);
+                  flags_d.status_mismatch || (status_i[g].request_tag != current_tag);
             end
           end
           if (count_error || (|garbage)) begin

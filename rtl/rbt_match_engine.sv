@@ -102,7 +102,7 @@ module rbt_match_engine
     bucket_t               last_bucket;
     window_t               len;
     hit_limit_t            limit;
-    event_low_t            event_low;
+    request_tag_t          request_tag;
     ptr_t                  rd_ptr;
     logic [INFLIGHT_W-1:0] inflight;
     hit_limit_t            count;
@@ -239,7 +239,6 @@ module rbt_match_engine
           ctrl_d.len        = req_i.window_len;
           ctrl_d.window_end = req_i.window_start + coarse_t'(req_i.window_len);
           ctrl_d.limit      = req_i.hit_limit;
-          ctrl_d.event_low  = req_i.event_num[EVENT_LOW_W-1:0];
           ctrl_d.count      = '0;
           ctrl_d.scan       = bucket_of(req_i.window_start);
           ctrl_d.scan_done  = 1'b0;
@@ -333,8 +332,9 @@ module rbt_match_engine
 
       ENG_STATUS: begin
         if (!status_full) begin
-          ctrl_d.state  = ENG_IDLE;
-          ctrl_d.linger = 2'(LINGER_CYCLES);
+          ctrl_d.state       = ENG_IDLE;
+          ctrl_d.linger      = 2'(LINGER_CYCLES);
+          ctrl_d.request_tag = ctrl_q.request_tag + 1'b1;
         end
       end
 
@@ -409,7 +409,7 @@ module rbt_match_engine
 
   // Fragment FIFO
   assign frag_in = '{
-          event_low: ctrl_q.event_low,
+          request_tag: ctrl_q.request_tag,
           channel: {GROUP, s2_hit_q.slice},
           kind: s2_hit_q.kind,
           rel_coarse: s2_rel_q,
@@ -487,7 +487,7 @@ module rbt_match_engine
   assign status_push = (ctrl_q.state == ENG_STATUS) && !status_full;
   assign status_in = '{
           uncorrectable: 1'b0,
-          event_low: ctrl_q.event_low,
+          request_tag: ctrl_q.request_tag,
           hit_count: ctrl_q.count,
           loss: ctrl_q.loss,
           truncated: ctrl_q.truncated,

@@ -97,7 +97,7 @@ package rbt_pkg;
   localparam int unsigned EVENT_TYPE_W = 5;
   localparam int unsigned SPILL_NUM_W = 16;
   localparam int unsigned RUN_COUNT_W = 16;
-  localparam int unsigned EVENT_LOW_W = 8;
+  localparam int unsigned REQUEST_TAG_W = 8;
   localparam int unsigned WORD_COUNT_W = 12;
 
   // output stream
@@ -131,7 +131,7 @@ package rbt_pkg;
   typedef logic [EVENT_TYPE_W-1:0] event_type_t;
   typedef logic [SPILL_NUM_W-1:0] spill_num_t;
   typedef logic [RUN_COUNT_W-1:0] run_count_t;
-  typedef logic [EVENT_LOW_W-1:0] event_low_t;
+  typedef logic [REQUEST_TAG_W-1:0] request_tag_t;
   typedef logic [RING_ADDR_W-1:0] ring_addr_t;
   typedef logic [WORD_COUNT_W-1:0] word_count_t;
   typedef logic [FILL_W-1:0] fill_t;
@@ -253,24 +253,26 @@ package rbt_pkg;
   // matching engine status, one per request. The uncorrectable bit is set by the status
   // FIFO's decoder on a read with a double-bit error and is not stored.
   typedef struct packed {
-    logic       uncorrectable;
-    event_low_t event_low;
-    hit_limit_t hit_count;
-    logic       loss;
-    logic       truncated;
-    logic       incomplete;
-    logic       expired;
-    logic       ecc_error;
+    logic         uncorrectable;
+    request_tag_t request_tag;
+    hit_limit_t   hit_count;
+    logic         loss;
+    logic         truncated;
+    logic         incomplete;
+    logic         expired;
+    logic         ecc_error;
   } status_t;
 
-  // fragment FIFO entry: a hit word body with the low event-number bits of its request
+  // Fragment words and status entries carry the low bits of a count of the requests taken in
+  // FIFO order. Each engine and the builder keep their own count, so the tags stay in step
+  // across event-number jumps.
   typedef struct packed {
-    event_low_t event_low;
-    channel_t   channel;
-    hit_kind_e  kind;
-    window_t    rel_coarse;
-    fine_t      fine;
-    tot_t       tot;
+    request_tag_t request_tag;
+    channel_t     channel;
+    hit_kind_e    kind;
+    window_t      rel_coarse;
+    fine_t        fine;
+    tot_t         tot;
   } fragment_t;
 
   // calibration: histogram counts up to 2^CALIB_LOG2_MAX, table entries in fine units

@@ -301,12 +301,49 @@
     check(flagged >= hit_entries + 1, "the unreadable run left more than one event");
   endtask
 
+  // event-number jumps of 128, 200 and 2^23 between triggers whose windows hold hits
+  task automatic run_number_jumps();
+    int unsigned sizes[3];
+    int unsigned jumps;
+    apb_data_t value;
+    sizes = '{128, 200, 1 << 23};
+    bring_up(400, 300);
+    set_channels(0, 32, 1, MODE_PAIRED, 2, 0);
+    start_run();
+    u_macro.set_rate(0, 32, 2.0);
+    u_timing.source(0.5, 1);
+    wait_ns(5000.0);
+
+    // a jump between two triggers a few cycles apart, so their fragment words meet
+    jumps = 0;
+    for (int k = 0; k < 24; k++) begin
+      u_timing.trigger();
+      u_timing.jump(sizes[k%3]);
+      u_timing.trigger();
+      u_timing.trigger();
+      jumps++;
+      $display("[%0.0f ns] number jump of %0d", $realtime / 1000.0, sizes[k%3]);
+      wait_ns(1500.0 + $urandom_range(1500));
+    end
+    u_macro.set_rate(0, 32, 0.0);
+    drain(40.0);
+
+    // every jump flagged once, and no event lost its hits to the tags
+    check(u_sink.jump_events >= jumps,
+          $sformatf("%0d events flagged number_jump for %0d jumps", u_sink.jump_events, jumps));
+    read_counter(CNT_NUMBER_JUMPS, value);
+    check(value >= apb_data_t'(jumps), $sformatf("NUMBER_JUMPS %0d for %0d jumps", value, jumps));
+    read_counter(CNT_STATUS_ERRORS, value);
+    check(value == 0, $sformatf("STATUS_ERRORS %0d", value));
+  endtask
+
   task automatic dispatch_hardening(input string name, output bit found);
     found = 1'b1;
     case (name)
       "capture_last_bin": run_capture_last_bin();
       "frag_error": run_frag_error();
       "lost_run_error": run_lost_run_error();
+      "number_jumps": run_number_jumps();
       default: found = 1'b0;
     endcase
   endtask

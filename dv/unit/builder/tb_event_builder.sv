@@ -161,6 +161,10 @@ module tb_event_builder;
   int unsigned words_before_reset;
   bit          in_reset;
 
+  // Tag of the request being scripted: the engines count the requests they take since the
+  // reset, whatever their event numbers
+  request_tag_t script_tag;
+
   // Reference CRC-32, one byte at a time, least significant byte of each word first
   function automatic logic [31:0] crc_of(logic [DATA_W-1:0] words[$]);
     logic [31:0] crc;
@@ -174,9 +178,9 @@ module tb_event_builder;
     return ~crc;
   endfunction
 
-  function automatic fragment_t random_hit(int unsigned group, event_low_t low);
+  function automatic fragment_t random_hit(int unsigned group, request_tag_t tag);
     fragment_t f;
-    f.event_low = low;
+    f.request_tag = tag;
     f.channel = channel_t'(group * GROUP_CHANNELS + $urandom_range(15));
     f.kind = hit_kind_e'($urandom_range(3));
     f.rel_coarse = window_t'($urandom());
@@ -187,23 +191,21 @@ module tb_event_builder;
 
   // One group's share of one request
   typedef struct {
-    fragment_t  hits[$];
-    status_t    status;
-    int         stale;
-    event_low_t stale_low;
+    fragment_t    hits[$];
+    status_t      status;
+    int           stale;
+    request_tag_t stale_tag;
   } share_t;
 
   function automatic share_t plain_share(request_t r, int unsigned group, int unsigned hits);
     share_t s;
-    event_low_t low;
-    low = r.event_num[EVENT_LOW_W-1:0];
     s.hits = {};
-    for (int unsigned i = 0; i < hits; i++) s.hits.push_back(random_hit(group, low));
+    for (int unsigned i = 0; i < hits; i++) s.hits.push_back(random_hit(group, script_tag));
     s.status = '0;
-    s.status.event_low = low;
+    s.status.request_tag = script_tag;
     s.status.hit_count = hit_limit_t'(hits);
     s.stale = 0;
-    s.stale_low = '0;
+    s.stale_tag = '0;
     return s;
   endfunction
 
@@ -251,14 +253,15 @@ module tb_event_builder;
   // Script the engine streams and the expected words of one request
   task automatic add_request(request_t r, share_t shares[NUM_GROUPS]);
     logic [DATA_W-1:0] words[$];
-    event_low_t low;
+    request_tag_t tag;
     data_flags_t flags;
     logic [NUM_GROUPS-1:0] loss;
     int unsigned kept;
     int unsigned events;
 
     req_script.push_back(r);
-    low = r.event_num[EVENT_LOW_W-1:0];
+    tag = script_tag;
+    script_tag++;
 
     // an unreadable request leaves its numbers open until the next readable one
     if (m_filling && !r.uncorrectable) expect_fill(r.event_num);
@@ -269,7 +272,7 @@ module tb_event_builder;
       for (int i = 0; i < shares[g].stale; i++) begin
         item_t it;
         it.is_status = 0;
-        it.frag = random_hit(g, shares[g].stale_low);
+        it.frag = random_hit(g, shares[g].stale_tag);
         it.status = '0;
         it.gate = status_scripted[g];
         stream[g].push_back(it);
@@ -310,8 +313,8 @@ module tb_event_builder;
         flags.incomplete |= s.incomplete;
         flags.expired |= s.expired;
         flags.ecc_error |= s.ecc_error;
-        if (s.event_low != low) flags.status_mismatch = 1;
-        if (s.event_low == low && s.hit_count != hit_limit_t'(r.is_run ? 0 : shares[g].hits.size()))
+        if (s.request_tag != tag) flags.status_mismatch = 1;
+        if (s.request_tag == tag && s.hit_count != hit_limit_t'(r.is_run ? 0 : shares[g].hits.size()))
           flags.fragment_error = 1;
       end
       if (shares[g].stale != 0) flags.fragment_error = 1;
@@ -563,6 +566,7 @@ module tb_event_builder;
     test_readout_fill = '0;
     for (int g = 0; g < NUM_GROUPS; g++) frag_fill[g] = '0;
     number = event_num_t'($urandom());
+    script_tag = '0;
     rst_n  = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -637,12 +641,12 @@ module tb_event_builder;
     number += 2;
     wait_drained();
 
-    // A status entry with the wrong event number flags only its own event
-    $display("[%0d] phase 4: status event-number mismatch", cycle);
+    // A status entry with the wrong tag flags only its own event
+    $display("[%0d] phase 4: status tag mismatch", cycle);
     for (int n = 0; n < 3; n++) begin
       r = base_request(number++);
       for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 2);
-      if (n == 1) shares[6].status.event_low += 8'd1;
+      if (n == 1) shares[6].status.request_tag += 8'd1;
       add_request(r, shares);
     end
     wait_drained();
@@ -655,13 +659,13 @@ module tb_event_builder;
       for (int g = 0; g < NUM_GROUPS; g++)
       shares[g] = plain_share(r, g, g == 3 ? (n == 0 ? 10 : 8) : 1);
       if (n == 0) begin
-        shares[3].status.event_low ^= 8'h5A;
+        shares[3].status.request_tag ^= 8'h5A;
         shares[3].status.hit_count = 11'd1234;
         shares[3].status.ecc_error = 1'b1;
       end
       if (n == 3) begin
         shares[3].stale = 3;
-        shares[3].stale_low = r.event_num[EVENT_LOW_W-1:0] - 8'd1;
+        shares[3].stale_tag = script_tag - 8'd1;
       end
       add_request(r, shares);
     end
@@ -687,7 +691,7 @@ module tb_event_builder;
       end
       if (n == 1 || n == 4) begin
         shares[n + 2].status.uncorrectable = 1'b1;
-        shares[n + 2].status.event_low ^= 8'h21;
+        shares[n + 2].status.request_tag ^= 8'h21;
         shares[n + 2].status.hit_count = 11'd7;
         shares[n + 2].status.loss = 1'b1;
         shares[n + 2].status.truncated = 1'b1;
@@ -704,8 +708,8 @@ module tb_event_builder;
       bit bad;
       bad = n inside {1, 3, 4, 6};
       count = (n == 1) ? 5 : (n == 4) ? 3 : (n == 6) ? 2 : 1;
-      // a jump past the run limit, kept a multiple of 256 so the low event bits keep their order
-      if (n == 7) number += 1 << 17;
+      // a jump past the run limit
+      if (n == 7) number += (1 << 17) + 77;
       r = base_request(number);
       number += count;
       if (count > 1) begin
@@ -727,6 +731,29 @@ module tb_event_builder;
       add_request(r, shares);
     end
     wait_drained();
+
+    // Event numbers that jump by 128, 200 and 2^23 between requests with hits in every group.
+    // The next request's words arrive while the builder still reads the one before.
+    $display("[%0d] phase 5d: event-number jumps", cycle);
+    for (int n = 0; n < 24; n++) begin
+      case (n % 3)
+        0: number += 128;
+        1: number += 200;
+        default: number += 1 << 23;
+      endcase
+      r = base_request(number++);
+      r.flags.number_jump = 1'b1;
+      r.flags.time_invalid = 1'b0;
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, $urandom_range(0, 4));
+      add_request(r, shares);
+      r = base_request(number++);
+      r.flags.number_jump = 1'b0;
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, $urandom_range(1, 3));
+      add_request(r, shares);
+      if (n % 8 == 0) ready_percent = $urandom_range(30, 100);
+    end
+    wait_drained();
+    ready_percent = 100;
 
     // Status flags, loss mask and hit-count checks with everything random
     $display("[%0d] phase 6: random requests, engine timing and backpressure", cycle);
@@ -860,6 +887,7 @@ module tb_event_builder;
     m_status_errors = seen_status_errors;
     m_counted = 1'b0;
     m_filling = 1'b0;
+    script_tag = '0;
     @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;

@@ -19,12 +19,13 @@ module tb_rbt_match_engine;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
-  // Reference request with the time it was made
+  // Reference request with the time it was made and its place in the pop order
   typedef struct {
-    request_t req;
-    coarse_t  made_at;
-    bit       must_be_incomplete;
-    bit       may_be_incomplete;
+    request_t     req;
+    request_tag_t tag;
+    coarse_t      made_at;
+    bit           must_be_incomplete;
+    bit           may_be_incomplete;
   } pending_t;
 
   logic clk = 1'b0;
@@ -207,7 +208,10 @@ module tb_rbt_match_engine;
   // fragment words with injected errors: SECDED code width and the words dropped, by event
   localparam int unsigned FragDataW = $bits(fragment_t);
   localparam int unsigned FragCodeW = FragDataW + secded_check_w(FragDataW);
-  int unsigned frag_dropped[event_low_t];
+  int unsigned frag_dropped[request_tag_t];
+  // requests popped since the reset, and the event-number jumps made
+  request_tag_t pop_count;
+  int unsigned jumps_made;
   bit stale_valid;
   coarse_t stale_before;
 
@@ -251,7 +255,13 @@ module tb_rbt_match_engine;
       if (ring_loss != 0) fail("ring overflow in a test that sizes traffic to avoid it");
       if (req_pop) begin
         if (fifo.size() == 0) fail("pop of an empty trigger FIFO");
-        else issued.push_back(fifo.pop_front());
+        else begin
+          pending_t popped;
+          popped = fifo.pop_front();
+          popped.tag = pop_count;
+          pop_count++;
+          issued.push_back(popped);
+        end
         if (refill_max != 0) begin
           refill_wait <= $urandom_range(3, refill_max);
         end
@@ -397,18 +407,18 @@ module tb_rbt_match_engine;
       st = st ^ status_flipped[p.req.event_num];
       st.uncorrectable = 1'b0;
     end
-    if (st.event_low != p.req.event_num[EVENT_LOW_W-1:0]) begin
-      fail($sformatf(
-           "status event %0d, expected %0d", st.event_low, p.req.event_num[EVENT_LOW_W-1:0]));
+    if (st.request_tag != p.tag) begin
+      fail($sformatf("event %0d: status tag %0d, expected %0d", p.req.event_num, st.request_tag,
+                     p.tag));
     end
     // words with a double-bit error never reach the builder
-    drops = frag_dropped.exists(st.event_low) ? frag_dropped[st.event_low] : 0;
-    if (drops != 0) frag_dropped.delete(st.event_low);
+    drops = frag_dropped.exists(st.request_tag) ? frag_dropped[st.request_tag] : 0;
+    if (drops != 0) frag_dropped.delete(st.request_tag);
     while (got_frags.size() < st.hit_count - drops) @(posedge clk);
     for (int i = 0; i < st.hit_count - drops; i++) words.push_back(got_frags.pop_front());
     foreach (words[i]) if ($isunknown(words[i])) fail("fragment word holds unknown bits");
     foreach (words[i]) begin
-      if (words[i].event_low != st.event_low) fail("fragment word of another event");
+      if (words[i].request_tag != st.request_tag) fail("fragment word of another request");
     end
     events_checked++;
     if (st.truncated) truncated_seen++;
@@ -587,6 +597,8 @@ module tb_rbt_match_engine;
   initial begin
     cycle = 0;
     errors = 0;
+    pop_count = '0;
+    jumps_made = 0;
     checking = 1'b0;
     status_hold = 1'b0;
     status_injected = 1'b0;
@@ -909,8 +921,8 @@ module tb_rbt_match_engine;
             end else begin
               victim = fragment_t'(dut.u_frag_fifo.mem_q[address][FragDataW-1:0]);
               if (first < FragDataW) victim[first] = !victim[first];
-              if (!frag_dropped.exists(victim.event_low)) frag_dropped[victim.event_low] = 0;
-              frag_dropped[victim.event_low]++;
+              if (!frag_dropped.exists(victim.request_tag)) frag_dropped[victim.request_tag] = 0;
+              frag_dropped[victim.request_tag]++;
               dut.u_frag_fifo.flip_bit(address, (first + $urandom_range(1, FragCodeW - 1)) % FragCodeW);
               doubles++;
             end
@@ -958,6 +970,26 @@ module tb_rbt_match_engine;
         report("upset");
         $display("[match] %0d upsets, %0d cycles with a disagreement", upsets_done, tmr_seen);
         if (tmr_seen < upsets_done) fail("an upset was not reported");
+      end
+
+      // Event numbers jump by 128, 200 and 2^23 between requests that read hits. The tags
+      // follow the pop order, which the check above compares.
+      "jump": begin
+        $display("[match] event-number jumps between requests");
+        latency = 14'd300;
+        for (int round = 0; round < 30; round++) begin
+          run(800, 40, 300, 2047);
+          case (round % 3)
+            0: next_event = next_event + event_num_t'(128);
+            1: next_event = next_event + event_num_t'(200);
+            default: next_event = next_event + event_num_t'(1 << 23);
+          endcase
+          jumps_made++;
+        end
+        drain();
+        report("jump");
+        $display("[match] %0d event-number jumps", jumps_made);
+        if (hits_checked < 1000) fail("too few hits across the jumps");
       end
 
       default: $fatal(1, "unknown scenario %s", scenario);
