@@ -74,7 +74,8 @@ module rbt_event_builder
   logic           [NUM_GROUPS-1:0] loss_d;
   logic           [NUM_GROUPS-1:0] loss_q;
 
-  request_tag_t                    current_tag;
+  request_tag_t                    current_tag_d;
+  request_tag_t                    current_tag_q;
   logic                            unreadable;
   logic                            renumber;
   event_num_t                      next_num;
@@ -118,7 +119,9 @@ module rbt_event_builder
   trailer_word_t                   trailer;
   request_flags_t                  request_flags;
 
-  assign current_tag = control_q.request_tag;
+  // Hold the tag of the current request in a plain register, so the voter stays off the
+  // compares with the fragment words. The triplicated count reloads it at every pop.
+  assign current_tag_d = req_pop_o ? control_d.request_tag : current_tag_q;
   assign in_groups = (control_q.state == StGroups) && out_ready_i;
 
   // A request read with a double-bit error reads no hits, so its fragment words are left alone
@@ -149,7 +152,7 @@ module rbt_event_builder
   // classify each group's next fragment word against the current request
   always_comb begin
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      tag_diff[g] = frag_i[g].request_tag - current_tag;
+      tag_diff[g] = frag_i[g].request_tag - current_tag_q;
       ours[g] = frag_valid_i[g] && !unreadable && (tag_diff[g] == '0);
       older[g] = frag_valid_i[g] && !unreadable && tag_diff[g][REQUEST_TAG_W-1];
       garbage[g] = older[g] || (ours[g] && current_q.is_run);
@@ -199,7 +202,7 @@ module rbt_event_builder
   always_comb begin
     count_error = 1'b0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if (finish[g] && !status_i[g].uncorrectable && (status_i[g].request_tag == current_tag)
+      if (finish[g] && !status_i[g].uncorrectable && (status_i[g].request_tag == current_tag_q)
           && (status_i[g].hit_count != (lowest[g] ? taken_q : '0))) begin
         count_error = 1'b1;
       end
@@ -359,7 +362,7 @@ module rbt_event_builder
               flags_d.expired = flags_d.expired || status_i[g].expired;
               flags_d.ecc_error = flags_d.ecc_error || status_i[g].ecc_error;
               flags_d.status_mismatch =
-                  flags_d.status_mismatch || (status_i[g].request_tag != current_tag);
+                  flags_d.status_mismatch || (status_i[g].request_tag != current_tag_q);
             end
           end
           if (count_error || (|garbage)) begin
@@ -437,6 +440,7 @@ module rbt_event_builder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_q <= '0;
+      current_tag_q <= '0;
       words_q <= '0;
       budget_q <= '0;
       taken_q <= '0;
@@ -447,6 +451,7 @@ module rbt_event_builder
       word_last_q <= 1'b0;
     end else begin
       current_q <= current_d;
+      current_tag_q <= current_tag_d;
       words_q <= words_d;
       budget_q <= budget_d;
       taken_q <= taken_d;
@@ -481,6 +486,8 @@ module rbt_event_builder
   `RBT_ASSERT(StateLegal,
               control_q.state inside {StIdle, StHeader0, StHeader1, StGroups, StTrailer, StFill},
               clk_i, rst_ni)
+  `RBT_ASSERT(TagHeld, control_q.state != StIdle |-> current_tag_q == control_q.request_tag, clk_i,
+              rst_ni)
   `RBT_ASSERT(NoFragmentsUnreadable, unreadable |-> (frag_pop_o == '0), clk_i, rst_ni)
   `RBT_ASSERT(PopOnlyValid, req_pop_o |-> req_valid_i, clk_i, rst_ni)
   `RBT_ASSERT(StatusPopOnlyValid, (status_pop_o & ~status_valid_i) == '0, clk_i, rst_ni)
