@@ -328,7 +328,7 @@
     u_macro.set_rate(0, 32, 0.0);
     drain(40.0);
 
-    // every jump flagged once, and no event lost its hits to the tags
+    // every jump flagged, and no event lost its hits to the tags
     check(u_sink.jump_events >= jumps,
           $sformatf("%0d events flagged number_jump for %0d jumps", u_sink.jump_events, jumps));
     read_counter(CNT_NUMBER_JUMPS, value);
