@@ -89,8 +89,9 @@ First review
        good CRC and no flag.
      - silent data corruption
      - Every pointer and counter that sequences events or addresses a ring or FIFO is
-       triplicated. Status entries carry low event-number bits, and the builder flags a
-       mismatch.
+       triplicated. Status entries carry a tag that counts the requests each engine has
+       taken in trigger FIFO order, and the builder flags a status whose tag differs from its
+       own count. An upset of two copies of one read position at once is not flagged.
      - ``trigger_unit`` (upset of an engine's read position), ``match_upset``, ``event_builder`` (status mismatch); ``top_upset_tmr``
    * - DR-9
      - Streaming at 2 MHz per channel with 64-tick frames needs 37.3 output cycles per
@@ -160,6 +161,8 @@ Second review
      - An uncorrectable status entry leaves the builder without a fragment length, so a
        group's hits shift into the wrong events from then on.
      - silent data corruption
-     - Every fragment word carries the low event-number bits of its request. The builder
-       finds fragment ends from them, discards stale hits and flags only the affected event.
-     - ``event_builder`` (corrupt status entry with stale hits); ``top_status_error`` (double-bit errors injected into status FIFO entries under traffic at the top level)
+     - Every fragment word carries the tag of its request, the low bits of a count of
+       requests that each matching engine and the builder keep in trigger FIFO order, so the
+       tags stay in step across event-number jumps. The builder finds fragment ends from them,
+       discards stale hits and flags only the affected event.
+     - ``event_builder`` (corrupt status entry with stale hits); ``top_status_error`` (double-bit errors injected into status FIFO entries under traffic at the top level); ``top_number_jumps`` (jumps of event numbers under traffic)
