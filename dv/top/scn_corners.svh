@@ -117,6 +117,7 @@
     apb_data_t queue_losses;
     apb_data_t ring_losses;
     apb_data_t dropped;
+    apb_data_t repairs;
     longint lost[NUM_CHANNELS];
     longint channel_losses[NUM_CHANNELS];
     longint checked;
@@ -264,13 +265,14 @@
                     longint'(queue_losses) + longint'(ring_losses)));
 
     // Check that each sticky bit follows its cause
+    read_counter(CNT_DECODE_REPAIRS, repairs);
     u_apb.read_ok(ADDR_STICKY, value);
     check(value[3] == (u_sink.lost_events > 0) && value[4] == (dropped > 0) &&
           value[5] == (queue_losses + ring_losses > 0) && value[9] == (u_sink.expired_events > 0) &&
-          value[10] == (u_sink.truncated_events > 0),
-          $sformatf("STICKY 0x%04h follows the lost, dropped, hit loss, expired and truncated counts",
+          value[10] == (u_sink.truncated_events > 0) && value[14] == (repairs > 0),
+          $sformatf("STICKY 0x%04h follows the lost, dropped, hit loss, expired, truncated and repair counts",
                     value));
-    check((value & 32'hffff_f1c7) == 0, $sformatf("STICKY 0x%08h has no bit without a cause", value));
+    check((value & 32'hffff_b1c7) == 0, $sformatf("STICKY 0x%08h has no bit without a cause", value));
     $display("corner result: latency %0d window %0d dead %0d mode %s: %0d triggers, %0d events, %0d lost, %0d expired, %0d dropped, %0d hit losses",
              latency, window, dead, mode_name, u_timing.triggers_taken, u_sink.events.size(),
              u_sink.lost_events, u_sink.expired_events, dropped, queue_losses + ring_losses);

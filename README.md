@@ -2,18 +2,20 @@
 
 Rabat-TDC is the digital core of a 128-channel time-to-digital converter for a
 ring-imaging Cherenkov photon detector. It decodes the thermometer snapshots of one
-tap-latch macro per channel into hits with 50 ps bins and time-over-threshold, holds them
-in eight level-1 rings of 2,048 hits, and sends the hits of every trigger window as an event
-on a 64-bit AXI4-Stream. Control is APB4. The target is ASAP7 at 622.08 MHz (capture and
-time base) and 311.04 MHz (everything else).
+tap-latch macro per channel into hits with 50 ps bins and time-over-threshold, corrects
+them with per-channel code-density calibration, holds them in eight level-1 rings of 2,048
+hits, and sends the hits of every trigger window, or in streaming mode of every time frame,
+as an event on a 64-bit AXI4-Stream. Control is APB4. The target is ASAP7 at 622.08 MHz
+(capture and time base) and 311.04 MHz (everything else).
 
 ```
  tap-latch macros (128)                                      timing receiver
         |                                                          |
   +-----v-------------------------- x8 groups ---+         +------v--------+
   | capture, 16 slices (622 MHz)                 |         | trigger unit  |
-  |   -> edge pairing -> derandomizer (merge)    |<- req --|  FIFO, runs,  |
-  |   -> fine time -> level-1 ring + time index  |         |  expiry sweep |
+  |   -> edge pairing -> derandomizer (merge)    |         |  FIFO, runs,  |
+  |   -> calibration (histograms, tables)        |<- req --|  expiry sweep |
+  |   -> level-1 ring + time index               |         |  framer       |
   |   -> matching engine -> fragment, status     |         +------+--------+
   +----------------------+-----------------------+                |
                          |                                        |
@@ -22,7 +24,8 @@ time base) and 311.04 MHz (everything else).
                   +------------------------+-------------------------+
                                            |
                      readout FIFO (SECDED) -> AXI4-Stream master, busy_o
- time base (coarse count, spill time)    registers and monitors (APB4, irq_o)
+ time base (coarse count, spill time,    registers and monitors (APB4, irq_o)
+ frame markers)
 ```
 
 doc/interface.rst specifies everything seen at the ports and registers, and
@@ -30,28 +33,36 @@ doc/design_review.rst holds the design review. The C register header is sw/rbt_r
 
 ## Features
 
-- Bubble-tolerant decode of one- and two-transition snapshots, coarse stamps rebuilt for
-  macro delays of one to eight cycles, glitch filter (0 to 64 bins), dead time (2 to 63
-  ticks), per-channel enable.
+- Bubble-tolerant decode of one- and two-transition snapshots with a stated short-pulse
+  limit and a counted repair of the tracked level, coarse stamps rebuilt for macro delays
+  of one to eight cycles, glitch filter (0 to 64 bins), dead time (2 to 63 ticks),
+  per-channel enable.
 - Leading, trailing and paired edge modes per channel, time-over-threshold, orphan timeout
   up to 1,023 ticks.
-- Sixteen-way time-ordered merge per group with an in-band watermark, loss marks with
-  their span.
+- Sixteen-way time-ordered merge per group with an in-band watermark and backpressure from
+  calibration, loss marks with their span.
+- Per-group calibration: code-density histograms of 32 bins per channel stopped at 2^12 to
+  2^20 edges, a pipelined bin-center engine with no divider, double-buffered correction
+  tables in 1/16 bin with SECDED and write-back, swapped at begin-of-spill and split
+  exactly by key time, a lookup of both edges of every hit, and an APB window onto tables
+  and histograms.
 - Level-1 ring of 2,048 hits per group with SECDED, a time index of 64-tick buckets,
   age-out that never frees what a pending request can reach, and overflow marking.
 - Trigger FIFO of 32 requests read by nine consumers, window arithmetic modulo the
   counter (latency 16 to 15,926 ticks, window 1 to 1,991 ticks), lost-trigger runs that
   keep every event numbered, an expiry sweep that keeps stalls safe.
+- Triggerless streaming mode chosen at begin-of-spill: frames of 128 to 1,991 ticks that
+  tile time from each begin-of-spill, short frames at spill boundaries, the same request
+  path, flags and CRC as triggered events.
 - Matching engines with overlap duplication, per-event hit limit and incomplete, expired
   and loss flags.
-- Event builder with header, trailer, word count, data flags, loss mask and CRC-32.
+- Event builder with header, trailer, word count, data flags, loss mask and CRC-32, and
+  request tags that keep fragments in step across event-number jumps.
 - Readout FIFO with SECDED, AXI4-Stream master, busy with hysteresis.
-- APB4 registers with shadow and active configuration, sticky errors, 19 counters,
+- APB4 registers with shadow and active configuration, sticky errors, 25 counters,
   per-channel hit-rate and loss monitors, level interrupt.
-- Triplicated configuration, state machines, pointers and time counters, separate resets
-  per clock domain with blocked crossings.
-
-Calibration and the streaming framer are not built yet.
+- Triplicated configuration, state machines, pointers and time counters, SECDED on every
+  RAM and on the fragment FIFOs, separate resets per clock domain with blocked crossings.
 
 ## Build and test
 
