@@ -28,7 +28,8 @@ First review
      - silent data loss
      - The watermark travels in-band with the hits, and only the value past the ring's
        write port drives the index, age-out and matching.
-     - ``derand_dr1`` (unit); ``top_dr1_short_latency`` (top level)
+     - ``derand_dr1`` (unit); ``top_dr1_short_latency`` (top level); ``top_calib_dr1`` (the
+       same with calibrated tables in use, so the lookup holds the merge)
    * - DR-2
      - Glitch width 8 bins. A leading edge held by the glitch filter, or delayed eight cycles
        by the macro, lands below a watermark computed from now minus a fixed capture

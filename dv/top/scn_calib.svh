@@ -791,6 +791,57 @@
     drain(40.0);
   endtask
 
+  // DR-1 with calibrated tables in use, so paired hits hold the merge while their two edges
+  // are looked up
+  task automatic run_calib_dr1();
+    bit selected[NUM_CHANNELS];
+    longint lost;
+    longint duplicated;
+    int counted;
+    apb_data_t value;
+    foreach (selected[c]) selected[c] = c < GROUP_CHANNELS;
+    bring_up(16, 40);
+    set_channels(0, GROUP_CHANNELS, 1, MODE_PAIRED, 2, 0);
+    u_apb.write_ok(ADDR_CALIB_HITS, 32'd12);
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    start_run();
+    clean_traffic();
+
+    // Build tables for group 0 below the histogram's edge rate, then swap them in
+    u_macro.set_rate(0, GROUP_CHANNELS, 3.0);
+    $display("[%0.0f ns] histograms of N = 12 on the 16 channels of group 0", $realtime / 1000.0);
+    calib_mask_write(ADDR_CALIB_START, selected);
+    calib_wait_done(selected, 1500.0);
+    u_macro.set_rate(0, GROUP_CHANNELS, 0.0);
+    read_counter(CNT_CALIB_SKIPS, value);
+    check(value == 0, $sformatf("no edge skipped (CALIB_SKIPS %0d)", value));
+    wait_ns(3000.0);
+    u_timing.begin_spill();
+    wait_ns(3000.0);
+    u_apb.read_ok(ADDR_CALIB_BANK, value);
+    check(value[16], $sformatf("group 0 uses its new tables (CALIB_BANK 0x%08h)", value));
+
+    // Queue in-window hits behind 16-channel bursts at the shortest latency
+    u_sink.keep_hits = 1;
+    wait_ns(1000.0);
+    for (int k = 0; k < 40; k++) begin
+      u_macro.ring_burst(0, GROUP_CHANNELS, 2.0, 1.5, 10.0);
+      for (int h = 0; h < 6; h++) begin
+        void'(u_macro.inject($urandom_range(GROUP_CHANNELS - 1),
+                             6.0 + 3.0 * h + 2.0 * (real'($urandom_range(99)) / 100.0), 4.0));
+      end
+      wait_ns(12.0 * TickNs);
+      u_timing.trigger();
+      wait_ns(1500.0 + $urandom_range(500));
+    end
+    drain(20.0);
+    count_hits(0, u_sink.events.size(), 16, lost, duplicated, counted);
+    check(counted == 40, $sformatf("%0d events counted", counted));
+    check(lost == 0 && duplicated == 0,
+          $sformatf("every hit once in its event with tables in use (%0d missing, %0d repeated)",
+                    lost, duplicated));
+  endtask
+
   task automatic dispatch_calib(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -800,6 +851,7 @@
       "calib_window": run_calib_window();
       "calib_resolution": run_calib_resolution();
       "calib_resets": run_calib_resets();
+      "calib_dr1": run_calib_dr1();
       default: found = 1'b0;
     endcase
   endtask
