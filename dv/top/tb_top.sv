@@ -1316,8 +1316,16 @@ module tb_top;
     core_cycles = 0;
     last_core_release = 0;
     events_at_reset = 0;
+
+    // Assert both resets with a falling edge before the first clock edge. A pin that starts
+    // low gives no edge, so flops and reset synchronizers would keep their random start
+    // values until the first clock.
+    rst_fast_ni = 1'b1;
+    rst_core_ni = 1'b1;
+    #1;
     rst_fast_ni = 1'b0;
     rst_core_ni = 1'b0;
+
     if (!$value$plusargs("scenario=%s", scenario)) $fatal(1, "no +scenario= given");
     debug_hits = $test$plusargs("debug_hits");
     if (!$value$plusargs("watchdog_us=%f", watchdog_us)) watchdog_us = 1000.0;

@@ -71,13 +71,17 @@ module tb_rbt_top_smoke;
       .irq_o          (irq)
   );
 
-  // Edge-aligned clocks, core at half the fast rate
+  // Edge-aligned clocks, core at half the fast rate, first edge after the reset edge
   initial begin
+    clk_fast = 1'b0;
+    #(FAST_HALF);
     clk_fast = 1'b1;
     forever #(FAST_HALF) clk_fast = ~clk_fast;
   end
 
   initial begin
+    clk_core = 1'b0;
+    #(FAST_HALF);
     clk_core = 1'b1;
     forever #(FAST_PERIOD) clk_core = ~clk_core;
   end
@@ -344,8 +348,16 @@ module tb_rbt_top_smoke;
     apb_data_t rdata;
     errors = 0;
     bos_cycle = 0;
+
+    // Assert both resets with a falling edge before the first clock edge. A pin that starts
+    // low gives no edge, so flops and reset synchronizers would keep their random start
+    // values until the first clock.
+    rst_fast_n = 1'b1;
+    rst_core_n = 1'b1;
+    #1;
     rst_fast_n = 1'b0;
     rst_core_n = 1'b0;
+
     tap_valid = '0;
     tap_snapshot = '0;
     tap_cycle = '0;
