@@ -43,9 +43,8 @@ formal:
 	BUILD_DIR=$(BUILD_DIR) formal/run.sh
 
 # Measure RTL line and branch coverage of the listed tests in Verilator
-COVERAGE_ALLOW_MISS ?= 0
 coverage:
-	JOBS=$(JOBS) COVERAGE_DIR=$(BUILD_DIR)/coverage COVERAGE_ALLOW_MISS=$(COVERAGE_ALLOW_MISS) dv/coverage/run_coverage.sh '$(TESTS)'
+	JOBS=$(JOBS) COVERAGE_DIR=$(BUILD_DIR)/coverage dv/coverage/run_coverage.sh '$(TESTS)'
 
 # Run the deliberate test bugs of dv/mutants/mutants.tsv
 mutants:

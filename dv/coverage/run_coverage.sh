@@ -2,8 +2,7 @@
 # RTL line and branch coverage in Verilator
 #
 # usage: run_coverage.sh [REGEX]
-# JOBS sets parallel builds and runs, COVERAGE_DIR the output folder, and
-# COVERAGE_ALLOW_MISS=1 reports a missed target without failing.
+# JOBS sets the parallel compile and run jobs, COVERAGE_DIR the output folder.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -13,65 +12,63 @@ out=${COVERAGE_DIR:-build/coverage}
 jobs=${JOBS:-$(nproc)}
 target=90
 exclusions=dv/coverage/exclusions.txt
+known_list=dv/known_issues.list
 started=$SECONDS
 
-for tool in verilator verilator_coverage timeout; do
-  if ! command -v "$tool" >/dev/null; then
-    echo "FAIL: $tool not found"
-    exit 1
-  fi
-done
-if [ ! -f "$exclusions" ]; then
-  echo "FAIL: $exclusions not found"
+fail() {
+  echo "FAIL: $*"
   exit 1
-fi
+}
+
+# Check the tools and inputs
+for tool in verilator verilator_coverage make c++ timeout xargs awk; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
+done
+for file in "$exclusions" "$known_list" dv/coverage/build.mk; do
+  [ -f "$file" ] || fail "$file not found"
+done
+known=$(grep -vE '^\s*(#|$)' "$known_list" | awk '{print $1}')
 
 # Collect the selected tests
 mapfile -t tests < <(cat dv/lists/*.list | grep -vE '^\s*(#|$)' | awk -v p="$pattern" '$1 ~ p')
-if [ "${#tests[@]}" -eq 0 ]; then
-  echo "FAIL: no test matches '$pattern'"
-  exit 1
-fi
-rm -rf "$out/run" "$out/annotated"
+[ "${#tests[@]}" -gt 0 ] || fail "no test matches '$pattern'"
+rm -rf "$out/run" "$out/annotated" "$out/summary.txt"
 mkdir -p "$out/obj" "$out/run"
 
-# Name one build per file list and top module, shared by its tests
+# Name one build per top module and file list, top-level builds first
 build_key() {
   local filelist=${1%.f}
   echo "${2}__${filelist//\//_}"
 }
 export -f build_key
 
-mapfile -t builds < <(printf '%s\n' "${tests[@]}" | awk '{print $2, $3}' | sort -u)
-echo "coverage: ${#tests[@]} tests in ${#builds[@]} builds, $jobs at a time"
-
-# Build one model with the plain compiler and no object cache. Verilator and
-# make rebuild only what changed since the last run in the same folder.
-build_one() {
-  local filelist=$1 top=$2 key dir start=$SECONDS
+builds=()
+declare -A seen
+for line in "${tests[@]}"; do
+  read -r _ filelist top _ <<<"$line"
   key=$(build_key "$filelist" "$top")
-  dir=$out/obj/$key
-  mkdir -p "$dir"
-  rm -f "$dir/sim" "$dir/verdict"
-  if OBJCACHE='' verilator --binary --timing --assert \
-    --coverage-line --coverage-user \
-    --x-assign unique --x-initial unique \
-    --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
-    --top-module "$top" -F "$filelist" \
-    -Mdir "$dir" -o sim -j "$jobs" >"$dir/build.log" 2>&1 && [ -x "$dir/sim" ]; then
-    echo pass >"$dir/verdict"
+  [ -n "${seen[$key]:-}" ] && continue
+  seen[$key]=1
+  mkdir -p "$out/obj/$key"
+  echo "$top" >"$out/obj/$key/top"
+  echo "$filelist" >"$out/obj/$key/filelist"
+  if grep -q rbt_top "$filelist"; then
+    builds=("$key" "${builds[@]}")
   else
-    echo fail >"$dir/verdict"
+    builds+=("$key")
   fi
-  echo "  build $(cat "$dir/verdict") $key ($((SECONDS - start)) s)"
-}
-export -f build_one
-export out jobs
+done
+echo "coverage: ${#tests[@]} tests in ${#builds[@]} builds, $jobs jobs"
 
-# Start the top-level builds first, half as many at once as each one's jobs
+# Build every model under one job server
 echo "building"
-printf '%s\n' "${builds[@]}" | awk '{print ($1 ~ /top/ ? 0 : 1), $0}' | sort -n | cut -d' ' -f2- |
-  xargs -d '\n' -P "$(((jobs + 1) / 2))" -I{} bash -c 'build_one $1' _ {}
+TIMEFORMAT='%0R %0U %0S'
+{
+  time env -u MAKEFLAGS -u MFLAGS make -k -j "$jobs" --no-print-directory \
+    -f dv/coverage/build.mk COVERAGE_DIR="$out" BUILDS="${builds[*]}" 2>&1
+} 2>"$out/build.time"
+read -r build_time build_user build_system <"$out/build.time"
+echo "built in $build_time s"
 
 # Run one test with its seed, a random start state and its plusargs
 run_one() {
@@ -80,8 +77,8 @@ run_one() {
   key=$(build_key "$filelist" "$top")
   dir=$out/run/$name
   mkdir -p "$dir"
-  if [ "$(cat "$out/obj/$key/verdict")" != pass ]; then
-    echo "build failed: $out/obj/$key/build.log" >"$dir/log"
+  if [ ! -x "$out/obj/$key/sim" ]; then
+    echo "no model: $out/obj/$key" >"$dir/log"
     echo fail >"$dir/verdict"
   elif timeout "${TEST_TIMEOUT:-1200}" "$out/obj/$key/sim" \
     +verilator+rand+reset+2 "+verilator+seed+$seed" \
@@ -95,34 +92,34 @@ run_one() {
   echo "  $(cat "$dir/verdict") $name ($((SECONDS - start)) s)"
 }
 export -f run_one
+export out
 
 echo "running"
+run_start=$SECONDS
 printf '%s\n' "${tests[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+run_time=$((SECONDS - run_start))
 
-# Tally builds and runs
+# Tally the runs against the known-issue list
 failed=0
-for line in "${builds[@]}"; do
-  key=$(build_key $line)
-  if [ "$(cat "$out/obj/$key/verdict")" != pass ]; then
-    echo "BUILD FAILED: $key: $(grep -m1 -E '%Error' "$out/obj/$key/build.log" ||
-      grep -m1 -iE 'error' "$out/obj/$key/build.log")"
-  fi
-done
+unexpected=0
 passed_data=()
 for line in "${tests[@]}"; do
   name=${line%% *}
   if [ "$(cat "$out/run/$name/verdict")" = pass ]; then
     passed_data+=("$out/run/$name/coverage.dat")
+    continue
+  fi
+  failed=$((failed + 1))
+  reason=$(grep -m1 -E '%Error|FAIL|no model' "$out/run/$name/log")
+  if grep -qx "$name" <<<"$known"; then
+    echo "known issue: $name: $reason"
   else
-    echo "FAILED: $name: $(grep -m1 -E '%Error|FAIL|build failed' "$out/run/$name/log")"
-    failed=$((failed + 1))
+    echo "FAILED: $name: $reason"
+    unexpected=$((unexpected + 1))
   fi
 done
 echo "$((${#tests[@]} - failed)) tests passed, $failed failed"
-if [ "${#passed_data[@]}" -eq 0 ]; then
-  echo "FAIL: no coverage data"
-  exit 1
-fi
+[ "${#passed_data[@]}" -gt 0 ] || fail "no coverage data"
 
 # Keep RTL points, fold instances and parameter sets into one point per source
 # location, and drop the listed exclusions
@@ -165,18 +162,19 @@ fold='
   }'
 check=0
 [ "$pattern" = . ] && check=1
-awk -v excl="$exclusions" -v check=$check "$fold" "${passed_data[@]}" >"$out/folded.dat" || exit 1
-verilator_coverage --write "$out/merged.dat" "$out/folded.dat" || exit 1
+awk -v excl="$exclusions" -v check=$check "$fold" "${passed_data[@]}" >"$out/folded.dat" ||
+  fail "exclusions"
+verilator_coverage --write "$out/merged.dat" "$out/folded.dat" || fail "verilator_coverage --write"
 
 # Annotate the RTL sources
 verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 \
-  "$out/merged.dat" >/dev/null || exit 1
+  "$out/merged.dat" >/dev/null || fail "verilator_coverage --annotate"
 
-# Summarize per file and in total
+# Summarize per file and list every miss
 summary='
   /^C / {
     count = $NF
-    type = ""; path = ""; name = ""
+    type = ""; path = ""; name = ""; page = ""; line = ""
     record = $0
     sub(/\047 [0-9]+$/, "", record)
     parts = split(record, item, "\001")
@@ -188,19 +186,23 @@ summary='
       if (pair[1] == "o") name = pair[2]
       if (pair[1] == "page") page = pair[2]
     }
+    if (path == "") next
     files[path] = 1
     if (type == "line" || type == "branch") {
       total[path, type]++; all[type]++
       if (count > 0) { hit[path, type]++; allhit[type]++ }
     } else if (type == "user" || page ~ /^v_user/) {
       covers++
-      if (count > 0) coverhit++; else missed = missed sprintf("  %s:%s %s\n", path, line, name)
+      if (count > 0) coverhit++
+      else misses = misses sprintf("missed: cover %s %s:%s\n", name, path, line)
     }
   }
-  function pct(h, t) { return t ? 100 * h / t : 100 }
+  function pct(h, t) { return t ? 100 * h / t : 0 }
+  function figure(h, t) { return t ? sprintf("%6.1f%% %5d/%-5d", pct(h, t), h, t) : sprintf("%20s", "none") }
   END {
+    if (!all["line"] || !all["branch"]) { print "FAIL: no line or branch points in the data"; exit 1 }
     while (("ls rtl/*.sv" | getline path) > 0)
-      if (!(path in files) && path !~ /_pkg\.sv$/) unmeasured = unmeasured "  " path "\n"
+      if (!(path in files) && path !~ /_pkg\.sv$/) misses = misses sprintf("missed: %s no data\n", path)
     printf "%-30s %20s %20s\n", "file", "lines", "branches"
     for (path in files) {
       for (i = ++count_files; i > 1 && order[i - 1] > path; i--) order[i] = order[i - 1]
@@ -208,35 +210,50 @@ summary='
     }
     for (i = 1; i <= count_files; i++) {
       path = order[i]
-      printf "%-30s %6.1f%% %5d/%-5d %6.1f%% %5d/%-5d\n", path,
-        pct(hit[path, "line"], total[path, "line"]), hit[path, "line"], total[path, "line"],
-        pct(hit[path, "branch"], total[path, "branch"]), hit[path, "branch"], total[path, "branch"]
+      lines = pct(hit[path, "line"], total[path, "line"])
+      branches = pct(hit[path, "branch"], total[path, "branch"])
+      printf "%-30s %s %s\n", path, figure(hit[path, "line"], total[path, "line"]),
+        figure(hit[path, "branch"], total[path, "branch"])
+      if (total[path, "line"] && lines < target || total[path, "branch"] && branches < target)
+        misses = misses sprintf("missed: %s lines %.1f%%, branches %.1f%%\n", path, lines, branches)
     }
-    printf "%-30s %6.1f%% %5d/%-5d %6.1f%% %5d/%-5d\n", "total",
-      pct(allhit["line"], all["line"]), allhit["line"], all["line"],
-      pct(allhit["branch"], all["branch"]), allhit["branch"], all["branch"]
+    printf "%-30s %s %s\n", "total", figure(allhit["line"], all["line"]),
+      figure(allhit["branch"], all["branch"])
     printf "cover points: %d of %d hit\n", coverhit, covers
-    if (missed != "") printf "cover points never hit:\n%s", missed
-    if (unmeasured != "") printf "RTL files without data from a passing test:\n%s", unmeasured
-    lines = pct(allhit["line"], all["line"]); branches = pct(allhit["branch"], all["branch"])
-    if (lines < target || branches < target || coverhit < covers || unmeasured != "")
-      printf "TARGET MISSED: %d%% of lines and branches of every RTL file and every cover point are required\n", target
-    else
-      printf "target met: %d%% of lines and branches of every RTL file and every cover point\n", target
+    printf "%s", misses
   }'
 report=$out/summary.txt
-awk -v target="$target" "$summary" "$out/merged.dat" | tee "$report"
-verilator_coverage --report summary "$out/merged.dat" >>"$report"
-echo "annotated sources in $out/annotated, summary in $report"
-echo "total time $((SECONDS - started)) s"
+awk -v target="$target" "$summary" "$out/merged.dat" >"$report" || fail "$(tail -n 1 "$report")"
+grep -v '^missed: ' "$report"
 
-status=0
-[ "$failed" -eq 0 ] || status=1
-if grep -q '^TARGET MISSED' "$report"; then
-  if [ "${COVERAGE_ALLOW_MISS:-0}" = 1 ]; then
-    echo "target missed, allowed by COVERAGE_ALLOW_MISS"
+# Weigh every miss against the known-issue list, by file or cover point name
+missed=0
+while read -r _ miss; do
+  item=${miss%% *}
+  [ "$item" = cover ] && item=$(awk '{print $2}' <<<"$miss")
+  if grep -qx "coverage:$item" <<<"$known"; then
+    echo "known issue: $miss"
   else
-    status=1
+    echo "TARGET MISSED: $miss"
+    missed=$((missed + 1))
   fi
+done < <(grep '^missed: ' "$report")
+if [ "$missed" -eq 0 ]; then
+  echo "target: $target% of lines and branches of every RTL file and every cover point, no unlisted miss"
+else
+  echo "target: $target% of lines and branches of every RTL file and every cover point, $missed unlisted misses"
 fi
-exit $status
+verilator_coverage --report summary "$out/merged.dat" >>"$report" 2>&1
+
+# Report the build and run times
+top_key=$(build_key dv/top/top.f tb_top)
+echo "times:"
+echo "  every build, $jobs jobs: $build_time s, $((build_user + build_system)) s of CPU time"
+if [ -f "$out/obj/$top_key/compiled" ]; then
+  echo "  top-level testbench: verilation $(cat "$out/obj/$top_key/verilated") s, C++ $(cat "$out/obj/$top_key/compiled") s"
+fi
+echo "  runs: $run_time s"
+echo "  total: $((SECONDS - started)) s"
+echo "annotated sources in $out/annotated, summary in $report"
+
+[ "$unexpected" -eq 0 ] && [ "$missed" -eq 0 ]
