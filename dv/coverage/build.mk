@@ -2,7 +2,7 @@
 #
 # Each build folder holds its top module in `top` and its file list in `filelist`. The
 # build is verilated there, then its C++ is compiled one file per job, so one make -j
-# keeps every core busy across all builds.
+# keeps every core busy across all builds. TOP_BUILDS names the builds of the whole core.
 
 VERILATOR ?= verilator
 COVERAGE_DIR ?= build/coverage
@@ -25,6 +25,7 @@ COMPILE = $(MAKE) -C $(1) -f V$$(cat $(1)/top).mk OBJCACHE= \
 
 RUNTIME := $(COVERAGE_DIR)/runtime
 DONOR := $(COVERAGE_DIR)/obj/$(lastword $(BUILDS))
+UNIT_BUILDS := $(filter-out $(TOP_BUILDS) $(lastword $(BUILDS)),$(BUILDS))
 
 .PHONY: all FORCE
 .SECONDARY:
@@ -42,6 +43,10 @@ $(COVERAGE_DIR)/obj/%/verilated: FORCE
 	  echo "  VERILATION FAILED $*: $$(grep -m1 '%Error' $(@D)/verilate.log)"; \
 	  exit 1; \
 	fi
+
+# Verilate the top-level builds ahead of the units, so their long compiles start first
+$(foreach build,$(UNIT_BUILDS),$(COVERAGE_DIR)/obj/$(build)/verilated): | \
+  $(foreach build,$(TOP_BUILDS),$(COVERAGE_DIR)/obj/$(build)/verilated)
 
 # Compile Verilator's runtime once, in the last build, and share it. Every build uses the
 # same flags, so the objects are the same.

@@ -13,6 +13,7 @@ jobs=${JOBS:-$(nproc)}
 target=90
 exclusions=dv/coverage/exclusions.txt
 known_list=dv/known_issues.list
+shortened=dv/coverage/shortened.txt
 started=$SECONDS
 
 fail() {
@@ -24,7 +25,7 @@ fail() {
 for tool in verilator verilator_coverage make c++ timeout xargs awk; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
-for file in "$exclusions" "$known_list" dv/coverage/build.mk; do
+for file in "$exclusions" "$known_list" "$shortened" dv/coverage/build.mk; do
   [ -f "$file" ] || fail "$file not found"
 done
 known=$(grep -vE '^\s*(#|$)' "$known_list" | awk '{print $1}')
@@ -32,6 +33,17 @@ known=$(grep -vE '^\s*(#|$)' "$known_list" | awk '{print $1}')
 # Collect the selected tests
 mapfile -t tests < <(cat dv/lists/*.list | grep -vE '^\s*(#|$)' | awk -v p="$pattern" '$1 ~ p')
 [ "${#tests[@]}" -gt 0 ] || fail "no test matches '$pattern'"
+
+# Add the plusargs of the tests that run shorter here
+while read -r name extra reason; do
+  [ -n "$reason" ] || fail "$shortened: $name has no reason"
+  for i in "${!tests[@]}"; do
+    if [ "${tests[i]%% *}" = "$name" ]; then
+      tests[i]="${tests[i]} $extra"
+      echo "shortened: $name $extra"
+    fi
+  done
+done < <(grep -vE '^\s*(#|$)' "$shortened")
 rm -rf "$out/run" "$out/annotated" "$out/summary.txt"
 mkdir -p "$out/obj" "$out/run"
 
@@ -43,6 +55,7 @@ build_key() {
 export -f build_key
 
 builds=()
+top_builds=()
 declare -A seen
 for line in "${tests[@]}"; do
   read -r _ filelist top _ <<<"$line"
@@ -54,6 +67,7 @@ for line in "${tests[@]}"; do
   echo "$filelist" >"$out/obj/$key/filelist"
   if grep -q rbt_top "$filelist"; then
     builds=("$key" "${builds[@]}")
+    top_builds+=("$key")
   else
     builds+=("$key")
   fi
@@ -65,7 +79,8 @@ echo "building"
 TIMEFORMAT='%0R %0U %0S'
 {
   time env -u MAKEFLAGS -u MFLAGS make -k -j "$jobs" --no-print-directory \
-    -f dv/coverage/build.mk COVERAGE_DIR="$out" BUILDS="${builds[*]}" 2>&1
+    -f dv/coverage/build.mk COVERAGE_DIR="$out" BUILDS="${builds[*]}" \
+    TOP_BUILDS="${top_builds[*]}" 2>&1
 } 2>"$out/build.time"
 read -r build_time build_user build_system <"$out/build.time"
 echo "built in $build_time s"
@@ -99,7 +114,8 @@ run_start=$SECONDS
 printf '%s\n' "${tests[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 run_time=$((SECONDS - run_start))
 
-# Tally the runs against the known-issue list
+# Tally the runs against the known-issue list, where a test that fails in Verilator alone
+# is listed as coverage:NAME
 failed=0
 unexpected=0
 passed_data=()
@@ -111,7 +127,7 @@ for line in "${tests[@]}"; do
   fi
   failed=$((failed + 1))
   reason=$(grep -m1 -E '%Error|FAIL|no model' "$out/run/$name/log")
-  if grep -qx "$name" <<<"$known"; then
+  if grep -qxE "(coverage:)?$name" <<<"$known"; then
     echo "known issue: $name: $reason"
   else
     echo "FAILED: $name: $reason"
@@ -121,8 +137,8 @@ done
 echo "$((${#tests[@]} - failed)) tests passed, $failed failed"
 [ "${#passed_data[@]}" -gt 0 ] || fail "no coverage data"
 
-# Keep RTL points, fold instances and parameter sets into one point per source
-# location, and drop the listed exclusions
+# Keep RTL points and every cover point, fold instances and parameter sets into one point
+# per source location, and drop the listed exclusions
 fold='
   BEGIN {
     while ((getline entry <excl) > 0) {
@@ -138,10 +154,11 @@ fold='
     count = $NF
     key = substr($0, 4, length($0) - length(count) - 5)
     parts = split(key, item, "\001")
-    out = ""; path = ""; line = 0
+    out = ""; path = ""; line = 0; type = ""
     for (i = 2; i <= parts; i++) {
       split(item[i], pair, "\002")
       if (pair[1] == "h") continue
+      if (pair[1] == "t") type = pair[2]
       if (pair[1] == "f") {
         while (sub(/[^\/.][^\/]*\/\.\.\//, "", pair[2])) {}
         sub(/^(\.\/)+/, "", pair[2]); path = pair[2]
@@ -150,7 +167,7 @@ fold='
       if (pair[1] == "l") line = pair[2] + 0
       out = out "\001" pair[1] "\002" pair[2]
     }
-    if (path !~ /^rtl\//) next
+    if (path !~ /^rtl\// && type != "user" && type != "covergroup") next
     for (e = 1; e <= n; e++)
       if (path == file[e] && line >= first[e] && line <= last[e]) { used[e]++; next }
     printf "C \047%s\047 %s\n", out, count
@@ -174,7 +191,7 @@ verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 \
 summary='
   /^C / {
     count = $NF
-    type = ""; path = ""; name = ""; page = ""; line = ""
+    type = ""; path = ""; name = ""; page = ""; line = ""; bin = ""
     record = $0
     sub(/\047 [0-9]+$/, "", record)
     parts = split(record, item, "\001")
@@ -185,13 +202,15 @@ summary='
       if (pair[1] == "l") line = pair[2]
       if (pair[1] == "o") name = pair[2]
       if (pair[1] == "page") page = pair[2]
+      if (pair[1] == "bin") bin = pair[2]
     }
     if (path == "") next
-    files[path] = 1
+    if (type == "covergroup") { name = page "." bin; sub(/^v_covergroup\//, "", name) }
     if (type == "line" || type == "branch") {
+      files[path] = 1
       total[path, type]++; all[type]++
       if (count > 0) { hit[path, type]++; allhit[type]++ }
-    } else if (type == "user" || page ~ /^v_user/) {
+    } else if (type == "user" || type == "covergroup") {
       covers++
       if (count > 0) coverhit++
       else misses = misses sprintf("missed: cover %s %s:%s\n", name, path, line)
@@ -226,7 +245,7 @@ report=$out/summary.txt
 awk -v target="$target" "$summary" "$out/merged.dat" >"$report" || fail "$(tail -n 1 "$report")"
 grep -v '^missed: ' "$report"
 
-# Weigh every miss against the known-issue list, by file or cover point name
+# Weigh every miss against the known-issue list, as coverage:FILE or coverage:COVER_POINT
 missed=0
 while read -r _ miss; do
   item=${miss%% *}
