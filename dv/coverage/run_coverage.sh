@@ -44,7 +44,7 @@ while read -r name extra reason; do
     fi
   done
 done < <(grep -vE '^\s*(#|$)' "$shortened")
-rm -rf "$out/run" "$out/annotated" "$out/summary.txt"
+rm -rf "$out/run" "$out/annotated" "$out/summary.txt" "$out/folded.dat" "$out/merged.dat"
 mkdir -p "$out/obj" "$out/run"
 
 # Name one build per top module and file list, top-level builds first
@@ -181,7 +181,8 @@ check=0
 [ "$pattern" = . ] && check=1
 awk -v excl="$exclusions" -v check=$check "$fold" "${passed_data[@]}" >"$out/folded.dat" ||
   fail "exclusions"
-verilator_coverage --write "$out/merged.dat" "$out/folded.dat" || fail "verilator_coverage --write"
+verilator_coverage --write "$out/merged.dat" "$out/folded.dat" && [ -s "$out/merged.dat" ] ||
+  fail "verilator_coverage --write"
 
 # Annotate the RTL sources
 verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 \
@@ -242,7 +243,7 @@ summary='
     printf "%s", misses
   }'
 report=$out/summary.txt
-awk -v target="$target" "$summary" "$out/merged.dat" >"$report" || fail "$(tail -n 1 "$report")"
+awk -v target="$target" "$summary" "$out/merged.dat" >"$report" || fail "summary: $(tail -n 1 "$report")"
 grep -v '^missed: ' "$report"
 
 # Weigh every miss against the known-issue list, as coverage:FILE or coverage:COVER_POINT
