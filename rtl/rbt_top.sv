@@ -64,6 +64,11 @@ module rbt_top
   spill_time_t spill_time;
   logic time_valid;
   logic time_tmr_error;
+  run_cfg_t run_cfg;
+  coarse_t bos_time;
+  frame_mark_t frame_mark;
+  logic frame_open;
+  coarse_t frame_open_start;
 
   assign timing_msg = timing_msg_t'(timing_msg_i);
 
@@ -74,20 +79,25 @@ module rbt_top
   assign timing_valid = timing_valid_i && pready_o;
 
   rbt_time_base u_time_base (
-      .clk_fast_i     (clk_fast_i),
-      .rst_fast_ni    (rst_fast_n),
-      .clk_core_i     (clk_core_i),
-      .rst_core_ni    (rst_core_n),
-      .fast_in_reset_i(fast_in_reset),
-      .timing_valid_i (timing_valid),
-      .timing_msg_i   (timing_msg),
-      .coarse_tag_o   (coarse_tag_o),
-      .now_fast_o     (now_fast),
-      .core_toggle_o  (core_toggle),
-      .now_o          (now),
-      .spill_time_o   (spill_time),
-      .time_valid_o   (time_valid),
-      .tmr_error_o    (time_tmr_error)
+      .clk_fast_i        (clk_fast_i),
+      .rst_fast_ni       (rst_fast_n),
+      .clk_core_i        (clk_core_i),
+      .rst_core_ni       (rst_core_n),
+      .fast_in_reset_i   (fast_in_reset),
+      .timing_valid_i    (timing_valid),
+      .timing_msg_i      (timing_msg),
+      .coarse_tag_o      (coarse_tag_o),
+      .now_fast_o        (now_fast),
+      .core_toggle_o     (core_toggle),
+      .now_o             (now),
+      .spill_time_o      (spill_time),
+      .time_valid_o      (time_valid),
+      .run_cfg_i         (run_cfg),
+      .bos_time_o        (bos_time),
+      .frame_mark_o      (frame_mark),
+      .frame_open_o      (frame_open),
+      .frame_open_start_o(frame_open_start),
+      .tmr_error_o       (time_tmr_error)
   );
 
   // Registers
@@ -96,6 +106,17 @@ module rbt_top
   logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse;
   logic [NUM_CHANNELS-1:0] chan_hit, chan_queue_loss, chan_ring_loss;
   logic bos, spill_open;
+  logic cfg_copy;
+  coarse_t cfg_time;
+  calib_log2_t calib_log2;
+  logic [NUM_CHANNELS-1:0] calib_start, calib_abort;
+  coarse_t calib_start_time;
+  calib_access_t [NUM_GROUPS-1:0] calib_access;
+  calib_answer_t [NUM_GROUPS-1:0] calib_answer;
+  calib_state_t [NUM_GROUPS-1:0] calib_state;
+  logic [NUM_GROUPS-1:0] calib_done, calib_swap;
+  logic [NUM_GROUPS-1:0][1:0] calib_skip;
+  logic [NUM_GROUPS-1:0] calib_ecc_corrected, calib_ecc_uncorrectable;
 
   // Trigger unit
   logic [CONSUMERS-1:0] req_valid, req_pop;
@@ -105,6 +126,7 @@ module rbt_top
   coarse_t oldest_start[NUM_GROUPS];
   logic count_trigger, count_malformed, count_number_jump, count_resync_error;
   logic count_lost, count_dropped, count_expired;
+  logic count_frame, count_short_frame, count_ignored;
   logic trigger_ecc_corrected, trigger_ecc_uncorrectable;
   logic trigger_tmr_error;
 
@@ -117,6 +139,10 @@ module rbt_top
       .spill_time_i             (spill_time),
       .time_valid_i             (time_valid),
       .cfg_i                    (global_cfg),
+      .run_cfg_i                (run_cfg),
+      .frame_mark_i             (frame_mark),
+      .frame_open_i             (frame_open),
+      .frame_open_start_i       (frame_open_start),
       .req_valid_o              (req_valid),
       .req_o                    (req),
       .req_pop_i                (req_pop),
@@ -134,6 +160,9 @@ module rbt_top
       .count_expired_o          (count_expired),
       .count_ecc_corrected_o    (trigger_ecc_corrected),
       .count_ecc_uncorrectable_o(trigger_ecc_uncorrectable),
+      .count_frame_o            (count_frame),
+      .count_short_frame_o      (count_short_frame),
+      .count_ignored_o          (count_ignored),
       .tmr_error_o              (trigger_tmr_error)
   );
 
@@ -152,43 +181,60 @@ module rbt_top
     rbt_group #(
         .GROUP(group_t'(g))
     ) u_group (
-        .clk_fast_i         (clk_fast_i),
-        .rst_fast_ni        (rst_fast_n),
-        .core_in_reset_i    (core_in_reset),
-        .core_toggle_i      (core_toggle),
-        .now_fast_i         (now_fast[g]),
-        .tap_valid_i        (tap_valid_i[FIRST+:GROUP_CHANNELS]),
-        .tap_snapshot_i     (tap_snapshot_i[FIRST+:GROUP_CHANNELS]),
-        .tap_cycle_i        (tap_cycle_i[FIRST+:GROUP_CHANNELS]),
-        .clk_core_i         (clk_core_i),
-        .rst_core_ni        (rst_core_n),
-        .fast_in_reset_i    (fast_in_reset),
-        .now_i              (now),
-        .chan_cfg_i         (chan_cfg[FIRST+:GROUP_CHANNELS]),
-        .orphan_timeout_i   (global_cfg.orphan_timeout),
-        .latency_i          (global_cfg.latency),
-        .req_valid_i        (req_valid[g]),
-        .req_i              (req[g]),
-        .req_pop_o          (req_pop[g]),
-        .oldest_valid_i     (oldest_valid[g]),
-        .oldest_start_i     (oldest_start[g]),
-        .status_valid_o     (status_valid[g]),
-        .status_o           (status[g]),
-        .status_pop_i       (status_pop[g]),
-        .frag_valid_o       (frag_valid[g]),
-        .frag_o             (frag[g]),
-        .frag_pop_i         (frag_pop[g]),
-        .frag_fill_o        (frag_fill[g]),
-        .chan_hit_o         (chan_hit[FIRST+:GROUP_CHANNELS]),
-        .glitch_o           (glitch[FIRST+:GROUP_CHANNELS]),
-        .dead_drop_o        (dead_drop[FIRST+:GROUP_CHANNELS]),
-        .orphan_o           (orphan[FIRST+:GROUP_CHANNELS]),
-        .unpaired_trailing_o(unpaired_trailing[FIRST+:GROUP_CHANNELS]),
-        .queue_loss_o       (chan_queue_loss[FIRST+:GROUP_CHANNELS]),
-        .ring_loss_o        (chan_ring_loss[FIRST+:GROUP_CHANNELS]),
-        .ecc_corrected_o    (group_ecc_corrected[g]),
-        .ecc_uncorrectable_o(group_ecc_uncorrectable[g]),
-        .tmr_error_o        (group_tmr_error[g])
+        .clk_fast_i               (clk_fast_i),
+        .rst_fast_ni              (rst_fast_n),
+        .core_in_reset_i          (core_in_reset),
+        .core_toggle_i            (core_toggle),
+        .now_fast_i               (now_fast[g]),
+        .tap_valid_i              (tap_valid_i[FIRST+:GROUP_CHANNELS]),
+        .tap_snapshot_i           (tap_snapshot_i[FIRST+:GROUP_CHANNELS]),
+        .tap_cycle_i              (tap_cycle_i[FIRST+:GROUP_CHANNELS]),
+        .clk_core_i               (clk_core_i),
+        .rst_core_ni              (rst_core_n),
+        .fast_in_reset_i          (fast_in_reset),
+        .now_i                    (now),
+        .chan_cfg_i               (chan_cfg[FIRST+:GROUP_CHANNELS]),
+        .orphan_timeout_i         (global_cfg.orphan_timeout),
+        .latency_i                (global_cfg.latency),
+        .calib_enable_i           (run_cfg.calib_enable),
+        .cfg_copy_i               (cfg_copy),
+        .cfg_time_i               (cfg_time),
+        .bos_i                    (bos),
+        .bos_time_i               (bos_time),
+        .calib_log2_i             (calib_log2),
+        .calib_start_i            (calib_start[FIRST+:GROUP_CHANNELS]),
+        .calib_abort_i            (calib_abort[FIRST+:GROUP_CHANNELS]),
+        .calib_start_time_i       (calib_start_time),
+        .calib_access_i           (calib_access[g]),
+        .calib_answer_o           (calib_answer[g]),
+        .calib_state_o            (calib_state[g]),
+        .calib_done_o             (calib_done[g]),
+        .calib_skip_o             (calib_skip[g]),
+        .calib_swap_o             (calib_swap[g]),
+        .calib_ecc_corrected_o    (calib_ecc_corrected[g]),
+        .calib_ecc_uncorrectable_o(calib_ecc_uncorrectable[g]),
+        .req_valid_i              (req_valid[g]),
+        .req_i                    (req[g]),
+        .req_pop_o                (req_pop[g]),
+        .oldest_valid_i           (oldest_valid[g]),
+        .oldest_start_i           (oldest_start[g]),
+        .status_valid_o           (status_valid[g]),
+        .status_o                 (status[g]),
+        .status_pop_i             (status_pop[g]),
+        .frag_valid_o             (frag_valid[g]),
+        .frag_o                   (frag[g]),
+        .frag_pop_i               (frag_pop[g]),
+        .frag_fill_o              (frag_fill[g]),
+        .chan_hit_o               (chan_hit[FIRST+:GROUP_CHANNELS]),
+        .glitch_o                 (glitch[FIRST+:GROUP_CHANNELS]),
+        .dead_drop_o              (dead_drop[FIRST+:GROUP_CHANNELS]),
+        .orphan_o                 (orphan[FIRST+:GROUP_CHANNELS]),
+        .unpaired_trailing_o      (unpaired_trailing[FIRST+:GROUP_CHANNELS]),
+        .queue_loss_o             (chan_queue_loss[FIRST+:GROUP_CHANNELS]),
+        .ring_loss_o              (chan_ring_loss[FIRST+:GROUP_CHANNELS]),
+        .ecc_corrected_o          (group_ecc_corrected[g]),
+        .ecc_uncorrectable_o      (group_ecc_uncorrectable[g]),
+        .tmr_error_o              (group_tmr_error[g])
     );
   end
 
@@ -277,41 +323,61 @@ module rbt_top
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS-1:0] = group_ecc_corrected;
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS] = readout_ecc_corrected;
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS+1] = trigger_ecc_corrected;
+    cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS+2+:NUM_GROUPS] = calib_ecc_corrected;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS-1:0] = group_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS] = readout_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+1] = trigger_ecc_uncorrectable;
+    cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+2+:NUM_GROUPS] = calib_ecc_uncorrectable;
     cnt_pulse[CNT_TMR_DISAGREE][0] = time_tmr_error || trigger_tmr_error ||
         (|group_tmr_error) || builder_tmr_error || readout_tmr_error || throttle_tmr_error;
     cnt_pulse[CNT_EVENTS][0] = count_event;
     cnt_pulse[CNT_TRUNCATED][0] = count_truncated;
     cnt_pulse[CNT_STATUS_ERRORS][0] = count_status_error;
+    cnt_pulse[CNT_FRAMES][0] = count_frame;
+    cnt_pulse[CNT_SHORT_FRAMES][0] = count_short_frame;
+    cnt_pulse[CNT_IGNORED_TRIGGERS][0] = count_ignored;
+    cnt_pulse[CNT_CALIB_SKIPS][2*NUM_GROUPS-1:0] = calib_skip;
+    cnt_pulse[CNT_CALIB_SWAPS][NUM_GROUPS-1:0] = calib_swap;
   end
 
   rbt_regs u_regs (
-      .clk_i            (clk_core_i),
-      .rst_ni           (rst_core_n),
-      .psel_i           (psel_i),
-      .penable_i        (penable_i),
-      .pwrite_i         (pwrite_i),
-      .paddr_i          (paddr_i),
-      .pwdata_i         (pwdata_i),
-      .pstrb_i          (pstrb_i),
-      .pprot_i          (pprot_i),
-      .prdata_o         (prdata_o),
-      .pready_o         (pready_o),
-      .pslverr_o        (pslverr_o),
-      .bos_i            (bos),
-      .spill_open_i     (spill_open),
-      .time_valid_i     (time_valid),
-      .fast_in_reset_i  (fast_in_reset),
-      .busy_i           (busy),
-      .cnt_pulse_i      (cnt_pulse),
-      .chan_hit_i       (chan_hit),
-      .chan_queue_loss_i(chan_queue_loss),
-      .chan_ring_loss_i (chan_ring_loss),
-      .global_cfg_o     (global_cfg),
-      .chan_cfg_o       (chan_cfg),
-      .irq_o            (irq_o)
+      .clk_i             (clk_core_i),
+      .rst_ni            (rst_core_n),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (pready_o),
+      .pslverr_o         (pslverr_o),
+      .bos_i             (bos),
+      .spill_open_i      (spill_open),
+      .time_valid_i      (time_valid),
+      .fast_in_reset_i   (fast_in_reset),
+      .busy_i            (busy),
+      .now_i             (now),
+      .bos_time_i        (bos_time),
+      .cnt_pulse_i       (cnt_pulse),
+      .chan_hit_i        (chan_hit),
+      .chan_queue_loss_i (chan_queue_loss),
+      .chan_ring_loss_i  (chan_ring_loss),
+      .global_cfg_o      (global_cfg),
+      .chan_cfg_o        (chan_cfg),
+      .run_cfg_o         (run_cfg),
+      .cfg_copy_o        (cfg_copy),
+      .cfg_time_o        (cfg_time),
+      .calib_log2_o      (calib_log2),
+      .calib_start_o     (calib_start),
+      .calib_abort_o     (calib_abort),
+      .calib_start_time_o(calib_start_time),
+      .calib_access_o    (calib_access),
+      .calib_answer_i    (calib_answer),
+      .calib_state_i     (calib_state),
+      .calib_done_i      (calib_done),
+      .irq_o             (irq_o)
   );
 
 `ifndef SYNTHESIS

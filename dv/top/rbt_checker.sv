@@ -43,7 +43,11 @@ module rbt_checker
   // Core cycles after reset assertion by which the ports must be quiet
   localparam int ResetQuietCycles = 4;
 
+  // Core cycles a calibration window access may wait for its group
+  localparam int CalibWaitLimit = 16;
+
   rbt_ref_model model;
+  int           apb_waits;
   logic         core_level_q;
   int           core_reset_cycles;
   bit           reported;
@@ -87,15 +91,25 @@ module rbt_checker
     end
     core_reset_cycles = 0;
 
+    // frames that end at this edge go ahead of a begin-of-spill taken at it
+    model.frames_due();
+
     // stream first, then the message, then APB, so a same-cycle write follows a copy
     model.stream(m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o, m_axis_tlast_o);
     if ($isunknown(timing_valid_i)) model.fail("timing_valid_i unknown");
     else if (timing_valid_i) model.timing(timing_msg_i);
     if ($isunknown({psel_i, penable_i})) model.fail("psel_i or penable_i unknown");
     else if (psel_i && penable_i) begin
-      if (pready_o !== 1'b1)
-        model.fail($sformatf("APB access at 0x%03h without pready_o", paddr_i));
-      else model.apb(pwrite_i, paddr_i, pwdata_i, pstrb_i, prdata_o, pslverr_o);
+      // only the calibration window inserts wait states, up to 16 cycles
+      if (pready_o !== 1'b1) begin
+        apb_waits++;
+        if (paddr_i != ADDR_CALIB_DATA || apb_waits > CalibWaitLimit)
+          model.fail($sformatf("APB access at 0x%03h without pready_o (%0d wait states)", paddr_i,
+                               apb_waits));
+      end else begin
+        apb_waits = 0;
+        model.apb(pwrite_i, paddr_i, pwdata_i, pstrb_i, prdata_o, pslverr_o);
+      end
     end
     model.levels(busy_o, irq_o);
   endtask
@@ -106,7 +120,44 @@ module rbt_checker
   endfunction
 
   function automatic int outstanding();
-    return model.pending.size();
+    return model.pending_required();
+  endfunction
+
+  // Streaming state for the scenarios' timing
+  function automatic longint tick_now();
+    return model.tick;
+  endfunction
+
+  function automatic bit frame_open();
+    return model.framer.open;
+  endfunction
+
+  function automatic longint frame_start();
+    return model.framer.start;
+  endfunction
+
+  function automatic longint frame_end();
+    return model.framer.open ? model.framer.start + model.framer.length : -1;
+  endfunction
+
+  function automatic bit fast_reset_active();
+    return model.fast_in_reset;
+  endfunction
+
+  function automatic longint frame_meets();
+    return model.framer.meets;
+  endfunction
+
+  function automatic longint short_frames_expected();
+    return model.framer.short_issued;
+  endfunction
+
+  function automatic longint frames_expected();
+    return model.framer.frames_issued;
+  endfunction
+
+  function automatic real frame_latency_worst_ns();
+    return model.frame_latency_worst;
   endfunction
 
   function automatic longint hits_lost();
@@ -129,6 +180,7 @@ module rbt_checker
   task automatic report();
     model.finish();
     model.report();
+    model.stream_report();
     reported = 1'b1;
   endtask
 
@@ -136,6 +188,7 @@ module rbt_checker
     if (!reported) begin
       model.finish();
       model.report();
+      model.stream_report();
     end
   end
 

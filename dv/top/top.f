@@ -2,7 +2,9 @@
 -F ../../rtl/rbt_top.f
 -F ../models/models.f
 rbt_ref_capture_pkg.sv
+rbt_ref_stream_pkg.sv
 rbt_ref_regs_pkg.sv
+rbt_ref_calib_pkg.sv
 rbt_ref_model_pkg.sv
 rbt_checker.sv
 rbt_drv_macro.sv
@@ -12,4 +14,5 @@ rbt_drv_apb.sv
 rbt_drv_upset_tmr.sv
 rbt_drv_upset_ram.sv
 rbt_drv_upset_status.sv
+rbt_drv_upset_frag.sv
 tb_top.sv
