@@ -13,6 +13,7 @@ BUILDS ?=
 OPT_FAST ?= -O1
 OPT_SLOW ?= -O0
 OPT_GLOBAL ?= -O1
+LARGE_MB ?= 8
 
 VERILATOR_FLAGS := --cc --exe --main --timing --assert \
   --coverage-line --coverage-user \
@@ -51,7 +52,7 @@ $(foreach build,$(UNIT_BUILDS),$(COVERAGE_DIR)/obj/$(build)/verilated): | \
 # Compile Verilator's runtime once, in the last build, and share it. Every build uses the
 # same flags, so the objects are the same.
 $(RUNTIME)/stamp: $(DONOR)/verilated
-	+@if $(call COMPILE,$(DONOR)) -f $(CURDIR)/dv/coverage/runtime.mk runtime \
+	+@if $(call COMPILE,$(DONOR)) -f $(CURDIR)/dv/coverage/model.mk runtime \
 	  >$(DONOR)/runtime.log 2>&1; then \
 	  mkdir -p $(@D); \
 	  cp $(DONOR)/verilated*.o $(@D)/; \
@@ -67,7 +68,10 @@ $(RUNTIME)/stamp: $(DONOR)/verilated
 $(COVERAGE_DIR)/obj/%/sim: $(COVERAGE_DIR)/obj/%/verilated $(RUNTIME)/stamp
 	@cp $(RUNTIME)/verilated*.o $(@D)/
 	+@start=$$(date +%s); \
-	if $(call COMPILE,$(@D)) >$(@D)/compile.log 2>&1 && [ -x $@ ]; then \
+	large=$$(find $(@D) -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +$(LARGE_MB)M \
+	  -printf '%f ' | sed 's/\.cpp /.o /g'); \
+	if $(call COMPILE,$(@D)) -f $(CURDIR)/dv/coverage/model.mk LARGE_OBJS="$$large" \
+	  >$(@D)/compile.log 2>&1 && [ -x $@ ]; then \
 	  echo "$$(( $$(date +%s) - start ))" >$(@D)/compiled; \
 	  echo "  compiled $* ($$(cat $(@D)/compiled) s)"; \
 	else \

@@ -1,0 +1,12 @@
+# Extra rules for a build's own make file
+
+# Verilator's runtime objects alone
+.PHONY: runtime
+runtime: $(VK_GLOBAL_OBJS)
+
+# Compile the largest generated files as the slow path, without optimization. They hold
+# the testbench's run block, one coroutine with every scenario inlined, which takes GCC
+# many minutes at -O1. Their header must be the one precompiled at the same level.
+$(LARGE_OBJS): override OPT_FAST := $(OPT_SLOW)
+$(LARGE_OBJS): override VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
+$(LARGE_OBJS): $(VK_PCH_H).slow.gch
