@@ -92,25 +92,29 @@ module rbt_regs
 
   // Register word of a global configuration field
   function automatic apb_data_t global_word(global_cfg_t cfg, logic [2:0] index);
+    apb_data_t word;
     case (index)
-      3'd0: return apb_data_t'(cfg.latency);
-      3'd1: return apb_data_t'(cfg.window);
-      3'd2: return apb_data_t'(cfg.hit_limit);
-      3'd3: return apb_data_t'(cfg.orphan_timeout);
-      3'd4: return apb_data_t'(cfg.resync_offset);
-      3'd5: return apb_data_t'(cfg.busy_trigger);
-      3'd6: return apb_data_t'(cfg.busy_fragment);
-      default: return apb_data_t'(cfg.busy_readout);
+      3'd0: word = apb_data_t'(cfg.latency);
+      3'd1: word = apb_data_t'(cfg.window);
+      3'd2: word = apb_data_t'(cfg.hit_limit);
+      3'd3: word = apb_data_t'(cfg.orphan_timeout);
+      3'd4: word = apb_data_t'(cfg.resync_offset);
+      3'd5: word = apb_data_t'(cfg.busy_trigger);
+      3'd6: word = apb_data_t'(cfg.busy_fragment);
+      default: word = apb_data_t'(cfg.busy_readout);
     endcase
+    return word;
   endfunction
 
   // Register word of a run configuration field: MODE, FRAME_LENGTH, CALIB_ENABLE
   function automatic apb_data_t run_word(run_cfg_t cfg, logic [1:0] index);
+    apb_data_t word;
     case (index)
-      2'd0: return apb_data_t'(cfg.mode);
-      2'd1: return apb_data_t'(cfg.frame_length);
-      default: return apb_data_t'(cfg.calib_enable);
+      2'd0: word = apb_data_t'(cfg.mode);
+      2'd1: word = apb_data_t'(cfg.frame_length);
+      default: word = apb_data_t'(cfg.calib_enable);
     endcase
+    return word;
   endfunction
 
   // Busy thresholds without their reserved bits

@@ -1255,7 +1255,11 @@ module tb_top;
     u_timing.jump_ppm = 30_000;
     u_timing.source(1.0, 1);
     for (int k = 0; k < 5; k++) begin
-      wait_ns(8_000.0);
+      wait_ns(4_000.0);
+
+      // force one jump per spill, so the check never rests on the random draw
+      u_timing.jump(5 + k);
+      wait_ns(4_000.0);
       u_timing.end_spill();
       wait_ns(2_000.0);
       u_timing.begin_spill();
