@@ -120,26 +120,44 @@ module rbt_capture_slice
   assign last_bin = end_level == level_start && pair == '0 && differ[TAPS-1];
   assign level_next = end_level ^ last_bin;
 
+  // Encode the taps against both start levels and pick one late, so the vote of the tracked
+  // level and the repair stay off the 622 MHz popcount and pair encoders
+  logic [1:0][PARTS-1:0]                 both_any;
+  logic [1:0][PARTS-1:0][PART_IDX_W-1:0] both_low;
+  logic [1:0][PARTS-1:0][PART_IDX_W-1:0] both_high;
+  logic [1:0][PARTS-1:0][PART_CNT_W-1:0] both_count;
+
   always_comb begin
-    for (int p = 0; p < PARTS; p++) begin
-      part_any[p]   = 1'b0;
-      part_low[p]   = '0;
-      part_high[p]  = '0;
-      part_count[p] = '0;
-      for (int i = PART_TAPS - 1; i >= 0; i--) begin
-        if (pair[p*PART_TAPS+i]) begin
-          part_low[p] = PART_IDX_W'(i);
+    for (int l = 0; l < 2; l++) begin
+      snapshot_t        away;
+      logic [TAPS-1:0] away_pair;
+      away = s1_snap_q ^ {TAPS{l[0]}};
+      away_pair = {1'b0, away[TAPS-1:1] & away[TAPS-2:0]};
+      for (int p = 0; p < PARTS; p++) begin
+        both_any[l][p]   = 1'b0;
+        both_low[l][p]   = '0;
+        both_high[l][p]  = '0;
+        both_count[l][p] = '0;
+        for (int i = PART_TAPS - 1; i >= 0; i--) begin
+          if (away_pair[p*PART_TAPS+i]) begin
+            both_low[l][p] = PART_IDX_W'(i);
+          end
         end
-      end
-      for (int i = 0; i < PART_TAPS; i++) begin
-        part_any[p]   = part_any[p] | pair[p*PART_TAPS+i];
-        part_count[p] = part_count[p] + PART_CNT_W'(differ[p*PART_TAPS+i]);
-        if (pair[p*PART_TAPS+i]) begin
-          part_high[p] = PART_IDX_W'(i);
+        for (int i = 0; i < PART_TAPS; i++) begin
+          both_any[l][p]   = both_any[l][p] | away_pair[p*PART_TAPS+i];
+          both_count[l][p] = both_count[l][p] + PART_CNT_W'(away[p*PART_TAPS+i]);
+          if (away_pair[p*PART_TAPS+i]) begin
+            both_high[l][p] = PART_IDX_W'(i);
+          end
         end
       end
     end
   end
+
+  assign part_any   = both_any[level_start];
+  assign part_low   = both_low[level_start];
+  assign part_high  = both_high[level_start];
+  assign part_count = both_count[level_start];
 
   logic                                   s2_valid_q;
   logic                                   s2_repair_q;

@@ -225,8 +225,19 @@ module rbt_time_base
 
   // A begin-of-spill taken while the fast domain was blocked has no trigger time yet. Spill
   // time counts from it all the same, so once the count runs again frame 0 is placed that many
-  // ticks back, as long as no frame end can have passed meanwhile.
-  assign recent = core_d.spill_time < spill_time_t'(FRAME_MIN / 2);
+  // ticks back, as long as no frame end can have passed meanwhile. Both placements are
+  // computed from registered values, and a message in this cycle only selects, because the
+  // timing message port leaves no time for the adders behind its decode.
+  spill_time_t resume_spill_time;
+  coarse_t     resume_back;
+  coarse_t     finish_now;
+  coarse_t     finish_back;
+
+  assign resume_spill_time = core_q.spill_time + SPILL_STEP;
+  assign recent = bos || resume_spill_time < spill_time_t'(FRAME_MIN / 2);
+  assign resume_back = core_d.now - coarse_t'(resume_spill_time);
+  assign finish_now = core_d.now + coarse_t'(length);
+  assign finish_back = resume_back + coarse_t'(length);
 
   always_comb begin
     frame_d = frame_q;
@@ -259,14 +270,15 @@ module rbt_time_base
     end else if (frame_q.waiting) begin
       // Place frame 0 now that the count runs
       frame_d.waiting = 1'b0;
-      if (recent) begin
-        frame_d.start = core_d.now - coarse_t'(core_d.spill_time);
+      if (recent && !bos) begin
+        frame_d.start = resume_back;
+        frame_d.finish = finish_back;
         frame_d.start_spill_time = '0;
       end else begin
         frame_d.start = core_d.now;
-        frame_d.start_spill_time = core_d.spill_time;
+        frame_d.finish = finish_now;
+        frame_d.start_spill_time = bos ? '0 : resume_spill_time;
       end
-      frame_d.finish = frame_d.start + coarse_t'(length);
     end else if (whole) begin
       // Send the whole frame and open the next one at its end
       mark_d.valid = 1'b1;
