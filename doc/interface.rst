@@ -654,6 +654,9 @@ Requests that meet
   active one at edge ``n + 1``. A shadow write taken at that same edge takes effect at the
   next copy, because the copy uses the shadow value before the write, and
   ``shadow_pending`` stays set. A write taken at an earlier edge is in the copy.
+* ``CTRL.APPLY`` taken within four core edges after the edge at which a begin-of-spill or
+  end-of-spill message is taken may find the spill as it was before the message, so it may
+  be taken or refused with ``pslverr``. The order is free.
 * A trigger and a begin-of-spill never meet, because a message has one kind. A trigger on
   the core cycle right after a begin-of-spill uses the new active configuration.
 * A trigger that arrives in the cycle in which a FIFO entry is freed may enter or become

@@ -337,7 +337,19 @@ module rbt_regs
   end
 
   // Refuse the access or carry it out
-  assign apply_refused = sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] && spill_open_i;
+  // The spill state comes from a flop of its own, because its vote drives a net across the
+  // chip and write_ok fans out to every group
+  logic spill_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_open_q <= 1'b0;
+    end else begin
+      spill_open_q <= spill_open_i;
+    end
+  end
+
+  assign apply_refused = sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] && spill_open_q;
   assign early_error = !mapped || (pwrite_i && (read_only || range_error));
   assign error = early_error_q || (pwrite_i && apply_refused) ||
       (calib_answer_valid && calib_answer_error);

@@ -170,6 +170,7 @@ package rbt_ref_model_pkg;
     longint                copy_cycle;
     longint                status_change_cycle;
     bit                    message_boundary;
+    longint                boundary_cycle = -100;
 
     // output stream state
     bit                    presented;
@@ -662,6 +663,7 @@ package rbt_ref_model_pkg;
         regs.spill_open     = 1'b1;
         status_change_cycle = cycle;
         message_boundary    = 1'b1;
+        boundary_cycle      = cycle;
         spill_cycle         = cycle;
         number_first        = 1'b1;
         no_spill            = 1'b0;
@@ -700,6 +702,7 @@ package rbt_ref_model_pkg;
         regs.spill_open     = 1'b0;
         status_change_cycle = cycle;
         message_boundary    = 1'b1;
+        boundary_cycle      = cycle;
         note("end-of-spill");
         return;
       end
@@ -807,8 +810,9 @@ package rbt_ref_model_pkg;
         expected_error =
             regs.write(addr, wdata, strobe, apply, clear_counters, sticky_clear, either);
 
-        // APPLY in the cycle of a spill boundary may go either way
-        if (kind == REG_CTRL && message_boundary && (wdata[CTRL_APPLY] && strobe[0])) begin
+        // APPLY within four edges of a spill boundary may go either way
+        if (kind == REG_CTRL && (message_boundary || cycle <= boundary_cycle + 4) &&
+            (wdata[CTRL_APPLY] && strobe[0])) begin
           expected_error = slverr;
           apply = !slverr;
           if (!slverr) clear_counters = wdata[CTRL_CLEAR_COUNTERS] && strobe[0];
