@@ -1196,8 +1196,10 @@
     for (int n = 0; n < 19; n++) regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * n), 32'h0);
     for (int c = 0; c < NUM_CHANNELS; c++) regs_read_expect(chan_addr(ADDR_CHAN_LOSSES, c), 32'h0);
     regs_report("counters and CHAN_LOSSES read 0 after the core reset");
+    // Capture keeps decoding through a core reset and a repair needs no configuration, so
+    // decode_repair can be set again as soon as the reset ends
     u_apb.read_ok(ADDR_STICKY, value);
-    check(value == 0, $sformatf("STICKY 0x%08h after the core reset", value));
+    check((value & ~(32'h1 << 14)) == 0, $sformatf("STICKY 0x%08h after the core reset", value));
     u_apb.read_ok(ADDR_STATUS, value);
     check(!value[0] && value[3], $sformatf("STATUS 0x%08h: no spill, shadow pending", value));
     check(irq_o === 1'b0, "irq_o low after the core reset");

@@ -67,9 +67,11 @@ doc/design_review.rst holds the design review. The C register header is sw/rbt_r
 ## Build and test
 
 The flow needs Verilator, slang, SymbiYosys with Yosys, GNU make, Python 3 and the
-simulator and synthesis tools listed in tools/README.rst. `.ci/run` installs make and
-Python 3 from Debian if they are missing, fails at once if another tool is missing, and
-runs the three CI targets, the mutants, the netlist upset check and the proofs.
+simulator and synthesis tools listed in tools/README.rst. `.ci/run` installs make, Python 3,
+Perl, g++ and the core utilities from Debian if they are missing, fails at once if another
+tool is missing, and runs lint, test, elab, the mutants, coverage and the proofs.
+`make synth` and `make gate-check` run outside CI. On 8 cores the run up to coverage took
+40 minutes, 32 of them in coverage, so CI misses its aim of half an hour.
 
 | command | what it does |
 |---|---|
@@ -79,59 +81,78 @@ runs the three CI targets, the mutants, the netlist upset check and the proofs.
 | `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, with a check that no triplicated copy was merged |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their unit tests |
 | `make gate-check` | synthesizes the FIFO and a triplicated register and forces an upset into every copy in the netlists |
-| `make coverage` | RTL line and branch coverage of the listed tests in Verilator, against 90% per file |
+| `make coverage` | RTL line and branch coverage of every listed test in Verilator, against 90% per file, with the testbench cover points |
 | `make formal` | SymbiYosys proofs of age-out, matching and the trigger FIFO at small sizes |
 
 `make test TESTS=regex` runs a subset. Tests are listed in `dv/lists/`, known issues in
-`dv/known_issues.list`.
+`dv/known_issues.list`. One group synthesizes alone with
+`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`.
 
 ## Results
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
-| window close to first event word at that load, worst and mean | 1 µs | 341 ns worst, 82 ns mean | `make test` (`top_target_rated`) |
-| worst setup slack, clk_fast at 1,607.5 ps | >= 0 | +44 ps | `make synth` |
-| worst setup slack, clk_core at 3,215 ps | >= 0 | +336 ps | `make synth` |
-| size of the whole design | | 1,397,549 cells, 262,706 µm² | `make synth` |
-| triplicated register bits kept as three flip-flops | all | 35,187 of 35,187 | `make synth` |
-| upsets forced into single copies in synthesized netlists, corrected and flagged | all | 33 of 33 | `make gate-check` |
-| deliberate test bugs killed by their unit tests | 30 | 30 of 30 | `make mutants` |
-| RTL line and branch coverage of the unit tests and seven top-level scenarios | 90% of each file, every cover point | 97.9% of lines, 99.2% of branches; `rbt_regs.sv` 75% of lines; 33 of 34 cover points (`IrqRaised` never hit) | `make coverage` with those tests |
+| window close to first event word at that load, worst and mean | 1 µs | 376 ns worst, 78 ns mean | `make test` (`top_target_rated`) |
+| streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,051 frames | no loss | 0 lost, 0 duplicated, 0.847 words per core cycle, no busy | `make test` (`top_stream_rated`) |
+| frame end to first frame word at that load, worst and mean | | 238 ns worst, 146 ns mean | `make test` (`top_stream_rated`) |
+| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.169 bin worst, 0.089 bin median, 6 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
+| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | DNL 0.32 to 0.41 LSB, INL 0.65 to 1.20 LSB per channel | `make test` (`top_calib_code_density`) |
+| RMS of ToT over the interval fraction, ideal bins, no jitter | pi/8 = 0.393 LSB | 0.400 LSB | `make test` (`top_calib_resolution`) |
+| RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.290 LSB | `make test` (`top_calib_resolution`) |
+| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated | | 0.553 and 0.408 LSB uncalibrated, 0.442 and 0.319 LSB calibrated | `make test` (`top_calib_resolution`) |
+| hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make test` (`top_calib_rated`) |
+| worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +67 ps, +142 ps | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps | >= 0 | +54 ps | `make synth` |
+| worst setup slack of the whole design, clk_core at 3,215 ps | >= 0 | +83 ps | `make synth` |
+| layout estimate of synthesis (wires, clock tree, port buffers) | >= 0 | met with 109 ps to spare | `make synth` |
+| size of the whole design | | 1,885,277 cells, 335,958 µm² | `make synth` |
+| triplicated register bits kept as three flip-flops | all | 74,808 of 74,808 | `make synth` |
+| upsets forced into single copies in synthesized netlists, corrected and flagged | all | 33 of 33 (not rerun since calibration and streaming joined) | `make gate-check` |
+| deliberate test bugs killed by their unit tests | every row | 43 of 43 | `make mutants` |
+| RTL line and branch coverage of every listed test in Verilator (`top_target_rated` at 200 events) | 90% of each file, every cover point | 99.8% of lines, 99.1% of branches; `rbt_calib.sv` 87.5% and `rbt_fine_time.sv` 87.5% of branches; 53 of 58 cover points | `make coverage` |
+| build of the top-level testbench in Verilator, 8 jobs | | 431 s verilation, 171 s C++ | `make coverage` |
 
 The slack figures are synthesis's own timing with ideal clocks on the slow-corner (SS,
-RVT) libraries. Its layout estimate, which adds wires, clock tree and port buffers, meets
-the fast clock by 13 ps. Hold is not timed before layout. Layout (`make pnr`), equivalence
-checking and the netlist test are not written yet.
+RVT) libraries. Hold is not timed before layout. Layout (`make pnr`), equivalence checking
+and the netlist test are not written yet.
 
 ## Known issues
 
-- `dv/known_issues.list` lists the tests that fail, with their reasons.
-- Calibration and the streaming framer are not built, so design-review findings DR-5, DR-9
-  and DR-10 have no test, and the residual-INL target is not measured.
+- `dv/known_issues.list` lists the tests that fail and the coverage misses, with their
+  reasons. `coverage:` entries are coverage misses or tests that fail in Verilator alone:
+  the branch target is missed in `rbt_calib.sv` and `rbt_fine_time.sv`, five cover points
+  are never hit, and `top_calib_code_density` fails in Verilator only. `top_calib_target`
+  runs past the coverage run's time limit in Verilator.
+- The residual-INL target of 0.1 bin is missed with 2^16 edges per channel: counting
+  statistics alone put about half the channels over it (design-review finding DR-10), and
+  the design's histograms and centers equal the reference model's.
+- Layout, equivalence checking of routed netlists and the netlist test of a release are not
+  written, so the routed-netlist upset check of design-review finding SR-3 is not done.
 - The proofs run at an 11-bit counter, 8-entry ring and 4-entry trigger FIFO. Tail
   order, status accounting and FIFO fill are proved by induction; age-out safety (depth 20),
   "at most once and never outside the window" (depth 14) and the trigger FIFO's ordering
   (depths 11 and 18) are bounded. "Every hit in the window exactly once" needs 17 steps and
-  is checked to depth 16 only, so it rests on the simulation checker.
-- The coverage target is missed: `rbt_regs.sv` has 75% of its lines covered and the
-  interrupt cover point is never hit. The top-level testbench compiles in Verilator in
-  about 40 minutes, so coverage is not run in CI; the figure comes from the unit tests and
-  seven top-level scenarios. Three of those (`unit_top_smoke`, `top_smoke_s2`,
-  `top_ring_overflow`) pass in the simulator but fail in Verilator on assertions in the
-  first core cycle after power-up (`StreamOneKind` in the fine-time stage,
-  `OneRisePerCycle` in capture), which Verilator's random start reaches and the
-  simulator's does not; the cause is not yet found. Layout is not run.
-- An edge in the last bin of a period that is also the end of a pulse begun in that
-  period (a rise and a fall both after tap 28) is decoded as one rising edge; the tracked
-  level is wrong until the channel's next snapshot.
+  is checked to depth 16 only, so it rests on the simulation checker. Calibration and the
+  streaming framer have no proof.
+- A pulse or gap shorter than one period that ends in the last bin is decoded without its
+  ending edge, and the tracked level is repaired with an edge at position 0 of the
+  channel's next snapshot (counted in `DECODE_REPAIRS`); that hit's time can be several
+  ticks off (doc/interface.rst, Tap-latch macro protocol).
+- The events of a lost run read with a double-bit error wait for the next readable request
+  before they leave.
+- An upset of two copies of a matching engine's triplicated read position at once makes it
+  skip a request unflagged, because both sides count requests alike.
 - Each channel's dead-time reference is not triplicated; an upset can misjudge pulses for
   up to 128 ticks.
-- The fragment FIFOs and the decoded status head register between the matching engines
-  and the event builder are flops without protection.
-- A request read with a double-bit error leaves as one flagged event; a lost run read that
-  way loses the rest of its events uncounted.
 - Ring ECC errors are counted per read, so an entry read by two overlapping windows counts
-  twice. There is no scrubbing.
+  twice. There is no scrubbing of the rings.
 - After a latency increase, only the oldest request an engine has not taken holds age-out,
   so a request queued behind it can lose hits for a short time; it is flagged incomplete.
+- A fifth calibration configuration change within about 1,100 ticks replaces the newest
+  waiting one. A table write-back can wait indefinitely under continuous calibrated paired
+  lookups. The calibration window's transfer state is not triplicated.
+- A lost short frame that joins a run loses its `short_frame` flag, and frames are not
+  checked for `resync_error` in the top-level tests.
+- The top-level reference model assumes that no hit is lost in the derandomizer during a
+  histogram run, so calibration scenarios keep their rates below the histogram's edge rate.
