@@ -96,11 +96,11 @@ tool is missing, and runs lint, test, elab, the mutants, coverage and the proofs
 | window close to first event word at that load, worst and mean | 1 µs | 376 ns worst, 78 ns mean | `make test` (`top_target_rated`) |
 | streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,051 frames | no loss | 0 lost, 0 duplicated, 0.847 words per core cycle, no busy | `make test` (`top_stream_rated`) |
 | frame end to first frame word at that load, worst and mean | | 238 ns worst, 146 ns mean | `make test` (`top_stream_rated`) |
-| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.169 bin worst, 0.089 bin median, 6 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
-| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | DNL 0.32 to 0.41 LSB, INL 0.65 to 1.20 LSB per channel | `make test` (`top_calib_code_density`) |
-| RMS of ToT over the interval fraction, ideal bins, no jitter | pi/8 = 0.393 LSB | 0.400 LSB | `make test` (`top_calib_resolution`) |
-| RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.290 LSB | `make test` (`top_calib_resolution`) |
-| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated | | 0.553 and 0.408 LSB uncalibrated, 0.442 and 0.319 LSB calibrated | `make test` (`top_calib_resolution`) |
+| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.186 bin worst, 0.110 bin median, 9 of 16 over; rounding to 1/16 bin at most 0.031 bin; counting alone 0.179 worst, 0.090 median | `make test` (`top_calib_target`) |
+| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.31 to 0.40 LSB, largest INL 0.51 to 1.10 LSB per channel | `make test` (`top_calib_code_density`) |
+| RMS of ToT over the interval fraction, ideal bins, no jitter | pi/8 = 0.393 LSB | 0.395 LSB | `make test` (`top_calib_resolution`) |
+| RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.289 LSB | `make test` (`top_calib_resolution`) |
+| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated | | 0.543 and 0.408 LSB uncalibrated, 0.440 and 0.316 LSB calibrated | `make test` (`top_calib_resolution`) |
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make test` (`top_calib_rated`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +67 ps, +142 ps | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
 | worst setup slack of the whole design, clk_fast at 1,607.5 ps | >= 0 | +54 ps | `make synth` |
