@@ -122,8 +122,9 @@ and the netlist test are not written yet.
 - `dv/known_issues.list` lists the tests that fail and the coverage misses, with their
   reasons. `coverage:` entries are coverage misses or tests that fail in Verilator alone:
   the branch target is missed in `rbt_calib.sv` and `rbt_fine_time.sv`, five cover points
-  are never hit, and `top_calib_code_density` fails in Verilator only. `top_calib_target`
-  runs past the coverage run's time limit in Verilator.
+  are never hit, and `top_calib_code_density` fails in Verilator only. Under coverage
+  `top_calib_target` runs with 2^12 edges per channel and `top_target_rated` with 200
+  events, because Verilator takes far longer than the simulator for them.
 - The residual-INL target of 0.1 bin is missed with 2^16 edges per channel: counting
   statistics alone put about half the channels over it (design-review finding DR-10), and
   the design's histograms and centers equal the reference model's.
