@@ -132,10 +132,11 @@ and the netlist test are not written yet.
   the design's histograms and centers equal the reference model's.
 - Layout, equivalence checking of routed netlists and the netlist test of a release are not
   written, so the routed-netlist upset check of design-review finding SR-3 is not done.
-- `make formal` fails: the induction task `prove` of `rbt_l1_match_fv` ran out of its time
-  limit after the request tags replaced event-number bits, so the matching properties it
-  proved by induction are undecided. Its bounded tasks and the age-out proofs pass. The
-  proofs are therefore not in CI.
+- `make formal` fails: the induction task `prove` of `rbt_l1_match_fv` ran out of its
+  20-minute limit on the final design, so the matching properties it proves by induction are
+  undecided there. It passed in about 14 minutes on the version with request tags before the
+  last timing fixes. Its bounded tasks and the age-out proofs pass; the trigger FIFO proof
+  was not run to its end on the final design. The proofs are therefore not in CI.
 - The proofs run at an 11-bit counter, 8-entry ring and 4-entry trigger FIFO. Tail
   order, status accounting and FIFO fill are proved by induction; age-out safety (depth 20),
   "at most once and never outside the window" (depth 14) and the trigger FIFO's ordering
