@@ -1,0 +1,214 @@
+Test plan
+=========
+
+Every feature of the specification is checked at the top level against the
+transaction-level reference model (``dv/top/rbt_ref_model_pkg.sv`` and its calibration,
+capture, register and streaming parts). The top-level testbench drives the 128 tap-latch
+macros with Poisson pulses of random width, injected bin-width errors and jitter, the
+timing receiver, an APB host and a serializer that applies backpressure, from a random
+initial state of the core. Its checker compares every event word with the model and counts
+every hit that is lost, duplicated or placed in the wrong event. The hardest units also
+have testbenches of their own, and the invariants are proved at small sizes with
+SymbiYosys (``make formal``), each proof property also running as a concurrent assertion
+in simulation.
+
+Tests are listed in ``dv/lists/``, where each line gives the test's name, file list, top
+module, seed, the module started from a random state and its plusargs. ``make test`` runs
+them in the simulator and ``make coverage`` runs them again in Verilator, where the cover
+points below are counted. A test or cover point that does not pass is listed in
+``dv/known_issues.list`` with its reason.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Feature
+     - Tests and proofs
+     - Cover points
+   * - Thermometer decode with bubbles, edge detection, last-bin repair
+     - ``capture_group``; ``top_dr3_short_pulses``, ``top_capture_last_bin``, every
+       top-level scenario through the macro model
+     - ``LevelRepaired``, ``QueueHoldsThird``, ``CountCarried``
+   * - Glitch filter and dead time (2 to 63 ticks)
+     - ``capture_group``; ``top_corner_*`` (dead time 2 and 63 in each edge mode)
+     - ``QueueHoldsThird``
+   * - Coarse stamp and macro delay of one to eight cycles
+     - ``capture_group``; ``top_smoke``, ``top_rollover``
+     - ``CountCarried``
+   * - Time base: spill-relative count, begin-of-spill reset, resync check
+     - ``time_base``; ``top_rollover``, ``top_bos_config``, ``top_timing_errors``,
+       ``top_upset_coarse``
+     - ``FrameCutByBos``, ``FrameEndsAtBos``, ``FramePlacedAfterBlock``
+   * - Edge modes (leading, trailing, paired) and time-over-threshold
+     - ``derand_*``; ``top_corner_*`` (each mode at each latency and window corner),
+       ``top_smoke``
+     - ``TwoHitsOneCycle``
+   * - Orphan timeout
+     - ``derand_*``; ``top_orphan``
+     - ``OrphanAtTimer``
+   * - Sixteen-way time-ordered merge with in-band watermark
+     - ``derand_random*``, ``derand_burst``, ``derand_dr1``; ``top_dr1_short_latency``,
+       ``top_target_rated``
+     - ``MergeAtFullRate``, ``OutputHeld``, ``QueueOverflow``, ``MarkWaitsForRoom``,
+       ``LongLossRun``, ``TwoLossesOneCycle``
+   * - Calibration histograms stopped at 2^12 to 2^20 edges
+     - ``calib_basic*``, ``calib_limits_*``; ``top_calib_code_density``,
+       ``top_calib_target``
+     - ``HistogramComplete``, ``EdgeSkipped``, ``QueueDropsStale``
+   * - Bin centers from a cumulative sum and a shift
+     - ``calib_*``; ``top_calib_target``, ``top_calib_resolution``
+     - ``CenterClamped``, ``EngineRestarted``
+   * - Double-buffered correction tables, swap at begin-of-spill, lookup of both edges
+     - ``calib_*``; ``top_calib_rated``, ``top_calib_dr1``, ``top_calib_window``
+     - ``SwapTaken``, ``HitUsesPendingState``, ``ChangesFolded``, ``WriteBackDone``,
+       ``LookupWaits``, ``EccCarried``, ``NegativeTotClamped``
+   * - Level-1 ring of 2,048 hits with SECDED and overflow marking
+     - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_ecc_single``
+     - ``HitEntersRing``, ``RingFullDrop``, ``WriteWaitsRead``, ``LossSpanCrossesBucket``
+   * - Age-out that never frees a hit a pending request can reach
+     - ``l1_buffer*``, ``l1_dr4_orphan_hold``; ``rbt_l1_ageout_fv``; every top-level
+       scenario through the checker
+     - ``ApplyDropped``
+   * - Trigger FIFO, window arithmetic modulo the counter, expiry sweep
+     - ``trigger_unit*``, ``match_*``; ``rbt_trigger_fifo_fv``; ``top_rollover``,
+       ``top_long_stall``
+     - ``FifoFull``, ``EntryExpired``, ``ReadWaitsForWrite``
+   * - Lost-trigger runs that keep every event numbered
+     - ``trigger_unit*``; ``top_trigger_overflow``, ``top_lost_run_close``,
+       ``top_lost_run_error``
+     - ``RunJoined``, ``RunDropped``
+   * - Matching with overlap duplication and bounded time per request
+     - ``match_*``; ``rbt_l1_match_fv``; ``top_overlap``, ``top_target_rated``
+     - ``ReadsAtBound``
+   * - Event builder: group order, header, trailer, word count, flags, hit limit, CRC-32
+     - ``event_builder``, ``prim_crc32``; every top-level scenario, ``top_corner_*_mix``
+       (hit limit), ``top_status_error``, ``top_number_jumps``
+     - ``EmptyGroupsSkipped``, ``HitDiscarded``, ``UnreadableRequest``,
+       ``UnreadableRunFilled``
+   * - Streaming frames that tile time, short frames at spill boundaries
+     - ``trigger_unit*``, ``time_base``; ``top_stream_*``
+     - ``MarksBackToBack``, ``FifoOlderThanFrame``, ``FrameCutByBos``
+   * - Readout FIFO, AXI4-Stream, busy with hysteresis
+     - ``prim_fifo``; ``top_long_stall``, ``top_stream_rated_backpressure``,
+       ``top_trigger_overflow``
+     - ``AxisStall``, ``AxisEventEnds``, ``BusyRaised``, ``BankConflict``
+   * - APB4 registers, shadow configuration applied at begin-of-spill and by APPLY
+     - ``regs``, ``regs_s2``; ``top_regs_*``, ``top_bos_config``
+     - ``ApbError``, ``ApbBackToBack``, ``ApplyRefused``, ``WriteMeetsCopy``,
+       ``PartialWrite``, ``RefusedWrite``, ``IrqRaised``
+   * - Counters and per-channel rate and loss monitors
+     - ``top_regs_counters``, ``top_regs_chan_hits``, ``top_regs_chan_losses``
+     - ``GateEnds``
+   * - Triplicated control state and SECDED on RAMs and FIFOs
+     - ``prim_tmr_reg``, ``prim_secded``; ``top_upset_tmr``, ``top_upset_coarse``,
+       ``top_ecc_single``, ``top_frag_error``, ``top_status_error``; ``make gate-check``
+     - ``EccCarried``
+   * - Reset of each clock domain alone, in traffic, and an access in the first cycle after
+     - ``reset_ctrl*``, ``unit_top_resets``; ``top_reset_core``, ``top_reset_fast``,
+       ``top_regs_reset_core``, ``top_regs_reset_fast``, ``top_stream_reset_core``,
+       ``top_stream_reset_fast``, ``top_calib_resets``
+     - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner case
+     - Top-level test
+   * - A window straddling the coarse-counter rollover
+     - ``top_rollover`` (several rollovers); ``top_stream_tiling_*`` for frames
+   * - Back-to-back triggers sharing hits
+     - ``top_overlap``
+   * - Trigger FIFO overflow in a burst
+     - ``top_trigger_overflow`` (across a begin-of-spill and a number jump, with a full run
+       queue); ``top_lost_run_close``
+   * - Buffer overflow in the middle of a window
+     - ``top_ring_overflow``
+   * - A leading edge whose trailing edge never comes
+     - ``top_orphan``
+   * - Begin-of-spill with events pending
+     - ``top_bos_config``; ``top_stream_mode_change`` in streaming mode
+   * - Every corner of latency (16 and 15,926 ticks), window (1 and 1,991 ticks), edge
+       mode and dead time
+     - ``top_corner_l16_w1_*``, ``top_corner_l16_w1991_*``, ``top_corner_l15926_w1_*``,
+       ``top_corner_l15926_w1991_*``, ``top_corner_short``, ``top_corner_short_wide``,
+       ``top_corner_long``, ``top_corner_long_wide``
+
+Targets and invariants
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target or invariant
+     - Test or proof
+   * - No hit lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window and
+       12.8 µs latency over 2,000 events
+     - ``top_target_rated``
+   * - First event word within 1 µs of its window closing at rated load
+     - ``top_target_rated``
+   * - No hang and every loss flagged at every corner of the parameter range
+     - ``top_corner_*``, with the cycle watchdog of every scenario
+   * - Residual INL under 0.1 bin after 2^16 hits
+     - ``top_calib_target``
+   * - Code-density DNL and INL, quantization resolution
+     - ``top_calib_code_density``, ``top_calib_resolution``
+   * - Every hit inside a window appears exactly once in that event
+     - the checker of every top-level scenario; ``rbt_l1_match_fv``,
+       ``match_overlap_props``
+   * - Events leave in trigger order with consecutive numbers
+     - the checker of every top-level scenario; ``rbt_trigger_fifo_fv``
+   * - Age-out never frees a hit that a pending trigger could match
+     - ``rbt_l1_ageout_fv``, ``l1_buffer_props``, ``l1_dr4_props``
+   * - Streaming frames tile time with no gap and no overlap
+     - ``top_stream_tiling_*``
+
+Design-review findings
+----------------------
+
+Each finding of doc/design_review.rst names its tests there. They are, in short:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Finding
+     - Tests
+   * - DR-1
+     - ``derand_dr1``, ``top_dr1_short_latency``, ``top_calib_dr1``
+   * - DR-2
+     - ``capture_group``
+   * - DR-3
+     - ``capture_group``, ``top_dr3_short_pulses``
+   * - DR-4
+     - ``l1_dr4_orphan_hold``, ``l1_dr4_props``
+   * - DR-5
+     - ``top_stream_tiling_*``, ``time_base``, ``trigger_unit``
+   * - DR-6
+     - ``match_expiry``, ``trigger_unit``, ``top_long_stall``
+   * - DR-7
+     - ``trigger_unit``, ``top_trigger_overflow``
+   * - DR-8
+     - ``trigger_unit``, ``match_upset``, ``event_builder``, ``top_upset_tmr``
+   * - DR-9
+     - ``top_stream_rated``, ``top_stream_rated_backpressure``
+   * - DR-10
+     - ``top_calib_target``
+   * - SR-1
+     - ``trigger_unit``, ``top_lost_run_close``
+   * - SR-2
+     - ``reset_ctrl``, ``reset_ctrl_s2``, ``unit_top_resets``, ``top_reset_core``,
+       ``top_reset_fast``
+   * - SR-3
+     - ``make synth`` (copies counted), ``make gate-check`` (upsets in netlists)
+   * - SR-4
+     - ``time_base``, ``top_upset_coarse``
+   * - SR-5
+     - ``event_builder``, ``top_status_error``, ``top_number_jumps``
