@@ -251,6 +251,13 @@ must open, the trigger is dropped: it is counted (``DROPPED_EVENTS``), sets the 
 ``event_dropped``, and produces no event. This is the only way an event can go missing.
 Lost events carry spill time 0 and window length 0.
 
+A lost run whose FIFO entry is read with a double-bit error still leaves one event for each
+of its triggers, numbered on from the event before it (see ``ecc_error`` under Output
+format). Only the first of them waits for the entry to be read. The others follow without
+waiting for a later trigger: when no later request has entered the trigger FIFO, the
+trailer of each is sent within 6 core cycles after the trailer of the event before it, as
+long as ``m_axis_tready_i`` stays high.
+
 Expiry. A request whose window start has fallen more than 24,576 ticks (39.5 µs) behind
 ``C`` before its hits are read is expired: it leaves with the ``expired`` flag and with no
 hits, or with the hits read before it expired. This happens only while the output stalls
@@ -489,17 +496,20 @@ Data flags in detail:
 * ``expired``: see Expiry above. Hits may be missing; every hit present is correct.
 * ``ecc_error``: an uncorrectable RAM error touched this event, either a hit of the window
   or the request itself. A hit whose ring entry had a double-bit error is dropped. None of
-  the fields of a request read with a double-bit error is used. With ``P`` the number of the
-  event sent before it, the request leaves as event ``P + 1`` with no hits, the ``lost``
-  flag, window length and spill time 0, and the type, spill number and request flags
-  ``time_invalid``, ``resync_error`` and ``no_spill`` of event ``P``. When the next request
-  read without error has number ``N`` and ``k = (N - P - 2) mod 2^24`` is less than 65,536,
-  the events ``P + 2`` to ``P + 1 + k`` follow in the same form, with ``ecc_error`` as their
-  only data flag, before event ``N``. They wait until that request is read. A lost run read
-  with a double-bit error therefore still leaves every one of its events, in order and with
-  consecutive numbers, unless the numbers jumped after it. If no event has left since the
-  core reset, the request leaves as a single event with its header fields as read, so its
-  number, type and spill number may be wrong.
+  the fields of a request read with a double-bit error is used. Let ``P`` be the number of
+  the event sent before it and ``n`` the number of triggers or frames that the request
+  stands for (1 for a single trigger or frame, the run's count for a lost run). The request
+  leaves as the ``n`` events ``P + 1`` to ``P + n`` (modulo 2^24), each with no hits, the
+  ``lost`` flag, window length and spill time 0, and the type, spill number and request
+  flags ``time_invalid``, ``resync_error`` and ``no_spill`` of event ``P``. All of them
+  carry ``ecc_error``, and all but the first carry no other data flag. They all leave
+  before the next request, whatever its number, and without waiting for it (see Lost
+  triggers). When several requests in a row are read with double-bit errors, their events
+  are numbered on in the same way as one row from ``P + 1``. A lost run read with a
+  double-bit error therefore still leaves every one of its events, in order and with
+  consecutive numbers. If no event has left since the core reset, the request leaves as a
+  single event with its header fields as read, so its number, type and spill number may be
+  wrong, and the other events it stands for are missing.
 * ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
   engines and the event builder disagreed (an upset or an uncorrectable error). Hits of the
   affected group may be missing from this event; other events are unaffected.
@@ -750,7 +760,8 @@ Errors
      - ECC_UNCORRECTABLE
      - ecc_uncorrectable
    * - double-bit trigger FIFO error
-     - ``ecc_error``
+     - ``ecc_error`` and ``lost``, one event for each trigger or frame of the entry (see
+       Lost triggers)
      - ECC_UNCORRECTABLE
      - ecc_uncorrectable
    * - double-bit status FIFO error

@@ -10,6 +10,8 @@ module rbt_event_builder
     input  logic                       req_valid_i,
     input  request_t                   req_i,
     output logic                       req_pop_o,
+    input  request_tag_t               commit_tag_i,
+    input  event_count_t               commit_count_i,
     input  logic      [NUM_GROUPS-1:0] status_valid_i,
     input  status_t                    status_i            [NUM_GROUPS],
     output logic      [NUM_GROUPS-1:0] status_pop_o,
@@ -35,9 +37,6 @@ module rbt_event_builder
     StFill    = 3'd5
   } state_e;
 
-  // An unreadable request adds at most one run's worth of events after its first
-  localparam int unsigned FILL_SPAN_W = RUN_COUNT_W;
-
   // sequencing state, triplicated
   typedef struct packed {
     state_e                state;
@@ -48,15 +47,17 @@ module rbt_event_builder
     event_num_t            event_num;
     run_count_t            left;
     request_tag_t          request_tag;
+    event_count_t          accounted;
   } control_t;
 
   // The tag steps at every pop, so the first request after the reset takes tag 0.
   localparam control_t CONTROL_RESET = '{state: StIdle, request_tag: '1, default: '0};
 
-  // gap to the next readable request, one cycle after it was seen, triplicated
+  // events still owed after an unreadable request, one cycle after they became known
   typedef struct packed {
-    logic       ready;
-    event_num_t gap;
+    logic         ready;
+    logic         stop;
+    event_count_t gap;
   } fill_check_t;
 
   control_t                        control_d;
@@ -79,7 +80,8 @@ module rbt_event_builder
   logic                            unreadable;
   logic                            renumber;
   event_num_t                      next_num;
-  event_num_t                      fill_gap;
+  logic                            drained;
+  event_count_t                    fill_target;
   fill_check_t                     fill_check_d;
   fill_check_t                     fill_check_q;
   logic                            fill_mismatch;
@@ -131,12 +133,20 @@ module rbt_event_builder
   assign next_num = control_q.event_num + 1'b1;
   assign renumber = req_i.uncorrectable && control_q.counted;
 
-  // Events still missing before the next readable request
-  assign fill_gap = req_i.event_num - next_num;
-  assign fill_check_d = '{ready: (control_q.state == StFill) && req_valid_i, gap: fill_gap};
+  // Count the events still owed up to the next readable request. When the builder has taken
+  // every entry committed so far, the trigger unit's event count stands in for that request,
+  // so the events leave without waiting for a later trigger.
+  assign drained = !req_valid_i && (commit_tag_i == control_q.request_tag);
+  assign fill_target = req_valid_i ? req_i.event_index : commit_count_i;
 
-  assign fill_more = !req_i.uncorrectable && fill_check_q.gap != '0 &&
-      (fill_check_q.gap >> FILL_SPAN_W) == '0;
+  always_comb begin
+    fill_check_d.ready = (control_q.state == StFill) &&
+        ((req_valid_i && !req_i.uncorrectable) || drained);
+    fill_check_d.stop = (control_q.state == StFill) && req_valid_i && req_i.uncorrectable;
+    fill_check_d.gap = fill_target - control_q.accounted;
+  end
+
+  assign fill_more = fill_check_q.ready && (fill_check_q.gap != '0);
 
   rbt_tmr_reg #(
       .WIDTH($bits(fill_check_t)),
@@ -287,6 +297,8 @@ module rbt_event_builder
           control_d.event_num = req_i.event_num;
           control_d.left = req_i.uncorrectable ? '0 : req_i.run_count - 1'b1;
           control_d.request_tag = control_q.request_tag + 1'b1;
+          control_d.accounted = req_i.uncorrectable ? control_q.accounted + 1'b1 :
+              req_i.event_index + event_count_t'(req_i.run_count);
           words_d = word_count_t'(1);
           budget_d = req_i.hit_limit;
           taken_d = '0;
@@ -313,17 +325,16 @@ module rbt_event_builder
       end
 
       StFill: begin
-        if (req_valid_i && fill_check_q.ready) begin
-          if (fill_more) begin
-            control_d.state = StHeader0;
-            control_d.event_num = next_num;
-            flags_d = '0;
-            flags_d.ecc_error = 1'b1;
-            loss_d = '0;
-          end else begin
-            control_d.state   = StIdle;
-            control_d.filling = 1'b0;
-          end
+        if (fill_more) begin
+          control_d.state = StHeader0;
+          control_d.event_num = next_num;
+          control_d.accounted = control_q.accounted + 1'b1;
+          flags_d = '0;
+          flags_d.ecc_error = 1'b1;
+          loss_d = '0;
+        end else if (fill_check_q.ready || fill_check_q.stop) begin
+          control_d.state   = StIdle;
+          control_d.filling = 1'b0;
         end
       end
 
@@ -501,7 +512,11 @@ module rbt_event_builder
   `RBT_COVER(HitDiscarded, take_hit && !keep_hit, clk_i, rst_ni)
   `RBT_COVER(UnreadableRequest, control_q.state == StTrailer && current_q.uncorrectable, clk_i,
              rst_ni)
+  `RBT_ASSERT(FillOnlyAfterUnreadable, control_q.state == StFill |-> control_q.filling, clk_i,
+              rst_ni)
   `RBT_COVER(UnreadableRunFilled, control_q.state == StFill && control_d.state == StHeader0, clk_i,
+             rst_ni)
+  `RBT_COVER(UnreadableRunDrained, control_q.state == StFill && fill_more && !req_valid_i, clk_i,
              rst_ni)
 
 endmodule

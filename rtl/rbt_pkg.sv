@@ -97,6 +97,9 @@ package rbt_pkg;
   localparam int unsigned EVENT_TYPE_W = 5;
   localparam int unsigned SPILL_NUM_W = 16;
   localparam int unsigned RUN_COUNT_W = 16;
+  // Event counts of the trigger FIFO wrap at 2^17, which covers two full runs read with
+  // double-bit errors in a row.
+  localparam int unsigned EVENT_COUNT_W = RUN_COUNT_W + 1;
   localparam int unsigned REQUEST_TAG_W = 8;
   localparam int unsigned WORD_COUNT_W = 12;
 
@@ -131,6 +134,7 @@ package rbt_pkg;
   typedef logic [EVENT_TYPE_W-1:0] event_type_t;
   typedef logic [SPILL_NUM_W-1:0] spill_num_t;
   typedef logic [RUN_COUNT_W-1:0] run_count_t;
+  typedef logic [EVENT_COUNT_W-1:0] event_count_t;
   typedef logic [REQUEST_TAG_W-1:0] request_tag_t;
   typedef logic [RING_ADDR_W-1:0] ring_addr_t;
   typedef logic [WORD_COUNT_W-1:0] word_count_t;
@@ -232,7 +236,9 @@ package rbt_pkg;
   } data_flags_t;
 
   // trigger FIFO entry, one per trigger or per lost run. The uncorrectable bit is set by the
-  // FIFO's decoder on a read with a double-bit error and is not stored.
+  // FIFO's decoder on a read with a double-bit error and is not stored. The event index counts
+  // the events of all entries pushed before this one, so the builder can tell how many events
+  // an unreadable entry stood for.
   typedef struct packed {
     logic           uncorrectable;
     logic           is_run;
@@ -240,6 +246,7 @@ package rbt_pkg;
     logic           expired;
     event_num_t     event_num;
     run_count_t     run_count;
+    event_count_t   event_index;
     event_type_t    event_type;
     spill_num_t     spill_num;
     spill_time_t    spill_time;

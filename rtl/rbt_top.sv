@@ -122,6 +122,8 @@ module rbt_top
   logic [CONSUMERS-1:0] req_valid, req_pop;
   request_t req[CONSUMERS];
   fill_t trigger_fill;
+  request_tag_t commit_tag;
+  event_count_t commit_count;
   logic [NUM_GROUPS-1:0] oldest_valid;
   coarse_t oldest_start[NUM_GROUPS];
   logic count_trigger, count_malformed, count_number_jump, count_resync_error;
@@ -149,6 +151,8 @@ module rbt_top
       .oldest_valid_o           (oldest_valid),
       .oldest_start_o           (oldest_start),
       .fill_o                   (trigger_fill),
+      .commit_tag_o             (commit_tag),
+      .commit_count_o           (commit_count),
       .bos_o                    (bos),
       .spill_open_o             (spill_open),
       .count_trigger_o          (count_trigger),
@@ -251,6 +255,8 @@ module rbt_top
       .req_valid_i         (req_valid[BUILDER]),
       .req_i               (req[BUILDER]),
       .req_pop_o           (req_pop[BUILDER]),
+      .commit_tag_i        (commit_tag),
+      .commit_count_i      (commit_count),
       .status_valid_i      (status_valid),
       .status_i            (status),
       .status_pop_o        (status_pop),

@@ -5,17 +5,19 @@
 module rbt_trigger_runs
   import rbt_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     trigger_valid_i,
-    input  request_t trigger_i,
-    input  logic     seal_i,
-    input  logic     fifo_full_i,
-    output logic     push_o,
-    output request_t push_entry_o,
-    output logic     count_lost_o,
-    output logic     count_dropped_o,
-    output logic     tmr_error_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         trigger_valid_i,
+    input  request_t     trigger_i,
+    input  logic         seal_i,
+    input  logic         fifo_full_i,
+    output logic         push_o,
+    output request_t     push_entry_o,
+    output request_tag_t commit_tag_o,
+    output event_count_t commit_count_o,
+    output logic         count_lost_o,
+    output logic         count_dropped_o,
+    output logic         tmr_error_o
 );
 
   // newest run, still taking triggers until sealed
@@ -28,25 +30,41 @@ module rbt_trigger_runs
 
   localparam open_run_t OPEN_RESET = '0;
 
-  open_run_t open_d;
-  open_run_t open_q;
-  logic      open_tmr_error;
-  logic      queue_push;
-  logic      queue_pop;
-  logic      queue_full;
-  logic      queue_empty;
-  request_t  queue_head;
-  logic      queue_tmr_error;
-  logic      push_queued;
-  logic      push_open;
-  logic      push_trigger;
-  logic      lost;
-  logic      open_stays;
-  logic      follows;
-  logic      new_run;
-  logic      drop;
-  request_t  run_start;
-  logic      same_flags;
+  // Count the entries and events committed, pushed into the FIFO or queued as a run. The tag
+  // starts one behind, like the builder's, so the two are equal once the builder has taken
+  // every entry committed.
+  typedef struct packed {
+    request_tag_t tag;
+    event_count_t events;
+  } committed_t;
+
+  localparam committed_t COMMITTED_RESET = '{tag: '1, events: '0};
+
+  open_run_t  open_d;
+  open_run_t  open_q;
+  logic       open_tmr_error;
+  committed_t committed_d;
+  committed_t committed_q;
+  logic       committed_tmr_error;
+  logic       commit;
+  run_count_t commit_events;
+  request_t   run_entry;
+  logic       queue_push;
+  logic       queue_pop;
+  logic       queue_full;
+  logic       queue_empty;
+  request_t   queue_head;
+  logic       queue_tmr_error;
+  logic       push_queued;
+  logic       push_open;
+  logic       push_trigger;
+  logic       lost;
+  logic       open_stays;
+  logic       follows;
+  logic       new_run;
+  logic       drop;
+  request_t   run_start;
+  logic       same_flags;
 
   // pick the one FIFO write of this cycle, oldest source first
   assign push_queued = !fifo_full_i && !queue_empty;
@@ -58,12 +76,47 @@ module rbt_trigger_runs
     if (push_queued) begin
       push_entry_o = queue_head;
     end else if (push_open) begin
-      push_entry_o = open_q.entry;
+      push_entry_o = run_entry;
     end else begin
       push_entry_o = trigger_i;
+      push_entry_o.event_index = committed_q.events;
     end
   end
   assign queue_pop = push_queued;
+
+  // Number each entry's first event in commit order, which is FIFO order, as a run is queued
+  // only behind the runs already queued and is pushed only after them. The count comes from
+  // the open run and never from the queue's storage, so each copy of the counter can keep
+  // logic of its own.
+  always_comb begin
+    run_entry = open_q.entry;
+    run_entry.event_index = committed_q.events;
+  end
+
+  assign commit = queue_push || push_open || push_trigger;
+  assign commit_events = push_trigger ? trigger_i.run_count : open_q.entry.run_count;
+
+  always_comb begin
+    committed_d = committed_q;
+    if (commit) begin
+      committed_d.tag = committed_q.tag + 1'b1;
+      committed_d.events = committed_q.events + event_count_t'(commit_events);
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(committed_t)),
+      .RESET_VALUE(COMMITTED_RESET)
+  ) u_committed (
+      .clk_i,
+      .rst_ni,
+      .d_i(committed_d),
+      .q_o(committed_q),
+      .mismatch_o(committed_tmr_error)
+  );
+
+  assign commit_tag_o = committed_q.tag;
+  assign commit_count_o = committed_q.events;
 
   // a trigger that cannot enter joins or opens a run
   assign lost = trigger_valid_i && !push_trigger;
@@ -135,7 +188,7 @@ module rbt_trigger_runs
       .rst_ni,
       .clear_i(1'b0),
       .push_i(queue_push),
-      .wdata_i(open_q.entry),
+      .wdata_i(run_entry),
       .full_o(queue_full),
       .pop_i(queue_pop),
       .rdata_o(queue_head),
@@ -149,7 +202,7 @@ module rbt_trigger_runs
 
   assign count_lost_o = lost && !drop;
   assign count_dropped_o = drop;
-  assign tmr_error_o = open_tmr_error || queue_tmr_error;
+  assign tmr_error_o = open_tmr_error || queue_tmr_error || committed_tmr_error;
 
   // assertions
   `RBT_ASSERT(PushNotFull, push_o |-> !fifo_full_i, clk_i, rst_ni)
@@ -159,6 +212,7 @@ module rbt_trigger_runs
               clk_i, rst_ni)
   `RBT_ASSERT(DirectOnlyWithoutRuns, push_trigger |-> queue_empty && !open_q.valid, clk_i, rst_ni)
   `RBT_ASSERT(QueueDrainsWithRoom, !queue_empty |-> push_queued || fifo_full_i, clk_i, rst_ni)
+  `RBT_ASSERT(OneCommitSource, $onehot0({queue_push, push_open, push_trigger}), clk_i, rst_ni)
   `RBT_COVER(RunJoined, lost && follows, clk_i, rst_ni)
   `RBT_COVER(RunDropped, drop, clk_i, rst_ni)
 

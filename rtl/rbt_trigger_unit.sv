@@ -32,6 +32,8 @@ module rbt_trigger_unit
     output logic        [NUM_GROUPS-1:0] oldest_valid_o,
     output coarse_t                      oldest_start_o           [NUM_GROUPS],
     output fill_t                        fill_o,
+    output request_tag_t                 commit_tag_o,
+    output event_count_t                 commit_count_o,
     output logic                         bos_o,
     output logic                         spill_open_o,
     output logic                         count_trigger_o,
@@ -152,6 +154,8 @@ module rbt_trigger_unit
       .fifo_full_i(fifo_full),
       .push_o(push),
       .push_entry_o(push_entry),
+      .commit_tag_o,
+      .commit_count_o,
       .count_lost_o(counts_d.lost),
       .count_dropped_o(counts_d.dropped),
       .tmr_error_o(runs_tmr_error)

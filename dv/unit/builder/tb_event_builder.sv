@@ -9,12 +9,16 @@ module tb_event_builder;
 
   localparam int unsigned WatchdogCycles = 300_000;
   localparam int unsigned RandomRequests = 400;
+  // core cycles per event of an unreadable run once the builder has taken every request
+  localparam int unsigned DrainCycles = 6;
 
   logic                       clk;
   logic                       rst_n;
   logic                       req_valid;
   request_t                   req;
   logic                       req_pop;
+  request_tag_t               commit_tag;
+  event_count_t               commit_count;
   logic      [NUM_GROUPS-1:0] status_valid;
   status_t                    status             [NUM_GROUPS];
   logic      [NUM_GROUPS-1:0] status_pop;
@@ -53,6 +57,8 @@ module tb_event_builder;
       .req_valid_i         (req_valid),
       .req_i               (req),
       .req_pop_o           (req_pop),
+      .commit_tag_i        (commit_tag),
+      .commit_count_i      (commit_count),
       .status_valid_i      (status_valid),
       .status_i            (status),
       .status_pop_o        (status_pop),
@@ -134,6 +140,7 @@ module tb_event_builder;
   } word_t;
 
   request_t    req_script     [         $];
+  int unsigned events_script  [         $];
   request_t    req_shown      [         $];
   item_t       stream         [NUM_GROUPS] [$];
   fragment_t   frag_shown     [NUM_GROUPS] [$];
@@ -150,7 +157,6 @@ module tb_event_builder;
   // Numbering state of the model: the last event sent, and the fields an unreadable request
   // takes from it
   bit             m_counted;
-  bit             m_filling;
   event_num_t     m_last;
   event_type_t    m_last_type;
   spill_num_t     m_last_spill;
@@ -164,6 +170,13 @@ module tb_event_builder;
   // Tag of the request being scripted: the engines count the requests they take since the
   // reset, whatever their event numbers
   request_tag_t script_tag;
+
+  // Events of the requests scripted so far, as the trigger unit counts them, and
+  // the trailer times of the sink for the drain bound
+  event_count_t script_events;
+  request_tag_t m_commit_tag;
+  event_count_t m_commit_count;
+  int unsigned  trailer_cycles[$];
 
   // Reference CRC-32, one byte at a time, least significant byte of each word first
   function automatic logic [31:0] crc_of(logic [DATA_W-1:0] words[$]);
@@ -225,16 +238,15 @@ module tb_event_builder;
     m_events++;
   endtask
 
-  // Events still missing after an unreadable request, numbered on from the last one up to the
-  // next readable request
-  task automatic expect_fill(event_num_t next);
+  // The other events an unreadable request stood for, numbered on from the last one. The
+  // builder sends them before the next readable request, or as soon as it has taken every
+  // request pushed. They are scripted right after the request's own event, which gives the
+  // same words as long as no second unreadable request with other data flags follows at once.
+  task automatic expect_fill(int unsigned count);
     header0_word_t h0;
     header1_word_t h1;
     data_flags_t flags;
-    event_num_t gap;
-    gap = next - (m_last + 1'b1);
-    if (gap == '0 || gap >= event_num_t'(1 << RUN_COUNT_W)) return;
-    for (event_num_t k = 0; k < gap; k++) begin
+    for (int unsigned k = 0; k < count; k++) begin
       m_last++;
       h0 = '0;
       h0.tag = TAG_HEADER0;
@@ -250,22 +262,25 @@ module tb_event_builder;
     end
   endtask
 
-  // Script the engine streams and the expected words of one request
-  task automatic add_request(request_t r, share_t shares[NUM_GROUPS]);
+  // Script the engine streams and the expected words of one request. An unreadable request
+  // gives the number of events it stood for in pushed, as its fields read wrong.
+  task automatic add_request(request_t r, share_t shares[NUM_GROUPS], int unsigned pushed = 0);
     logic [DATA_W-1:0] words[$];
     request_tag_t tag;
     data_flags_t flags;
     logic [NUM_GROUPS-1:0] loss;
     int unsigned kept;
     int unsigned events;
+    bit renumbered;
 
+    if (pushed == 0) pushed = r.run_count;
+    if (!r.uncorrectable) r.event_index = script_events;
+    script_events += event_count_t'(pushed);
     req_script.push_back(r);
+    events_script.push_back(pushed);
     tag = script_tag;
     script_tag++;
-
-    // an unreadable request leaves its numbers open until the next readable one
-    if (m_filling && !r.uncorrectable) expect_fill(r.event_num);
-    m_filling = r.uncorrectable && m_counted;
+    renumbered = r.uncorrectable && m_counted;
 
     // engine streams: stale words first, then the hits, then the status entry
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -395,6 +410,7 @@ module tb_event_builder;
       if (event_flags.truncated) m_truncated++;
       if (event_flags.status_mismatch || event_flags.fragment_error) m_status_errors++;
     end
+    if (renumbered) expect_fill(pushed - 1);
   endtask
 
   function automatic request_t base_request(event_num_t number);
@@ -436,6 +452,8 @@ module tb_event_builder;
       // show requests at once, engine words one at a time per group, at random
       while (!hold_requests && req_script.size() > 0 && req_shown.size() < 4) begin
         req_shown.push_back(req_script.pop_front());
+        m_commit_tag++;
+        m_commit_count += event_count_t'(events_script.pop_front());
       end
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (stream[g].size() > 0 && $urandom_range(
@@ -463,7 +481,10 @@ module tb_event_builder;
           end
         end
         words_out++;
-        if (tlast) events_out++;
+        if (tlast) begin
+          events_out++;
+          trailer_cycles.push_back(cycle);
+        end
       end
       seen_events += int'(count_event);
       seen_truncated += int'(count_truncated);
@@ -475,6 +496,8 @@ module tb_event_builder;
 
     req_valid <= req_shown.size() > 0;
     req <= req_shown.size() > 0 ? req_shown[0] : '0;
+    commit_tag <= m_commit_tag;
+    commit_count <= m_commit_count;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       frag_valid[g] <= frag_shown[g].size() > 0;
       frag[g] <= frag_shown[g].size() > 0 ? frag_shown[g][0] : '0;
@@ -545,6 +568,10 @@ module tb_event_builder;
     end
   endtask
 
+  task automatic idle_cycles(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
   task automatic random_fills();
     trigger_fill = fill_t'($urandom_range(32));
     test_readout_fill = fill_t'($urandom_range(256));
@@ -567,6 +594,9 @@ module tb_event_builder;
     for (int g = 0; g < NUM_GROUPS; g++) frag_fill[g] = '0;
     number = event_num_t'($urandom());
     script_tag = '0;
+    script_events = '0;
+    m_commit_tag = '1;
+    m_commit_count = '0;
     rst_n  = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -696,12 +726,13 @@ module tb_event_builder;
         shares[n + 2].status.loss = 1'b1;
         shares[n + 2].status.truncated = 1'b1;
       end
-      add_request(r, shares);
+      // a plain request stands for one event whatever its run count reads
+      add_request(r, shares, r.is_run ? r.run_count : 1);
     end
     wait_drained();
 
-    // Unreadable lost runs: their events are numbered on from the last event up to the next
-    // readable request, whatever the unreadable entry's own fields read
+    // Unreadable lost runs: all their events leave, numbered on from the last event, whatever
+    // the unreadable entry's own fields read and whatever number the next request has
     $display("[%0d] phase 5c: unreadable lost runs", cycle);
     for (int n = 0; n < 9; n++) begin
       int unsigned count;
@@ -728,9 +759,56 @@ module tb_event_builder;
         r.is_run = 1'($urandom());
       end
       for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, bad ? 0 : 2);
-      add_request(r, shares);
+      add_request(r, shares, count);
     end
     wait_drained();
+
+    // An unreadable lost run is the last request of a spill and no trigger follows: its events
+    // leave all the same, within the bound of the specification. Then the same with a request
+    // that comes a few cycles after the run, before or after the builder drained.
+    $display("[%0d] phase 5e: unreadable lost run as the last request", cycle);
+    for (int n = 0; n < 12; n++) begin
+      int unsigned count;
+      int unsigned first_trailer;
+      int unsigned earlier;
+      count = (n < 4) ? 6 + 37 * n : $urandom_range(1, 9);
+      if (n >= 4) ready_percent = (n % 2 == 0) ? 100 : $urandom_range(40, 90);
+      r = base_request(number++);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 1);
+      add_request(r, shares);
+      wait_drained();
+      earlier = trailer_cycles.size();
+      r = base_request(number);
+      number += count;
+      r.is_run = 1'b1;
+      r.run_count = 16'(count);
+      r.uncorrectable = 1'b1;
+      r.event_num = event_num_t'($urandom());
+      r.run_count = 16'($urandom());
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+      add_request(r, shares, count);
+      if (n >= 8) begin
+        idle_cycles($urandom_range(0, 30));
+        r = base_request(number++);
+        for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 2);
+        add_request(r, shares);
+      end
+      wait_drained();
+      if (trailer_cycles.size() < earlier + count) begin
+        $error("phase 5e: %0d of %0d events left", trailer_cycles.size() - earlier, count);
+        errors++;
+      end else if (ready_percent == 100 && n < 8) begin
+        first_trailer = trailer_cycles[earlier];
+        $display("  run of %0d: last event %0d cycles after the first", count,
+                 trailer_cycles[earlier+count-1] - first_trailer);
+        if (trailer_cycles[earlier+count-1] - first_trailer > DrainCycles * (count - 1)) begin
+          $error("phase 5e: %0d events took %0d cycles after the first, bound %0d", count,
+                 trailer_cycles[earlier+count-1] - first_trailer, DrainCycles * (count - 1));
+          errors++;
+        end
+      end
+    end
+    ready_percent = 100;
 
     // Event numbers that jump by 128, 200 and 2^23 between requests with hits in every group.
     // The next request's words arrive while the builder still reads the one before.
@@ -873,6 +951,7 @@ module tb_event_builder;
       end
     end
     req_script = {};
+    events_script = {};
     req_shown  = {};
     expected   = {};
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -886,8 +965,10 @@ module tb_event_builder;
     m_truncated = seen_truncated;
     m_status_errors = seen_status_errors;
     m_counted = 1'b0;
-    m_filling = 1'b0;
     script_tag = '0;
+    script_events = '0;
+    m_commit_tag = '1;
+    m_commit_count = '0;
     @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;

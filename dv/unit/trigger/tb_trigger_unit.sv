@@ -38,6 +38,8 @@ module tb_trigger_unit;
   logic        [NUM_GROUPS-1:0] oldest_valid;
   coarse_t                      oldest_start            [NUM_GROUPS];
   fill_t                        fill;
+  request_tag_t                 commit_tag;
+  event_count_t                 commit_count;
   logic                         bos;
   logic                         spill_open;
   logic                         count_trigger;
@@ -77,6 +79,8 @@ module tb_trigger_unit;
       .oldest_valid_o           (oldest_valid),
       .oldest_start_o           (oldest_start),
       .fill_o                   (fill),
+      .commit_tag_o             (commit_tag),
+      .commit_count_o           (commit_count),
       .bos_o                    (bos),
       .spill_open_o             (spill_open),
       .count_trigger_o          (count_trigger),
@@ -198,6 +202,10 @@ module tb_trigger_unit;
   int unsigned copy_due;
   bit          m_streaming;
   bit bad_lag1, bad_lag2, bad_lag3;
+
+  // entries and events committed to the FIFO or the run queue, as the trigger unit counts them
+  int unsigned  m_committed;
+  event_count_t m_events_committed;
   int unsigned m_frames, m_short, m_ignored, m_frames_lost, m_frames_dropped;
   int unsigned seen_frames, seen_short, seen_ignored;
   int unsigned last_mark_edge;
@@ -340,6 +348,12 @@ module tb_trigger_unit;
     end else if (push_trigger) begin
       m_fifo.push_back('{entry: t, sample_edge: t_sample, start_age: t_age});
     end
+    // entries are numbered when they are committed: pushed, or queued as a run
+    if (push_open || push_trigger) begin
+      m_fifo[m_fifo.size()-1].entry.event_index = m_events_committed;
+      m_events_committed += event_count_t'(m_fifo[m_fifo.size()-1].entry.run_count);
+      m_committed++;
+    end
 
     lost = trig && !push_trigger;
     stays = m_open_valid && !push_open;
@@ -357,7 +371,12 @@ module tb_trigger_unit;
       m_open_next++;
     end
     if (new_run && !drop) begin
-      if (stays) m_queue.push_back(m_open);
+      if (stays) begin
+        m_open.event_index = m_events_committed;
+        m_events_committed += event_count_t'(m_open.run_count);
+        m_committed++;
+        m_queue.push_back(m_open);
+      end
       m_open = t;
       m_open.is_run = 1;
       m_open.run_count = 1;
@@ -587,6 +606,12 @@ module tb_trigger_unit;
         $error("edge %0d: fill %0d, model %0d", at_edge, fill, m_wr - m_tail);
         errors++;
       end
+      if (commit_tag !== request_tag_t'(m_committed - 1) || commit_count !== m_events_committed)
+      begin
+        $error("edge %0d: committed tag %0d count %0d, model %0d and %0d", at_edge, commit_tag,
+               commit_count, request_tag_t'(m_committed - 1), m_events_committed);
+        errors++;
+      end
       seen_tmr += int'(tmr_error);
 
       model_edge(at_edge, pops);
@@ -796,6 +821,8 @@ module tb_trigger_unit;
     bad_lag1 = 0;
     bad_lag2 = 0;
     bad_lag3 = 0;
+    m_committed = 0;
+    m_events_committed = '0;
   endtask
 
   task automatic drain();
@@ -837,6 +864,8 @@ module tb_trigger_unit;
     cfg.resync_offset = 16'($urandom());
     shadow_run = RUN_CFG_RESET;
     shadow_hit_limit = cfg.hit_limit;
+    m_committed = 0;
+    m_events_committed = '0;
     spill_num = 16'($urandom());
     event_type = 5'd3;
     next_num = 24'hFFFFF0;
