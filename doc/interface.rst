@@ -305,10 +305,19 @@ In streaming mode a trigger message produces no event. It is counted in ``TRIGGE
 ``IGNORED_TRIGGERS`` and still takes part in the event-number and resync checks. A frame
 that finds the trigger FIFO full joins a lost run exactly as a trigger does (see Lost
 triggers), numbered with its frame number, and leaves as an empty frame with the ``lost``
-flag. A short frame that joins a lost run leaves with the run's flags. ``LATENCY`` and
+flag. A lost short frame never joins a run. It opens a run of its own, which no later frame
+joins, so it leaves as an empty frame with both the ``lost`` and the ``short_frame`` flag. Like
+any frame that opens a run, it is dropped when the run queue is full. ``LATENCY`` and
 ``WINDOW`` have no effect on frames. A frame carries the hit limit that its begin-of-spill
-made active, and it carries ``resync_error`` when the last message checked before it ended
-failed.
+made active.
+
+A frame carries ``resync_error`` exactly when a trigger whose trigger time is the frame's
+end would: when the last message checked with a trigger time before the frame end failed.
+A frame can end between two core edges. A message taken at the core edge one tick before
+the end then counts for that frame, and a message whose trigger time is the frame end,
+such as the begin-of-spill or end-of-spill that cuts a short frame, counts only for later
+frames. A frame ended by a fast-domain reset counts the messages checked before the core
+saw the reset.
 
 A frame's header word 0 carries frame flag 1, event type 0, the frame number, the spill
 number of the begin-of-spill message that opened the spill, and the frame's length in
@@ -441,8 +450,8 @@ Bits    Field        Meaning
 
 Request flags (header word 1, bits 59:52, bit 0 at 52): 0 ``lost``, 1 ``number_jump``,
 2 ``time_invalid``, 3 ``resync_error``, 4 ``no_spill`` (no begin-of-spill since the core
-reset), 5 ``short_frame`` (a frame ended early, see Streaming operation), 6 and 7
-reserved (0).
+reset), 5 ``short_frame`` (a frame ended early, also when it is lost, see Streaming
+operation), 6 and 7 reserved (0).
 
 Hit word (tag ``0x0``):
 
@@ -801,7 +810,7 @@ Errors
      - IGNORED_TRIGGERS
      - none
    * - frame ended early
-     - ``short_frame``
+     - ``short_frame``, lost or not
      - SHORT_FRAMES
      - none
    * - histogram queue full

@@ -58,6 +58,8 @@ module rbt_stream_framer
   request_t                    request_d;
   logic                        request_valid_q;
   request_t                    request_q;
+  logic                        late_end;
+  logic                        late_end_q;
   logic                        hold_valid;
   coarse_t                     hold_start;
   logic          [Engines-1:0] fifo_older;
@@ -127,14 +129,28 @@ module rbt_stream_framer
     end
   end
 
+  // A whole frame can end one tick after the core edge at which its mark was made, which shows
+  // as an end of the other parity than now. A message taken at that edge is then before the
+  // frame end, and its check shows a cycle after the mark, so such a frame takes the resync
+  // state a cycle later. A frame ended by a fast-domain reset has length 0 and ends at its mark.
+  assign late_end = (frame_mark_i.start[0] ^ frame_mark_i.length[0]) != now_i[0] &&
+      !(frame_mark_i.short_frame && frame_mark_i.time_invalid);
+
   always_ff @(posedge clk_i) begin
     if (frame_mark_i.valid) begin
-      request_q <= request_d;
+      request_q  <= request_d;
+      late_end_q <= late_end;
     end
   end
 
   assign request_valid_o = request_valid_q;
-  assign request_o = request_q;
+
+  always_comb begin
+    request_o = request_q;
+    if (late_end_q) begin
+      request_o.flags.resync_error = resync_bad_i;
+    end
+  end
 
   // Oldest frame start not yet exported by the FIFO: a request on its way there, then the
   // frame that ends now, then the open frame. Each is older than the next.

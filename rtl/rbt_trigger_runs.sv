@@ -122,12 +122,15 @@ module rbt_trigger_runs
   assign lost = trigger_valid_i && !push_trigger;
   assign open_stays = open_q.valid && !push_open;
 
-  // flags must agree so that every event of a run carries its own trigger's flags
+  // Flags must agree so that every event of a run carries its own trigger's flags. A short
+  // frame never joins a run, and whole frames never join the run it opens.
   assign same_flags = (trigger_i.flags.time_invalid == open_q.entry.flags.time_invalid)
       && (trigger_i.flags.resync_error == open_q.entry.flags.resync_error)
-      && (trigger_i.flags.no_spill == open_q.entry.flags.no_spill);
+      && (trigger_i.flags.no_spill == open_q.entry.flags.no_spill)
+      && (trigger_i.flags.short_frame == open_q.entry.flags.short_frame);
 
   assign follows = open_stays && !open_q.sealed && !trigger_i.flags.number_jump
+      && !trigger_i.flags.short_frame
       && (trigger_i.event_num == open_q.next_num)
       && (trigger_i.spill_num == open_q.entry.spill_num)
       && (trigger_i.event_type == open_q.entry.event_type)
@@ -213,7 +216,11 @@ module rbt_trigger_runs
   `RBT_ASSERT(DirectOnlyWithoutRuns, push_trigger |-> queue_empty && !open_q.valid, clk_i, rst_ni)
   `RBT_ASSERT(QueueDrainsWithRoom, !queue_empty |-> push_queued || fifo_full_i, clk_i, rst_ni)
   `RBT_ASSERT(OneCommitSource, $onehot0({queue_push, push_open, push_trigger}), clk_i, rst_ni)
+  `RBT_ASSERT(ShortFrameAlone, open_q.valid && open_q.entry.flags.short_frame |->
+              open_q.entry.run_count == run_count_t'(1), clk_i, rst_ni)
   `RBT_COVER(RunJoined, lost && follows, clk_i, rst_ni)
+  `RBT_COVER(ShortFrameOpensRun, new_run && !drop && trigger_i.flags.short_frame && open_stays,
+             clk_i, rst_ni)
   `RBT_COVER(RunDropped, drop, clk_i, rst_ni)
 
 endmodule

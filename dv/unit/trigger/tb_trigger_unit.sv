@@ -110,9 +110,13 @@ module tb_trigger_unit;
   int unsigned edges;
   int unsigned errors;
 
+  // time since the start of the test in ticks, to order message and frame times
+  longint      ticks;
+
   always @(posedge clk) begin
     edges <= edges + 1;
     now <= now + coarse_t'(2);
+    ticks <= ticks + 2;
     time_valid <= time_valid_next;
     if (timing_valid && timing_msg.kind == MSG_BOS) begin
       spill_time <= '0;
@@ -203,9 +207,21 @@ module tb_trigger_unit;
   bit          m_streaming;
   bit bad_lag1, bad_lag2, bad_lag3;
 
+  // Resync state after every message checked, by its trigger time. A frame carries the state
+  // left by the last message checked before its end, as a trigger at that time would.
+  typedef struct {
+    longint time_tick;
+    bit     bad;
+  } checked_t;
+  checked_t    m_checked     [        $];
+  bit          m_checked_base;
+  longint      mark_end;
+  int unsigned late_frames, late_flag_changed;
+
   // entries and events committed to the FIFO or the run queue, as the trigger unit counts them
   int unsigned  m_committed;
   event_count_t m_events_committed;
+  int unsigned  short_alone;
   int unsigned m_frames, m_short, m_ignored, m_frames_lost, m_frames_dropped;
   int unsigned seen_frames, seen_short, seen_ignored;
   int unsigned last_mark_edge;
@@ -299,8 +315,18 @@ module tb_trigger_unit;
     if (checked) begin
       if (!pass) m_resync++;
       m_bad = !pass;
+      m_checked.push_back('{time_tick: ticks + 2, bad: m_bad});
+      if (m_checked.size() > 64) m_checked_base = m_checked.pop_front().bad;
     end
   endtask
+
+  // resync state as a trigger at the given time would see it
+  function automatic bit bad_before(longint time_tick);
+    for (int i = m_checked.size() - 1; i >= 0; i--) begin
+      if (m_checked[i].time_tick < time_tick) return m_checked[i].bad;
+    end
+    return m_checked_base;
+  endfunction
 
   // one edge of the FIFO and lost-run rules
   task automatic model_edge(int unsigned at_edge, logic [Consumers-1:0] pops);
@@ -361,8 +387,15 @@ module tb_trigger_unit;
         && t.spill_num == m_open.spill_num && t.event_type == m_open.event_type
         && t.flags.time_invalid == m_open.flags.time_invalid
         && t.flags.resync_error == m_open.flags.resync_error
-        && t.flags.no_spill == m_open.flags.no_spill && m_open.run_count != 16'hFFFF;
+        && t.flags.no_spill == m_open.flags.no_spill && m_open.run_count != 16'hFFFF
+        && t.flags.short_frame == m_open.flags.short_frame && !t.flags.short_frame;
     new_run = lost && !follows;
+    // a lost short frame that would have joined the open run but for its flag
+    if (lost && stays && !m_open_sealed && t.flags.short_frame && t.event_num == m_open_next
+        && t.spill_num == m_open.spill_num && !m_open.flags.short_frame
+        && t.flags.resync_error == m_open.flags.resync_error
+        && t.flags.time_invalid == m_open.flags.time_invalid)
+      short_alone++;
     drop = new_run && stays && queue_full;
     if (push_open) m_open_valid = 0;
     if (seal) m_open_sealed = 1;
@@ -421,8 +454,12 @@ module tb_trigger_unit;
     e.arrival = now;
     e.flags.short_frame = frame_mark.short_frame;
     e.flags.time_invalid = frame_mark.time_invalid;
-    // the resync state as checked three edges before
-    e.flags.resync_error = bad_lag3;
+    // the resync state a trigger at the frame end would carry
+    e.flags.resync_error = bad_before(mark_end);
+    if (mark_end != ticks - 2) begin
+      late_frames++;
+      if (e.flags.resync_error != bad_lag3) late_flag_changed++;
+    end
     m_frames++;
     m_short += int'(frame_mark.short_frame);
     last_mark_edge = at_edge;
@@ -639,7 +676,9 @@ module tb_trigger_unit;
     frame_mark_t mark;
     int unsigned to_end;
     bit          boundary;
+    longint      end_tick;
     mark = '0;
+    end_tick = ticks;
     if (!rst_n) begin
       gen_open  = 0;
       gen_bos_q = 0;
@@ -666,6 +705,7 @@ module tb_trigger_unit;
           if (to_end == 0 || (to_end == 1 && !boundary)) begin
             mark.valid  = 1;
             mark.length = window_t'(gen_length);
+            end_tick = ticks + to_end;
             gen_start += coarse_t'(gen_length);
             gen_number++;
             gen_start_spill += gen_length;
@@ -687,6 +727,7 @@ module tb_trigger_unit;
         end
       end
       frame_mark <= mark;
+      mark_end <= end_tick;
       frame_open <= gen_open;
       frame_open_start <= gen_start;
     end
@@ -778,6 +819,30 @@ module tb_trigger_unit;
     shadow_hit_limit = limit;
   endtask
 
+  // send a message whose trigger time is the given number of ticks before the end of the open
+  // frame, waiting for a frame that ends at the right tick
+  task automatic send_before_frame_end(logic [2:0] kind, int unsigned ahead, bit good_ref);
+    timing_msg_t msg;
+    spill_time_t st;
+    coarse_t     to_end;
+    do begin
+      @(negedge clk);
+      to_end = gen_start + coarse_t'(gen_length) - now;
+    end while (!(gen_open && to_end == coarse_t'(ahead + 2)));
+    st = spill_time + 2;
+    msg.kind = kind;
+    msg.event_type = event_type;
+    msg.event_num = next_num;
+    msg.spill_num = spill_num;
+    msg.ref_tick = st[19:4] - cfg.resync_offset + (good_ref ? 16'd0 : 16'd5);
+    if (kind == MSG_TRIGGER) next_num++;
+    timing_valid = 1'b1;
+    timing_msg = msg;
+    @(negedge clk);
+    timing_valid = 1'b0;
+    timing_msg   = '0;
+  endtask
+
   // the core sees a fast-domain reset: the open frame ends with no time
   task automatic fast_reset_seen();
     @(negedge clk);
@@ -821,6 +886,8 @@ module tb_trigger_unit;
     bad_lag1 = 0;
     bad_lag2 = 0;
     bad_lag3 = 0;
+    m_checked = {};
+    m_checked_base = 0;
     m_committed = 0;
     m_events_committed = '0;
   endtask
@@ -866,6 +933,7 @@ module tb_trigger_unit;
     shadow_hit_limit = cfg.hit_limit;
     m_committed = 0;
     m_events_committed = '0;
+    m_checked_base = 0;
     spill_num = 16'($urandom());
     event_type = 5'd3;
     next_num = 24'hFFFFF0;
@@ -1144,6 +1212,42 @@ module tb_trigger_unit;
     idle(300);
     drain();
 
+    // Frames of odd length end on either side of a core edge. A message one tick before a
+    // frame end counts for that frame, one at the end only for the next, whether it fails or
+    // passes the resync check.
+    $display("[%0d] phase 13: resync checks next to frame ends", edges);
+    set_pop(100);
+    set_run(RUN_STREAMING, 129, 11'd2047);
+    begin_spill();
+    for (int i = 0; i < 16; i++) begin
+      send_before_frame_end(MSG_TRIGGER, i % 4 < 2 ? 1 : 0, i % 2 == 1);
+      idle($urandom_range(0, 40));
+    end
+    send_before_frame_end(MSG_EOS, 1, 0);
+    idle(200);
+    begin_spill();
+    send_before_frame_end(MSG_EOS, 1, 1);
+    idle(100);
+    drain();
+
+    // A begin-of-spill and an end-of-spill cut a frame that the full FIFO makes lost, right
+    // behind a run of lost frames with the next number: the short frame opens a run of its own
+    $display("[%0d] phase 14: lost short frames after a run of lost frames", edges);
+    set_pop(0);
+    set_run(RUN_STREAMING, 128, 11'd2047);
+    begin_spill();
+    idle(64 * 36);
+    begin_spill();
+    idle(64 * 3 + 17);
+    send(MSG_EOS, '0);
+    idle(100);
+    set_pop(100);
+    drain();
+    set_run(RUN_TRIGGERED, 128, 11'd2047);
+    begin_spill();
+    repeat (3) trigger();
+    drain();
+
     // Model self-check: every sent trigger appears in order, unless dropped
     $display("[%0d] final checks", edges);
     begin
@@ -1180,10 +1284,13 @@ module tb_trigger_unit;
     check_count("short frames", seen_short, m_short);
     check_count("ignored triggers", seen_ignored, m_ignored);
     $display("  frames lost %0d, dropped %0d", m_frames_lost, m_frames_dropped);
+    $display("  lost short frames kept apart from a run %0d", short_alone);
+    $display("  frames ending after a core edge %0d, %0d flagged otherwise than at the edge",
+             late_frames, late_flag_changed);
     $display("  frame holds checked on %0d engine edges, %0d on a queued frame", hold_checks,
              tight_holds);
     if (m_frames_lost == 0 || m_frames_dropped == 0 || m_short < 4 || m_ignored == 0 ||
-        tight_holds == 0) begin
+        tight_holds == 0 || short_alone < 2 || late_flag_changed < 4) begin
       $error("a streaming case was not reached");
       errors++;
     end
