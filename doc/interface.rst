@@ -514,9 +514,11 @@ Data flags in detail:
   carry ``ecc_error``, and all but the first carry no other data flag. They all leave
   before the next request, whatever its number, and without waiting for it (see Lost
   triggers). When several requests in a row are read with double-bit errors, their events
-  are numbered on in the same way as one row from ``P + 1``. A lost run read with a
-  double-bit error therefore still leaves every one of its events, in order and with
-  consecutive numbers. If no event has left since the core reset, the request leaves as a
+  are numbered on in the same way as one row from ``P + 1``. The events owed after the first
+  of each request are counted modulo 2^17, so a row of ``r`` requests that stand for
+  ``r + 131,072`` events or more leaves 131,072 events fewer. Such a row holds more events
+  than two full runs. A lost run read with a double-bit error therefore still leaves every
+  one of its events, in order and with consecutive numbers. If no event has left since the core reset, the request leaves as a
   single event with its header fields as read, so its number, type and spill number may be
   wrong, and the other events it stands for are missing.
 * ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
