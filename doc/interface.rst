@@ -251,6 +251,13 @@ must open, the trigger is dropped: it is counted (``DROPPED_EVENTS``), sets the 
 ``event_dropped``, and produces no event. This is the only way an event can go missing.
 Lost events carry spill time 0 and window length 0.
 
+A lost run whose FIFO entry is read with a double-bit error still leaves one event for each
+of its triggers, numbered on from the event before it (see ``ecc_error`` under Output
+format). Only the first of them waits for the entry to be read. The others follow without
+waiting for a later trigger: when no later request has entered the trigger FIFO, the
+trailer of each is sent within 6 core cycles after the trailer of the event before it, as
+long as ``m_axis_tready_i`` stays high.
+
 Expiry. A request whose window start has fallen more than 24,576 ticks (39.5 µs) behind
 ``C`` before its hits are read is expired: it leaves with the ``expired`` flag and with no
 hits, or with the hits read before it expired. This happens only while the output stalls
@@ -298,10 +305,19 @@ In streaming mode a trigger message produces no event. It is counted in ``TRIGGE
 ``IGNORED_TRIGGERS`` and still takes part in the event-number and resync checks. A frame
 that finds the trigger FIFO full joins a lost run exactly as a trigger does (see Lost
 triggers), numbered with its frame number, and leaves as an empty frame with the ``lost``
-flag. A short frame that joins a lost run leaves with the run's flags. ``LATENCY`` and
+flag. A lost short frame never joins a run. It opens a run of its own, which no later frame
+joins, so it leaves as an empty frame with both the ``lost`` and the ``short_frame`` flag. Like
+any frame that opens a run, it is dropped when the run queue is full. ``LATENCY`` and
 ``WINDOW`` have no effect on frames. A frame carries the hit limit that its begin-of-spill
-made active, and it carries ``resync_error`` when the last message checked before it ended
-failed.
+made active.
+
+A frame carries ``resync_error`` exactly when a trigger whose trigger time is the frame's
+end would: when the last message checked with a trigger time before the frame end failed.
+A frame can end between two core edges. A message taken at the core edge one tick before
+the end then counts for that frame, and a message whose trigger time is the frame end,
+such as the begin-of-spill or end-of-spill that cuts a short frame, counts only for later
+frames. A frame ended by a fast-domain reset counts the messages checked before the core
+saw the reset.
 
 A frame's header word 0 carries frame flag 1, event type 0, the frame number, the spill
 number of the begin-of-spill message that opened the spill, and the frame's length in
@@ -434,8 +450,8 @@ Bits    Field        Meaning
 
 Request flags (header word 1, bits 59:52, bit 0 at 52): 0 ``lost``, 1 ``number_jump``,
 2 ``time_invalid``, 3 ``resync_error``, 4 ``no_spill`` (no begin-of-spill since the core
-reset), 5 ``short_frame`` (a frame ended early, see Streaming operation), 6 and 7
-reserved (0).
+reset), 5 ``short_frame`` (a frame ended early, also when it is lost, see Streaming
+operation), 6 and 7 reserved (0).
 
 Hit word (tag ``0x0``):
 
@@ -489,17 +505,22 @@ Data flags in detail:
 * ``expired``: see Expiry above. Hits may be missing; every hit present is correct.
 * ``ecc_error``: an uncorrectable RAM error touched this event, either a hit of the window
   or the request itself. A hit whose ring entry had a double-bit error is dropped. None of
-  the fields of a request read with a double-bit error is used. With ``P`` the number of the
-  event sent before it, the request leaves as event ``P + 1`` with no hits, the ``lost``
-  flag, window length and spill time 0, and the type, spill number and request flags
-  ``time_invalid``, ``resync_error`` and ``no_spill`` of event ``P``. When the next request
-  read without error has number ``N`` and ``k = (N - P - 2) mod 2^24`` is less than 65,536,
-  the events ``P + 2`` to ``P + 1 + k`` follow in the same form, with ``ecc_error`` as their
-  only data flag, before event ``N``. They wait until that request is read. A lost run read
-  with a double-bit error therefore still leaves every one of its events, in order and with
-  consecutive numbers, unless the numbers jumped after it. If no event has left since the
-  core reset, the request leaves as a single event with its header fields as read, so its
-  number, type and spill number may be wrong.
+  the fields of a request read with a double-bit error is used. Let ``P`` be the number of
+  the event sent before it and ``n`` the number of triggers or frames that the request
+  stands for (1 for a single trigger or frame, the run's count for a lost run). The request
+  leaves as the ``n`` events ``P + 1`` to ``P + n`` (modulo 2^24), each with no hits, the
+  ``lost`` flag, window length and spill time 0, and the type, spill number and request
+  flags ``time_invalid``, ``resync_error`` and ``no_spill`` of event ``P``. All of them
+  carry ``ecc_error``, and all but the first carry no other data flag. They all leave
+  before the next request, whatever its number, and without waiting for it (see Lost
+  triggers). When several requests in a row are read with double-bit errors, their events
+  are numbered on in the same way as one row from ``P + 1``. The events owed after the first
+  of each request are counted modulo 2^17, so a row of ``r`` requests that stand for
+  ``r + 131,072`` events or more leaves 131,072 events fewer. Such a row holds more events
+  than two full runs. A lost run read with a double-bit error therefore still leaves every
+  one of its events, in order and with consecutive numbers. If no event has left since the core reset, the request leaves as a
+  single event with its header fields as read, so its number, type and spill number may be
+  wrong, and the other events it stands for are missing.
 * ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
   engines and the event builder disagreed (an upset or an uncorrectable error). Hits of the
   affected group may be missing from this event; other events are unaffected.
@@ -750,7 +771,8 @@ Errors
      - ECC_UNCORRECTABLE
      - ecc_uncorrectable
    * - double-bit trigger FIFO error
-     - ``ecc_error``
+     - ``ecc_error`` and ``lost``, one event for each trigger or frame of the entry (see
+       Lost triggers)
      - ECC_UNCORRECTABLE
      - ecc_uncorrectable
    * - double-bit status FIFO error
@@ -790,7 +812,7 @@ Errors
      - IGNORED_TRIGGERS
      - none
    * - frame ended early
-     - ``short_frame``
+     - ``short_frame``, lost or not
      - SHORT_FRAMES
      - none
    * - histogram queue full
