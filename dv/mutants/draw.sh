@@ -1,17 +1,26 @@
 #!/usr/bin/env bash
 # Draw deliberate test bugs (mutants) into dv/mutants/mutants.tsv
 #
-# usage: draw.sh COUNT SEED
-# Lines are drawn with shuf across the RTL of the units in dv/mutants/units.tsv, half of
-# them in control logic. Each line gets the first operator of the fixed list below that
-# applies to it. Rows already in the table stay; new draws only add rows.
+# usage: draw.sh COUNT SEED [UNIT...]
+# Lines are drawn with shuf across the RTL of the units in dv/mutants/units.tsv, or of the
+# named units alone, half of them in control logic. Each line gets the first operator of
+# the fixed list below that applies to it. Rows already in the table stay, and their lines
+# are not drawn again; new draws only add rows.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 count=${1:-30}
 seed=${2:-2026}
+shift $(($# < 2 ? $# : 2))
+selected=" $* "
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.tsv
+
+# Refuse a unit that the unit table does not name
+for unit in "$@"; do
+  awk -F'\t' -v u="$unit" '$1 == u { found = 1 } END { exit !found }' "$units" ||
+    { echo "draw.sh: no unit '$unit' in $units" >&2; exit 1; }
+done
 
 # Fixed operator list: pattern@@replacement (sed -E syntax), applied once on the line
 operators=(
@@ -36,6 +45,7 @@ candidates() {
   local unit file
   while IFS=$'\t' read -r unit glob test enabled; do
     [[ "$unit" =~ ^# ]] && continue
+    [ "$selected" = "  " ] || [[ "$selected" == *" $unit "* ]] || continue
     for file in $glob; do
       awk -v f="$file" -v u="$unit" '
         /`ifndef SYNTHESIS/ { sim = 1 }
@@ -48,12 +58,22 @@ candidates() {
         { cls = ($0 ~ /(if \(|\?|valid|ready|push|pop|full|empty|state|_en|grant|req|last|first|start|stop|done|clear|flush)/) ? "control" : "data"
           print u "\t" f "\t" FNR "\t" cls }' "$file"
     done
-  done <"$units"
+  done <"$units" | drop_drawn
+}
+
+# Drop the lines that rows of the table already hold
+drop_drawn() {
+  if [ -f "$table" ]; then
+    awk -F'\t' 'NR == FNR { if ($1 ~ /^M[0-9]/) drawn[$3 "\t" $4] = 1; next }
+      !(($2 "\t" $3) in drawn)' "$table" -
+  else
+    cat
+  fi
 }
 
 pick() {
   local class=$1 n=$2
-  candidates | awk -F'\t' -v c="$class" '$4 == c' |
+  awk -F'\t' -v c="$class" '$4 == c' <<<"$pool" |
     shuf -n "$n" --random-source=<(yes "$seed-$class")
 }
 
@@ -63,6 +83,9 @@ if [ ! -f "$table" ]; then
   printf 'id\tunit\tfile\tline\tclass\told\tnew\ttests\n' >>"$table"
 fi
 next_id=$(($(grep -vc '^#' "$table")))
+
+# List the candidates once, before the table grows
+pool=$(candidates)
 
 {
   pick control $((count / 2))
