@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Run each deliberate test bug of dv/mutants/mutants.tsv against its tests
 #
-# usage: run_mutants.sh [ID...]
+# usage: run_mutants.sh [ID...]   (JOBS sets the parallel tests of a mutant, 4 unless set)
 # Each mutant is applied to a copy of the tree under $BUILD_DIR/mutants/ID, never to the
 # product. Only units marked enabled in dv/mutants/units.tsv run. A mutant is killed when
 # one of its tests fails in simulation (a failed check, an assertion or the testbench's
@@ -36,7 +36,7 @@ while IFS=$'\t' read -r id unit file line class old new tests; do
   work=$build/mutants/$id
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r rtl dv tools Makefile "$work/"
+  cp -r rtl dv tools formal Makefile "$work/"
   current=$(sed -n "${line}p" "$work/$file" | sed -E 's/^\s+//')
   if [ "$current" != "$old" ]; then
     echo "$id: $file:$line no longer holds the drawn text"
@@ -54,13 +54,13 @@ open(path, "w").write("\n".join(lines))
 PY
 
   # Run the row's tests in the copy
-  (cd "$work" && BUILD_DIR=build TEST_TIMEOUT="${MUTANT_TIMEOUT:-600}" JOBS=4 \
+  (cd "$work" && BUILD_DIR=build TEST_TIMEOUT="${MUTANT_TIMEOUT:-600}" JOBS="${JOBS:-4}" \
     dv/run_tests.sh "$tests" >mutant.log 2>&1)
   status=$?
   if grep -qx timeout "$work"/build/sim/*/verdict 2>/dev/null; then
     echo "$id: no verdict, a test ran out of wall-clock time ($unit $file:$line)"
     no_verdict=$((no_verdict + 1))
-  elif grep -qE '^\S+:[0-9]+:[0-9]*:? ?error:' "$work"/build/sim/*/log 2>/dev/null; then
+  elif grep -qE '^\S+:([0-9]+:[0-9]*:?)? ?error:' "$work"/build/sim/*/log 2>/dev/null; then
     echo "$id: no verdict, the mutant does not build ($unit $file:$line)"
     no_verdict=$((no_verdict + 1))
   elif [ "$status" -ne 0 ]; then
