@@ -155,6 +155,23 @@ module tb_rbt_l1_buffer;
     end
   end
 
+  // Engine index reads give one result for each grant and none without one. Checked only
+  // where the scenario sets index_port_check.
+  bit index_port_check;
+  int unsigned index_outstanding;
+  int unsigned index_results;
+
+  always @(posedge clk) begin
+    if (rst_n && index_port_check) begin
+      if (index_rd_valid) begin
+        if (index_outstanding == 0) fail("index result on the engine port without a read");
+        else index_outstanding--;
+        index_results++;
+      end
+      if (index_rd_req && index_rd_gnt) index_outstanding++;
+    end
+  end
+
   // The ring watermark never moves back while the ring runs
   coarse_t wm_seen;
   bit wm_seen_valid;
@@ -524,10 +541,23 @@ module tb_rbt_l1_buffer;
     bit span_only;
     bit reset_start;
     bit flush_restart;
+    bit index_port;
+    bit index_error_ageout;
     int unsigned before_count;
+    bucket_t next;
+    ptr_t want;
+    ptr_t corrupt;
+    ptr_t ahead;
+    int unsigned low_bit;
+    int unsigned high_bit;
 
     reset_start = $test$plusargs("RESET_START_ONLY");
     flush_restart = $test$plusargs("FLUSH_RESTART_ONLY");
+    index_port = $test$plusargs("INDEX_PORT_ONLY");
+    index_error_ageout = $test$plusargs("INDEX_ERROR_AGEOUT_ONLY");
+    index_port_check = 1'b0;
+    index_outstanding = 0;
+    index_results = 0;
     cycle = 0;
     errors = 0;
     corrected_seen = 0;
@@ -583,6 +613,80 @@ module tb_rbt_l1_buffer;
       $display("[l1] watermark %0d during the flush, time restarted at %0d", stale, now);
       end_flush("flush restart", stale);
       finish_run("flush restart");
+    end
+
+    // +INDEX_PORT_ONLY: engine index reads while age-out reads the same index
+    if (index_port) begin
+      $display("[l1] engine index reads beside age-out");
+      do_flush();
+      latency = 14'd100;
+      index_port_check = 1'b1;
+      for (int round = 0; round < 10; round++) begin
+        run_traffic(300, 300, 10, 1'b0);
+        check_contents();
+      end
+      settle(8);
+      $display("[l1] %0d index results on the engine port", index_results);
+      if (index_outstanding != 0) fail($sformatf("%0d engine index reads unanswered", index_outstanding));
+      if (index_results < 20) fail("too few engine index reads");
+      finish_run("index port");
+    end
+
+    // +INDEX_ERROR_AGEOUT_ONLY: the index entry that age-out applies next has a double-bit
+    // error whose pointer lies ahead of the true one, inside the ring. The freed bucket moves
+    // on, but the tail must never pass the first hit of the freed bucket.
+    if (index_error_ageout) begin
+      $display("[l1] double-bit error in the index entry age-out applies next");
+      do_flush();
+      latency = 14'd2000;
+      run_traffic(1500, 500, 0, 1'b0);
+      hold_start = {freed_bucket, BUCKET_SHIFT'(0)};
+      hold_valid = 1'b1;
+      settle(300);
+      next = freed_bucket + bucket_t'(1);
+      want = expected_entry(next);
+
+      // two bits that are clear in the entry, low enough to stay short of the head
+      low_bit = PTR_W;
+      high_bit = PTR_W;
+      for (int i = 0; i < PTR_W && high_bit == PTR_W; i++) begin
+        if (want[i]) continue;
+        for (int j = i + 1; j < PTR_W; j++) begin
+          if (want[j]) continue;
+          if ((1 << i) + (1 << j) < int'(head - want)) begin
+            low_bit = i;
+            high_bit = j;
+          end
+          break;
+        end
+      end
+      if (high_bit == PTR_W) fail("no two clear bits keep the corrupt entry inside the ring");
+      corrupt = want | ptr_t'(1 << low_bit) | ptr_t'(1 << high_bit);
+      $display("[l1] bucket %0d: entry %0d reads as %0d, tail %0d, head %0d", next, want, corrupt,
+               tail, head);
+      dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(next), low_bit);
+      dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(next), high_bit);
+      before_count = uncorrectable_seen;
+      hold_start = {next, BUCKET_SHIFT'(0)};
+      for (int c = 0; c < 60; c++) begin
+        beat(1'b0, 1'b0, 1'b0, '0);
+        ahead = tail - expected_entry(freed_bucket);
+        if (ahead != '0 && ahead < ptr_t'(RING_DEPTH))
+          fail($sformatf("tail %0d passed entry %0d of freed bucket %0d", tail,
+                         expected_entry(freed_bucket), freed_bucket));
+      end
+      if (freed_bucket != next) fail($sformatf("freed bucket %0d, expected %0d", freed_bucket, next));
+      if (uncorrectable_seen == before_count) fail("double-bit index error not counted");
+
+      // restore the entry, and let a clean apply bring the tail in step
+      dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(next), low_bit);
+      dut.u_index.u_ram.flip_bit(INDEX_ADDR_W'(next), high_bit);
+      hold_start = {next + bucket_t'(1), BUCKET_SHIFT'(0)};
+      for (int c = 0; c < 60; c++) beat(1'b0, 1'b0, 1'b0, '0);
+      hold_valid = 1'b0;
+      latency = 14'd200;
+      settle(20);
+      finish_run("index error at age-out");
     end
 
     // +DR4_ONLY runs the design-review case alone

@@ -289,6 +289,36 @@ module tb_rbt_match_engine;
   assign oldest_valid = rst_n && export_valid[EXPORT_DELAY-1];
   assign oldest_start = export_start[EXPORT_DELAY-1];
 
+  // Hold across a head refill. After the engine pops a request that reads hits, the
+  // trigger FIFO can show its next entry only a few cycles later. The engine must not take
+  // that gap for an empty FIFO, so its hold stays on the popped request's window start until
+  // the next request is shown. Checked only where the scenario sets hold_gap_check.
+  bit hold_gap_check;
+  bit popped_reads;
+  coarse_t popped_start;
+  int unsigned hold_gap_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      popped_reads <= 1'b0;
+    end else if (req_pop) begin
+      popped_reads <= !req.is_run && !req.flags.time_invalid && !req.expired && !req.uncorrectable;
+      popped_start <= req.window_start;
+    end else if (req_valid) begin
+      popped_reads <= 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (hold_gap_check && rst_n && popped_reads && !req_valid && fifo.size() > 0 &&
+        refill_wait != 0) begin
+      hold_gap_cycles++;
+      if (hold_valid !== 1'b1 || hold_start !== popped_start)
+        fail($sformatf("hold %b at %0d during the head refill, expected 1 at %0d", hold_valid,
+                       hold_start, popped_start));
+    end
+  end
+
   always @(negedge clk) begin
     req_valid = fifo.size() > 0 && refill_wait == 0;
     req = req_valid ? fifo[0].req : '0;
@@ -634,6 +664,8 @@ module tb_rbt_match_engine;
     latency_stepped = 1'b0;
     refill_max = 0;
     refill_wait = 0;
+    hold_gap_check = 1'b0;
+    hold_gap_cycles = 0;
     export_valid = '0;
     gen_wm = now - coarse_t'(CAPTURE_BOUND);
     last_key_coarse = gen_wm;
@@ -673,6 +705,22 @@ module tb_rbt_match_engine;
           report($sformatf("round %0d latency %0d", round, latency));
         end
         if (incomplete_seen != 0) fail("windows flagged incomplete");
+      end
+
+      // Queued requests whose head refills three cycles after each pop, with the hold
+      // checked across every refill
+      "hold_gap": begin
+        $display("[match] hold across three-cycle head refills");
+        refill_max = 3;
+        hold_gap_check = 1'b1;
+        for (int round = 0; round < 3; round++) begin
+          latency = 14'($urandom_range(LATENCY_MIN, 400));
+          run(8_000, 80, 200, 2047);
+          drain();
+          report($sformatf("round %0d latency %0d", round, latency));
+        end
+        $display("[match] hold checked in %0d refill cycles", hold_gap_cycles);
+        if (hold_gap_cycles < 200) fail("too few refill cycles checked");
       end
 
       // Hit limit and truncation, with long windows and small limits
