@@ -161,17 +161,6 @@ module tb_rbt_l1_buffer;
   int unsigned index_outstanding;
   int unsigned index_results;
 
-  always @(posedge clk) begin
-    if (rst_n && index_port_check) begin
-      if (index_rd_valid) begin
-        if (index_outstanding == 0) fail("index result on the engine port without a read");
-        else index_outstanding--;
-        index_results++;
-      end
-      if (index_rd_req && index_rd_gnt) index_outstanding++;
-    end
-  end
-
   // The ring watermark never moves back while the ring runs
   coarse_t wm_seen;
   bit wm_seen_valid;
@@ -868,6 +857,18 @@ module tb_rbt_l1_buffer;
     if (errors != 0) $fatal(1, "[l1] FAILED with %0d errors", errors);
     $display("[l1] PASSED after %0d cycles", cycle);
     $finish;
+  end
+
+  // Check the engine index port, after the stimulus process so that its seed is unchanged
+  always @(posedge clk) begin
+    if (rst_n && index_port_check) begin
+      if (index_rd_valid) begin
+        if (index_outstanding == 0) fail("index result on the engine port without a read");
+        else index_outstanding--;
+        index_results++;
+      end
+      if (index_rd_req && index_rd_gnt) index_outstanding++;
+    end
   end
 
 endmodule

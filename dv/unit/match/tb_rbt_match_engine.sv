@@ -298,27 +298,6 @@ module tb_rbt_match_engine;
   coarse_t popped_start;
   int unsigned hold_gap_cycles;
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      popped_reads <= 1'b0;
-    end else if (req_pop) begin
-      popped_reads <= !req.is_run && !req.flags.time_invalid && !req.expired && !req.uncorrectable;
-      popped_start <= req.window_start;
-    end else if (req_valid) begin
-      popped_reads <= 1'b0;
-    end
-  end
-
-  always @(negedge clk) begin
-    if (hold_gap_check && rst_n && popped_reads && !req_valid && fifo.size() > 0 &&
-        refill_wait != 0) begin
-      hold_gap_cycles++;
-      if (hold_valid !== 1'b1 || hold_start !== popped_start)
-        fail($sformatf("hold %b at %0d during the head refill, expected 1 at %0d", hold_valid,
-                       hold_start, popped_start));
-    end
-  end
-
   always @(negedge clk) begin
     req_valid = fifo.size() > 0 && refill_wait == 0;
     req = req_valid ? fifo[0].req : '0;
@@ -1047,6 +1026,28 @@ module tb_rbt_match_engine;
     if (errors != 0) $fatal(1, "[match] FAILED with %0d errors", errors);
     $display("[match] PASSED after %0d cycles", cycle);
     $finish;
+  end
+
+  // Check the hold, after the stimulus process so that its seed is unchanged
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      popped_reads <= 1'b0;
+    end else if (req_pop) begin
+      popped_reads <= !req.is_run && !req.flags.time_invalid && !req.expired && !req.uncorrectable;
+      popped_start <= req.window_start;
+    end else if (req_valid) begin
+      popped_reads <= 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (hold_gap_check && rst_n && popped_reads && !req_valid && fifo.size() > 0 &&
+        refill_wait != 0) begin
+      hold_gap_cycles++;
+      if (hold_valid !== 1'b1 || hold_start !== popped_start)
+        fail($sformatf("hold %b at %0d during the head refill, expected 1 at %0d", hold_valid,
+                       hold_start, popped_start));
+    end
   end
 
 endmodule
