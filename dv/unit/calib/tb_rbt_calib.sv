@@ -452,6 +452,10 @@ module tb_rbt_calib;
         e.tot = int'(span * 512) + lookup(s, beat.key_tick, beat.hit.tot_pos, table_broken) - e.fine;
         e.tot_other = int'(span * 512) +
             lookup(s, beat.key_tick, beat.hit.tot_pos, !table_broken) - e.fine_other;
+
+        // a ToT that would be negative is sent as 0
+        if (e.tot < 0) e.tot = 0;
+        if (e.tot_other < 0) e.tot_other = 0;
       end
     end
     expected.push_back(e);
@@ -1495,6 +1499,172 @@ module tb_rbt_calib;
     drain();
   endtask
 
+  // a decreasing table loaded over the window makes ToTs negative, and they are sent as 0
+  task automatic run_negative_tot();
+    bit error;
+    int value;
+    int lead;
+    int trail;
+    int negative;
+    chan_enable = 16'h0003;
+    copy_enable(1'b1);
+
+    // load slice 0 decreasing and slice 1 increasing into the inactive bank
+    $display("[cycle %0d] load a decreasing table for slice 0 into bank %0d", cycle, 1 - active_bank);
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < CODES; i++) begin
+        window(1, 0, 1 - active_bank, s, i, s == 0 ? CENTER_MAX - 16 * i : 16 * i + 4, error, value);
+        if (error) fail($sformatf("load of slice %0d entry %0d refused", s, i));
+      end
+    end
+    begin_spill();
+
+    // keys after the swap, trailing edge in a later bin of the same or the next tick
+    wait_cycles(LAG_MAX);
+    negative = 0;
+    for (int h = 0; h < 400; h++) begin
+      lead = $urandom_range(CODES - 2);
+      trail = $urandom_range(lead + 1, CODES - 1);
+      if (h % 4 == 3) begin
+        push_hit(1, KIND_PAIRED, lead, $urandom_range(1), trail);
+      end else begin
+        push_hit(0, KIND_PAIRED, lead, h % 4 == 2, trail);
+        if (h % 4 != 2) negative++;
+      end
+      if (h % 16 == 15) wait_cycles(16);
+    end
+    drain();
+    check(swaps_seen == 1, $sformatf("%0d swap pulses", swaps_seen));
+    check(calibrated_out == 400 && negative > 0,
+          $sformatf("%0d of 400 hits calibrated, %0d with a ToT below 0 sent as 0", calibrated_out,
+                    negative));
+  endtask
+
+  // a restart or an abort drops the channel's edges still waiting in the queue
+  task automatic run_stale();
+    logic [CHANNELS-1:0] restart;
+    logic [CHANNELS-1:0] stop;
+    chan_enable = 16'h0007;
+    copy_enable(1'b1);
+    start(16'h0007, 12);
+    for (int round = 0; round < 6; round++) begin
+      // wait for keys past the start time, so that the burst is counted
+      wait_cycles(LAG_MAX);
+      restart = 16'h0001 << (round % 3);
+      stop = 16'h0001 << ((round + 1) % 3);
+      $display("[cycle %0d] burst of 15 paired hits, then restart %04h and abort %04h", cycle,
+               restart, stop);
+
+      // Uncalibrated hits are taken one a cycle and leave the queue one per four cycles, so
+      // 15 of them leave about 12 entries queued, short of a full queue.
+      for (int h = 0; h < 15; h++) void'(push_random(h % 3, KIND_PAIRED));
+      while (stim.size() > 0) @(posedge clk);
+      @(negedge clk);
+      calib_log2 = 5'd12;
+      calib_start = restart;
+      calib_abort = stop;
+      calib_start_time = coarse_t'(now_tick + 2);
+      @(negedge clk);
+      calib_start = '0;
+      calib_abort = '0;
+      drain();
+      check(state.running[round % 3] === 1'b1 && state.running[(round + 1) % 3] === 1'b0,
+            $sformatf("slice %0d restarted and slice %0d stopped", round % 3, (round + 1) % 3));
+      start(stop, 12);
+    end
+
+    // finish every histogram at a pace the queue keeps up with
+    while (h_run[0] || h_run[1] || h_run[2]) traffic(16'h0007, 200, 3, KIND_PAIRED);
+    drain();
+    for (int s = 0; s < 3; s++) wait_done(s);
+    check(skips_seen == 0, $sformatf("%0d skips with the queue never full", skips_seen));
+    check_state("after the restarts");
+    for (int s = 0; s < 3; s++) check_slice(s, 1'b1);
+  endtask
+
+  // single-bit errors in the table and histogram RAMs, corrected in the same cycles
+  task automatic run_ecc_carry();
+    int table_ram;
+    int histogram_ram;
+    int s;
+    int lead;
+    int trail;
+    int hits;
+    bit looked_up[CHANNELS][CODES];
+    longint counts[CODES];
+    longint table_least;
+    longint filled;
+    longint corrected_before;
+    longint corrected;
+    int bad;
+    chan_enable = 16'h00FF;
+    copy_enable(1'b1);
+    histogram_ram = find_ram(1);
+
+    // calibrate and swap in
+    start(16'h00FF, 12);
+    while (h_run[0] || h_run[1] || h_run[2] || h_run[3] || h_run[4] || h_run[5] || h_run[6] || h_run[7])
+      traffic(16'h00FF, 400, 3, KIND_PAIRED);
+    drain();
+    for (int c = 0; c < 8; c++) wait_done(c);
+    begin_spill();
+    traffic(16'h00FF, 100, 2, KIND_PAIRED);
+    drain();
+    table_ram = find_ram(0, active_bank);
+    check(table_ram >= 0 && histogram_ram >= 0 && table_ram != histogram_ram,
+          "active table and histogram RAMs found");
+    if (table_ram < 0 || histogram_ram < 0) return;
+
+    // fill histogram bins of slices 0 to 3
+    start(16'h000F, 16);
+    wait_cycles(LAG_MAX);
+    traffic(16'h000F, 300, 3, KIND_PAIRED);
+    drain();
+    filled = 0;
+    for (int c = 0; c < 4; c++) for (int i = 0; i < CODES; i++) if (h_counts[c][i] > 0) filled++;
+
+    // One hit in four goes to a histogram, so the queue keeps up, and the other hits' lookups
+    // meet the histogram's reads in the same cycles.
+    $display("[cycle %0d] single-bit errors in both RAMs, then 800 paired hits back to back", cycle);
+    corrected_before = corrected_seen;
+    flip_cycle = cycle;
+    upset_ram_words(table_ram, $urandom, 1'b0);
+    upset_ram_words(histogram_ram, $urandom, 1'b0);
+    foreach (looked_up[c, i]) looked_up[c][i] = 1'b0;
+    hits = 800;
+    for (int h = 0; h < hits; h++) begin
+      s = h % 4 == 0 ? (h / 4) % 4 : 4 + $urandom_range(3);
+      lead = $urandom_range(CODES - 1);
+      trail = $urandom_range(CODES - 1);
+      push_hit(s, KIND_PAIRED, lead, 1 + $urandom_range(4), trail);
+      looked_up[s][lead] = 1'b1;
+      looked_up[s][trail] = 1'b1;
+    end
+    drain();
+
+    // histograms exact, then every bin read once more over the window
+    bad = 0;
+    for (int c = 0; c < 4; c++) begin
+      read_histogram(c, counts);
+      for (int i = 0; i < CODES; i++) if (counts[i] != h_counts[c][i]) bad++;
+    end
+    check(bad == 0, $sformatf("histograms of slices 0 to 3 match the model after the errors (%0d bins off)", bad));
+    wait_cycles(16);
+
+    // Each filled bin is corrected once, by its first read after the upset, because every
+    // read-modify-write stores a clean word. A table entry is corrected at least once if it
+    // was looked up, and at most once a lookup.
+    table_least = 0;
+    foreach (looked_up[c, i]) table_least += looked_up[c][i];
+    corrected = corrected_seen - corrected_before;
+    check(uncorrectable_seen == 0, $sformatf("%0d uncorrectable errors", uncorrectable_seen));
+    check(corrected >= filled + table_least && corrected <= filled + 2 * hits,
+          $sformatf("%0d corrections counted, %0d histogram bins and %0d to %0d table lookups",
+                    corrected, filled, table_least, 2 * hits));
+    abort(16'h000F);
+    for (int c = 0; c < 4; c++) model_stop(c);
+  endtask
+
   //--------------------------------------------------------------------------------------
   // Run
   //--------------------------------------------------------------------------------------
@@ -1560,6 +1730,9 @@ module tb_rbt_calib;
       "tmr": run_tmr();
       "reset": run_reset();
       "flush": run_flush();
+      "negative_tot": run_negative_tot();
+      "stale": run_stale();
+      "ecc_carry": run_ecc_carry();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
