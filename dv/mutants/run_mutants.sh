@@ -1,47 +1,43 @@
 #!/usr/bin/env bash
 # Run each deliberate test bug of dv/mutants/mutants.tsv against its tests
 #
-# usage: run_mutants.sh [ID...]   (JOBS sets the parallel tests of a mutant, 4 unless set)
-# Each mutant is applied to a copy of the tree under $BUILD_DIR/mutants/ID, never to the
-# product. Only units marked enabled in dv/mutants/units.tsv run. A mutant is killed when
-# one of its tests fails in simulation (a failed check, an assertion or the testbench's
-# cycle watchdog); a build error or a wall-clock time-out gives no verdict.
+# usage: run_mutants.sh [ID...]
+# JOBS sets the parallel tests of one mutant (4 unless set), MUTANT_JOBS the mutants run at
+# once (1 unless set). Each mutant is applied to a copy of the tree under
+# $BUILD_DIR/mutants/ID, never to the product. Only units marked enabled in
+# dv/mutants/units.tsv run. A mutant is killed when one of its tests fails in simulation (a
+# failed check, an assertion or the testbench's cycle watchdog); a build error, a test list
+# that matches nothing or a wall-clock time-out gives no verdict.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
-root=$PWD
 build=${BUILD_DIR:-build}
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.tsv
 waived=dv/mutants/waived.tsv
 select=" $* "
+mutant_jobs=${MUTANT_JOBS:-1}
 export SIM_TEST=${SIM_TEST:?SIM_TEST names the simulator runner}
+export build table waived
 
-killed=0
-survived=0
-waived_count=0
-no_verdict=0
-skipped=0
-
-while IFS=$'\t' read -r id unit file line class old new tests; do
-  [ "$id" = id ] || [[ "$id" == \#* ]] && continue
-  [ "$select" = "  " ] || [[ "$select" == *" $id "* ]] || continue
-  enabled=$(awk -F'\t' -v u="$unit" '$1 == u { print $4 }' "$units")
-  if [ "$enabled" != yes ]; then
-    skipped=$((skipped + 1))
-    continue
-  fi
-
-  # Copy the tree and apply the one-line change
+# Apply one row to its own copy of the tree, run its tests and leave the verdict in the copy
+mutate_one() {
+  local id=$1 unit file line class old new tests work current status
+  IFS=$'\t' read -r _ unit file line class old new tests < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   work=$build/mutants/$id
   rm -rf "$work"
   mkdir -p "$work"
+  verdict() {
+    echo "$1" >"$work/verdict"
+    echo "$2"
+  }
+
+  # Copy the tree and apply the one-line change
   cp -r rtl dv tools formal Makefile "$work/"
   current=$(sed -n "${line}p" "$work/$file" | sed -E 's/^\s+//')
   if [ "$current" != "$old" ]; then
-    echo "$id: $file:$line no longer holds the drawn text"
-    no_verdict=$((no_verdict + 1))
-    continue
+    verdict none "$id: $file:$line no longer holds the drawn text"
+    return
   fi
   python3 - "$work/$file" "$line" "$new" <<'PY'
 import re
@@ -57,23 +53,54 @@ PY
   (cd "$work" && BUILD_DIR=build TEST_TIMEOUT="${MUTANT_TIMEOUT:-600}" JOBS="${JOBS:-4}" \
     dv/run_tests.sh "$tests" >mutant.log 2>&1)
   status=$?
-  if grep -qx timeout "$work"/build/sim/*/verdict 2>/dev/null; then
-    echo "$id: no verdict, a test ran out of wall-clock time ($unit $file:$line)"
-    no_verdict=$((no_verdict + 1))
+  if grep -q '^no test matches' "$work/mutant.log"; then
+    verdict none "$id: no verdict, no test matches '$tests' ($unit $file:$line)"
+  elif grep -qx timeout "$work"/build/sim/*/verdict 2>/dev/null; then
+    verdict none "$id: no verdict, a test ran out of wall-clock time ($unit $file:$line)"
   elif grep -qE '^\S+:([0-9]+:[0-9]*:?)? ?error:' "$work"/build/sim/*/log 2>/dev/null; then
-    echo "$id: no verdict, the mutant does not build ($unit $file:$line)"
-    no_verdict=$((no_verdict + 1))
+    verdict none "$id: no verdict, the mutant does not build ($unit $file:$line)"
   elif [ "$status" -ne 0 ]; then
-    echo "$id: killed ($tests)"
-    killed=$((killed + 1))
-  elif grep -q "^$id" "$waived" 2>/dev/null; then
-    echo "$id: survived, waived: $(grep "^$id" "$waived" | cut -f2)"
-    waived_count=$((waived_count + 1))
+    verdict killed "$id: killed ($tests)"
+  elif grep -q "^$id	" "$waived" 2>/dev/null; then
+    verdict waived "$id: survived, waived: $(grep "^$id	" "$waived" | cut -f2)"
   else
-    echo "$id: SURVIVED ($unit $file:$line)"
-    survived=$((survived + 1))
+    verdict survived "$id: SURVIVED ($unit $file:$line)"
   fi
+}
+export -f mutate_one
+
+# Select the rows of enabled units
+rows=()
+skipped=0
+while IFS=$'\t' read -r id unit _; do
+  [ "$id" = id ] || [[ "$id" == \#* ]] && continue
+  [ "$select" = "  " ] || [[ "$select" == *" $id "* ]] || continue
+  enabled=$(awk -F'\t' -v u="$unit" '$1 == u { print $4 }' "$units")
+  if [ "$enabled" != yes ]; then
+    skipped=$((skipped + 1))
+    continue
+  fi
+  rows+=("$id")
 done <"$table"
+echo "mutants: ${#rows[@]} rows, $mutant_jobs at a time, ${JOBS:-4} tests at a time each"
+
+if [ "${#rows[@]}" -gt 0 ]; then
+  printf '%s\n' "${rows[@]}" | xargs -P "$mutant_jobs" -I{} bash -c 'mutate_one "$1"' _ {}
+fi
+
+# Tally the verdicts; a row without one gives no verdict
+killed=0
+survived=0
+waived_count=0
+no_verdict=0
+for id in "${rows[@]}"; do
+  case $(cat "$build/mutants/$id/verdict" 2>/dev/null) in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    waived) waived_count=$((waived_count + 1)) ;;
+    *) no_verdict=$((no_verdict + 1)) ;;
+  esac
+done
 
 echo "mutants: $killed killed, $survived survived, $waived_count waived, $no_verdict without verdict, $skipped not enabled"
 [ "$survived" -eq 0 ] && [ "$no_verdict" -eq 0 ]
