@@ -354,11 +354,18 @@ The swap applies to hits by key, so it splits them exactly: with ``T`` the trigg
 the begin-of-spill, a hit whose key is before ``T`` uses the tables in force before the
 swap, and a hit whose key is at or after ``T`` uses the new ones. The active value of
 ``CALIB_ENABLE`` changes in the same way, at begin-of-spill or at ``CTRL.APPLY`` with ``T``
-the ``C`` at which the command is taken. Both edges of a hit use the same table. A group
-keeps up to four configuration copies whose ``T`` its hit stream has not yet passed. A
-further copy replaces the newest one waiting, so hits keyed between the two use the
-configuration before the replaced copy. A fast-domain reset applies every waiting copy at
-once.
+the ``C`` at which the command is taken. Both edges of a hit use the same table.
+
+Each copy of the configuration, at begin-of-spill or by ``CTRL.APPLY``, waits in its group
+until the group's hit stream passes its ``T``, which takes at least 32 and at most 1,100
+ticks. A group holds up to four waiting copies. Because begin-of-spill messages can come on
+consecutive core cycles, a fifth copy can arrive while four wait. It is then folded into the
+newest waiting copy: that copy takes effect at the fifth copy's ``T`` instead of its own,
+together with the fifth, so hits keyed between the two use the configuration in force before
+the folded copy, its bank swap included. Every fold is counted in ``CALIB_FOLDS``, once per
+group, and sets the sticky bit ``calib_fold``. The fifth of five copies within 32 ticks
+therefore always folds, and copies that come at least 276 ticks apart never fold. A
+fast-domain reset applies every waiting copy at once.
 
 Lookup. The fine value of an edge is the entry of its position in its channel's active table
 when ``CALIB_ENABLE`` is set and the channel's active table is valid, and
@@ -382,18 +389,24 @@ channel also sets the channel's ``CALIB_DONE`` bit, so software loads a channel 
 32 entries in order. The write raises ``pslverr`` and changes nothing, ``CALIB_ADDR``
 included, when it targets a histogram, the active bank, or a group whose swap has not yet
 taken effect for every hit (between a begin-of-spill that swaps and the moment the group's
-hit stream passes ``T``, at most 1,100 ticks).
+hit stream passes ``T``).
 
 Protection. Histograms and tables are RAMs with SECDED. A single-bit error is corrected and
-counted (``ECC_CORRECTED``); a corrected table entry is written back. A double-bit error in a
+counted (``ECC_CORRECTED``), and a corrected table entry is written back. The write-back of
+an entry that a lookup found in error takes place within eight core cycles of that lookup.
+To make room for it, the lookup holds the group's hit stream for one or two cycles, and no
+hit is lost or reordered. Lookups that read the entry before its write-back correct and
+count it again, so an entry with one bit in error counts at most three times in lookups. A
+double-bit error in a
 table entry is counted (``ECC_UNCORRECTABLE``), and that edge gets the uncalibrated value. A
 double-bit error in a histogram bin is counted, stops the channel's histogram without
 ``CALIB_DONE`` and sets ``CALIB_SKIPPED``, also when a ``CALIB_DATA`` read finds it while
 the channel is running. A ``CALIB_DATA`` read counts a table error only where the channel's
 table in that bank is valid or complete. Calibration reports at most one corrected and one
 uncorrectable error per group per cycle and carries up to seven more, so a sustained error
-rate above that is undercounted. Bank selects, table valid bits and the control
-state of histograms and engine are triplicated.
+rate above that is undercounted. Bank selects, table valid bits, the control state of
+histograms and engine, and the state of a ``CALIB_DATA`` access in the register block and
+in each group are triplicated.
 
 Resets. A core reset clears every histogram run, ``CALIB_RUNNING``, ``CALIB_DONE``,
 ``CALIB_SKIPPED``, the bank selects and the table valid bits, so fine values are uncalibrated
@@ -621,13 +634,14 @@ n   Name                  Counts
 22  CALIB_SKIPS           edges skipped by a histogram
 23  CALIB_SWAPS           bank swaps, one per group that swaps
 24  DECODE_REPAIRS        snapshots that repaired the tracked level (rule 1 of the decode)
+25  CALIB_FOLDS           calibration configuration copies folded, one per group that folds
 === ===================== ====================================================================
 
 Sticky bits (``STICKY`` and ``IRQ_MASK``): 0 ``malformed``, 1 ``number_jump``,
 2 ``resync_error``, 3 ``trigger_lost``, 4 ``event_dropped``, 5 ``hit_lost``,
 6 ``ecc_corrected``, 7 ``ecc_uncorrectable``, 8 ``tmr_disagree``, 9 ``expired``,
 10 ``truncated``, 11 ``time_invalid``, 12 ``status_error``, 13 ``calib_done``,
-14 ``decode_repair``. Each is set
+14 ``decode_repair``, 15 ``calib_fold``. Each is set
 by the event that increments the counter of the same name (``hit_lost`` by queue and ring
 losses, ``time_invalid`` by a fast-domain reset, ``calib_done`` when a channel's centers are
 written). ``irq_o`` is high while any sticky bit is set whose
@@ -680,8 +694,10 @@ Requests that meet
   restarts in the same way.
 * ``CALIB_START`` in the cycle of a begin-of-spill: the start is taken first, so the
   channel's ``CALIB_DONE`` bit is clear for that swap.
-* A single-bit error found in a table entry by a lookup is written back when the group's
-  table port is free; until then every read of the entry corrects and counts it again.
+* The write-back of a corrected table entry and another use of the same bank: a lookup
+  under way, the bin-center engine and a ``CALIB_DATA`` access go first, and the write-back
+  holds new lookups until it is done. A table error found while another write-back waits is
+  not written back then, and the entry's next read corrects and counts it again.
 
 Errors
 ------
@@ -805,6 +821,10 @@ Errors
      - none (histogram stopped)
      - ECC_UNCORRECTABLE
      - ecc_uncorrectable
+   * - calibration configuration copy folded
+     - none (hits keyed between the two copies use the older configuration)
+     - CALIB_FOLDS
+     - calib_fold
 
 Resets
 ------

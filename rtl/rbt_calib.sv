@@ -31,6 +31,7 @@ module rbt_calib
     output logic                               calib_done_o,
     output logic          [               1:0] calib_skip_o,
     output logic                               calib_swap_o,
+    output logic                               calib_fold_o,
     output logic                               calib_ecc_corrected_o,
     output logic                               calib_ecc_uncorrectable_o,
     output logic                               tmr_error_o
@@ -41,6 +42,12 @@ module rbt_calib
 
   typedef logic [ECC_CARRY_W-1:0] ecc_carry_t;
   typedef logic [ECC_CARRY_W:0] ecc_total_t;
+
+  // refused histogram write and the answer to the register block
+  typedef struct packed {
+    logic          refuse;
+    calib_answer_t answer;
+  } window_t;
 
   logic                              table_busy;
   logic                              take;
@@ -95,7 +102,9 @@ module rbt_calib
   logic         [               1:0] table_uncorrectable;
   logic                              table_tmr_error;
 
-  logic                              refuse_q;
+  window_t                           window_d;
+  window_t                           window_q;
+  logic                              window_mismatch;
   ecc_carry_t                        corrected_carry_q;
   ecc_carry_t                        uncorrectable_carry_q;
   ecc_total_t                        corrected_total;
@@ -189,6 +198,7 @@ module rbt_calib
       .active_valid_o     (active_valid),
       .swap_pending_o     (swap_pending),
       .swap_o             (calib_swap_o),
+      .fold_o             (calib_fold_o),
       .ecc_corrected_o    (table_corrected),
       .ecc_uncorrectable_o(table_uncorrectable),
       .tmr_error_o        (table_tmr_error)
@@ -276,19 +286,26 @@ module rbt_calib
   );
 
   // Refuse histogram writes at once, and pass the other answers on
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refuse_q       <= 1'b0;
-      calib_answer_o <= '0;
-    end else begin
-      refuse_q <= calib_access_i.valid && calib_access_i.histogram && calib_access_i.write;
-      calib_answer_o <= '{
-          done: refuse_q || hist_apb_done || table_apb_done,
-          error: refuse_q || table_apb_error,
-          rdata: hist_apb_rdata | calib_count_t'(table_apb_rdata)
+  assign window_d = '{
+          refuse: calib_access_i.valid && calib_access_i.histogram && calib_access_i.write,
+          answer: '{
+              done: window_q.refuse || hist_apb_done || table_apb_done,
+              error: window_q.refuse || table_apb_error,
+              rdata: hist_apb_rdata | calib_count_t'(table_apb_rdata)
+          }
       };
-    end
-  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(window_t))
+  ) u_window (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (window_d),
+      .q_o       (window_q),
+      .mismatch_o(window_mismatch)
+  );
+
+  assign calib_answer_o = window_q.answer;
 
   // Count up to three ECC events a cycle, one per cycle out, and carry the rest
   assign corrected_total = ecc_total_t'(corrected_carry_q) + ecc_total_t'(hist_corrected) +
@@ -332,7 +349,7 @@ module rbt_calib
       tmr_error_o  <= 1'b0;
     end else begin
       calib_done_o <= engine_done;
-      tmr_error_o  <= hist_tmr_error || engine_tmr_error || table_tmr_error;
+      tmr_error_o  <= hist_tmr_error || engine_tmr_error || table_tmr_error || window_mismatch;
     end
   end
 

@@ -101,6 +101,13 @@ module rbt_calib_hist
     pos_t   bin;
   } apb_pending_t;
 
+  // window read in flight and its answer
+  typedef struct packed {
+    logic         read;
+    logic         done;
+    calib_count_t rdata;
+  } window_t;
+
   logic         [GROUP_CHANNELS-1:0] kill;
   run_t         [GROUP_CHANNELS-1:0] run_d;
   run_t         [GROUP_CHANNELS-1:0] run_q;
@@ -114,6 +121,9 @@ module rbt_calib_hist
   apb_pending_t                      apb_d;
   apb_pending_t                      apb_q;
   logic                              apb_mismatch;
+  window_t                           window_d;
+  window_t                           window_q;
+  logic                              window_mismatch;
 
   queue_entry_t                      entries_q             [QUEUE_DEPTH];
   logic         [   QUEUE_DEPTH-1:0] live_q;
@@ -143,7 +153,6 @@ module rbt_calib_hist
   logic                              engine_gnt;
   logic                              update_gnt;
   logic                              read_q;
-  logic                              apb_read_q;
   addr_t                             read_addr_q;
   logic                              ram_req;
   addr_t                             ram_addr;
@@ -274,7 +283,6 @@ module rbt_calib_hist
       rmw_pos_q   <= '0;
       rmw_last_q  <= 1'b0;
       read_q      <= 1'b0;
-      apb_read_q  <= 1'b0;
       read_addr_q <= '0;
     end else begin
       rmw_valid_q <= update_gnt;
@@ -282,7 +290,6 @@ module rbt_calib_hist
       rmw_pos_q   <= head_pos;
       rmw_last_q  <= head.last && head_final;
       read_q      <= apb_gnt || engine_gnt || update_gnt;
-      apb_read_q  <= apb_gnt;
       if (apb_gnt) begin
         read_addr_q <= {apb_q.slice, apb_q.bin};
       end else if (engine_gnt) begin
@@ -447,22 +454,39 @@ module rbt_calib_hist
     assign log2_o[c]         = run_q[c].log2;
   end
 
-  // Answers and counter pulses
+  // Answer a window read the cycle after its data
+  assign window_d = '{
+          read: apb_gnt,
+          done: window_q.read,
+          rdata: window_q.read ? read_count : '0
+      };
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(window_t))
+  ) u_window (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (window_d),
+      .q_o       (window_q),
+      .mismatch_o(window_mismatch)
+  );
+
+  assign apb_done_o  = window_q.done;
+  assign apb_rdata_o = window_q.rdata;
+
+  // Counter pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      apb_done_o          <= 1'b0;
-      apb_rdata_o         <= '0;
       skip_o              <= '0;
       ecc_corrected_o     <= 1'b0;
       ecc_uncorrectable_o <= 1'b0;
       tmr_error_o         <= 1'b0;
     end else begin
-      apb_done_o          <= apb_read_q;
-      apb_rdata_o         <= apb_read_q ? read_count : '0;
       skip_o              <= (counting && queue_full) ? {edge_paired_i, 1'b1} : 2'b00;
       ecc_corrected_o     <= read_q && read_filled && decoded_corrected;
       ecc_uncorrectable_o <= read_uncorrectable;
-      tmr_error_o         <= run_mismatch || filled_mismatch || queue_mismatch || apb_mismatch;
+      tmr_error_o         <= run_mismatch || filled_mismatch || queue_mismatch || apb_mismatch ||
+          window_mismatch;
     end
   end
 

@@ -51,6 +51,7 @@ module rbt_calib_table
     output logic                         active_valid_o,
     output logic                         swap_pending_o,
     output logic                         swap_o,
+    output logic                         fold_o,
     output logic    [               1:0] ecc_corrected_o,
     output logic    [               1:0] ecc_uncorrectable_o,
     output logic                         tmr_error_o
@@ -63,6 +64,10 @@ module rbt_calib_table
   localparam int unsigned CHANGES = 4;
   localparam int unsigned CHANGE_COUNT_W = $clog2(CHANGES + 1);
   localparam pos_t LAST_BIN = pos_t'(BINS - 1);
+  // A pending write-back stops new lookups. It can still wait behind the trail read of the
+  // last hit taken and one window access, or, in the inactive bank, behind two engine writes
+  // and one window access.
+  localparam int unsigned WRITEBACK_WAIT = 4;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [CODE_W-1:0] code_t;
@@ -105,6 +110,17 @@ module rbt_calib_table
     fine_t data;
   } writeback_t;
 
+  // window read in flight and the answer to the access
+  typedef struct packed {
+    logic  read;
+    logic  bank;
+    addr_t addr;
+    logic  checked;
+    logic  done;
+    logic  error;
+    fine_t rdata;
+  } window_t;
+
   typedef struct packed {
     logic   valid;
     logic   calibrated;
@@ -133,6 +149,9 @@ module rbt_calib_table
   writeback_t                        writeback_d;
   writeback_t                        writeback_q;
   logic                              writeback_mismatch;
+  window_t                           window_d;
+  window_t                           window_q;
+  logic                              window_mismatch;
 
   // The newest enable only matters to the lookup, through the changes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -168,10 +187,6 @@ module rbt_calib_table
   logic         [               1:0] decoded_corrected;
   logic         [               1:0] decoded_uncorrectable;
 
-  logic                              apb_read_q;
-  logic                              apb_read_bank_q;
-  addr_t                             apb_read_addr_q;
-  logic                              apb_read_checked_q;
   logic                              apb_checked;
 
   fine_t                             lead_fine;
@@ -185,6 +200,7 @@ module rbt_calib_table
   writeback_t                        candidate;
   logic                              overwrite_pending;
   logic                              overwrite_candidate;
+  logic                              fold;
 
   // State the newest change leaves, and whether a swap still waits for the hit stream
   always_comb begin
@@ -249,7 +265,8 @@ module rbt_calib_table
     end
     control_d.fix_enable = cfg_copy_i;
 
-    // Queue a change at every copy. A full queue folds it into its last entry.
+    // Queue a change at every copy. A full queue folds it into its last entry, which then
+    // takes effect at the new change's time, and the fold is counted.
     change.key_time = bos_i ? bos_time_i : cfg_time_i;
     change.state = control_d.current;
     for (int i = 0; i < CHANGES; i++) begin
@@ -260,6 +277,7 @@ module rbt_calib_table
       change.state.valid = done_left;
     end
     merge = control_d.count == change_count_t'(CHANGES);
+    fold = (cfg_copy_i || bos_i) && merge;
     if (cfg_copy_i || bos_i) begin
       for (int i = 0; i < CHANGES; i++) begin
         if ((merge && i == CHANGES - 1) || (!merge && change_count_t'(i) == control_d.count)) begin
@@ -432,7 +450,8 @@ module rbt_calib_table
 
   assign lead_fine_o  = out_lead_q;
   assign trail_fine_o = out_trail_q;
-  assign busy_o       = trail_read_due || apb_q.valid;
+  // A pending write-back holds the next hit, so continuous lookups cannot starve it
+  assign busy_o       = trail_read_due || apb_q.valid || writeback_q.valid;
 
   // Hold one window access until its bank is free
   always_comb begin
@@ -467,23 +486,30 @@ module rbt_calib_table
       (apb_q.bank == newest.bank && newest.valid[apb_q.slice]) ||
       (apb_q.bank != newest.bank && control_q.done[apb_q.slice]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apb_read_q         <= 1'b0;
-      apb_read_bank_q    <= 1'b0;
-      apb_read_addr_q    <= '0;
-      apb_read_checked_q <= 1'b0;
-    end else begin
-      apb_read_q         <= apb_go && !apb_q.write;
-      apb_read_bank_q    <= apb_q.bank;
-      apb_read_addr_q    <= {apb_q.slice, apb_q.bin};
-      apb_read_checked_q <= apb_checked;
-    end
-  end
+  // Read the entry, then answer
+  assign window_d = '{
+          read: apb_go && !apb_q.write,
+          bank: apb_q.bank,
+          addr: {apb_q.slice, apb_q.bin},
+          checked: apb_checked,
+          done: apb_refused || (apb_go && apb_q.write) || window_q.read,
+          error: apb_refused,
+          rdata: window_q.read ? decoded[window_q.bank] : '0
+      };
 
-  assign apb_corrected = apb_read_q && apb_read_checked_q && decoded_corrected[apb_read_bank_q];
-  assign apb_uncorrectable = apb_read_q && apb_read_checked_q &&
-      decoded_uncorrectable[apb_read_bank_q];
+  rbt_tmr_reg #(
+      .WIDTH($bits(window_t))
+  ) u_window (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (window_d),
+      .q_o       (window_q),
+      .mismatch_o(window_mismatch)
+  );
+
+  assign apb_corrected = window_q.read && window_q.checked && decoded_corrected[window_q.bank];
+  assign apb_uncorrectable = window_q.read && window_q.checked &&
+      decoded_uncorrectable[window_q.bank];
 
   // Write back one corrected entry when its port is free, unless a newer write gets there first
   always_comb begin
@@ -505,9 +531,9 @@ module rbt_calib_table
     end else if (apb_corrected) begin
       candidate = '{
           valid: 1'b1,
-          bank: apb_read_bank_q,
-          addr: apb_read_addr_q,
-          data: decoded[apb_read_bank_q]
+          bank: window_q.bank,
+          addr: window_q.addr,
+          data: decoded[window_q.bank]
       };
     end
   end
@@ -547,24 +573,24 @@ module rbt_calib_table
   assign active_bank_o  = newest.bank;
   assign active_valid_o = |newest.valid;
   assign swap_pending_o = in_flight;
+  assign apb_done_o     = window_q.done;
+  assign apb_error_o    = window_q.error;
+  assign apb_rdata_o    = window_q.rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      apb_done_o          <= 1'b0;
-      apb_error_o         <= 1'b0;
-      apb_rdata_o         <= '0;
       swap_o              <= 1'b0;
+      fold_o              <= 1'b0;
       ecc_corrected_o     <= '0;
       ecc_uncorrectable_o <= '0;
       tmr_error_o         <= 1'b0;
     end else begin
-      apb_done_o          <= apb_refused || (apb_go && apb_q.write) || apb_read_q;
-      apb_error_o         <= apb_refused;
-      apb_rdata_o         <= apb_read_q ? decoded[apb_read_bank_q] : '0;
       swap_o              <= swap_now;
+      fold_o              <= fold;
       ecc_corrected_o     <= 2'(lead_corrected || trail_corrected) + 2'(apb_corrected);
       ecc_uncorrectable_o <= 2'(lead_uncorrectable || trail_uncorrectable) + 2'(apb_uncorrectable);
-      tmr_error_o         <= control_mismatch || apb_mismatch || writeback_mismatch;
+      tmr_error_o         <= control_mismatch || apb_mismatch || writeback_mismatch ||
+          window_mismatch;
     end
   end
 
@@ -575,9 +601,11 @@ module rbt_calib_table
   `RBT_ASSERT(NoEngineInFlight, engine_wr_valid_i |-> !in_flight, clk_i, rst_ni)
   `RBT_ASSERT(OneLookupEdge, !(lead_corrected && trail_corrected), clk_i, rst_ni)
   `RBT_ASSERT(WindowAnsweredSoon, apb_q.valid |-> ##[0:4] !apb_q.valid, clk_i, rst_ni)
+  `RBT_ASSERT(WriteBackSoon, writeback_q.valid |-> ##[0:WRITEBACK_WAIT] !writeback_q.valid, clk_i,
+              rst_ni)
   `RBT_COVER(SwapTaken, swap_now, clk_i, rst_ni)
-  `RBT_COVER(ChangesFolded, (cfg_copy_i || bos_i) && control_q.count == change_count_t'(CHANGES),
-             clk_i, rst_ni)
+  `RBT_COVER(ChangesFolded, fold, clk_i, rst_ni)
+  `RBT_COVER(WriteBackWaits, writeback_q.valid && !(|writeback_port), clk_i, rst_ni)
   `RBT_COVER(HitUsesPendingState,
              look_valid_i && control_q.count != '0 && selected != control_q.current, clk_i, rst_ni)
   `RBT_COVER(WriteBackDone, |writeback_port, clk_i, rst_ni)

@@ -38,6 +38,7 @@ module rbt_group
     output logic                               calib_done_o,
     output logic          [               1:0] calib_skip_o,
     output logic                               calib_swap_o,
+    output logic                               calib_fold_o,
     output logic                               calib_ecc_corrected_o,
     output logic                               calib_ecc_uncorrectable_o,
     // requests
@@ -202,6 +203,7 @@ module rbt_group
       .calib_done_o             (calib_done_o),
       .calib_skip_o             (calib_skip_o),
       .calib_swap_o             (calib_swap_o),
+      .calib_fold_o             (calib_fold_o),
       .calib_ecc_corrected_o    (calib_ecc_corrected_o),
       .calib_ecc_uncorrectable_o(calib_ecc_uncorrectable_o),
       .tmr_error_o              (calib_tmr_error)

@@ -76,9 +76,10 @@ package rbt_reg_pkg;
     CNT_IGNORED_TRIGGERS  = 5'd21,
     CNT_CALIB_SKIPS       = 5'd22,
     CNT_CALIB_SWAPS       = 5'd23,
-    CNT_DECODE_REPAIRS    = 5'd24
+    CNT_DECODE_REPAIRS    = 5'd24,
+    CNT_CALIB_FOLDS       = 5'd25
   } counter_e;
-  localparam int unsigned NUM_COUNTERS = 25;
+  localparam int unsigned NUM_COUNTERS = 26;
 
   // per-channel registers, 4 bytes a channel
   localparam apb_addr_t ADDR_CHAN_CFG = 12'h400;
@@ -103,7 +104,8 @@ package rbt_reg_pkg;
 
   // STICKY and IRQ_MASK bits
   typedef struct packed {
-    logic [16:0] reserved;
+    logic [15:0] reserved;
+    logic        calib_fold;
     logic        decode_repair;
     logic        calib_done;
     logic        status_error;

@@ -52,7 +52,7 @@ module rbt_regs
 
 
   localparam apb_addr_t ADDR_ACTIVE_BASE = ADDR_LATENCY + ACTIVE_OFFSET;
-  localparam int unsigned STICKY_BITS = 15;
+  localparam int unsigned STICKY_BITS = 16;
 
   // The copy by APPLY takes effect at the next core edge, two ticks after now
   localparam coarse_t CORE_TICKS = coarse_t'(2);
@@ -553,6 +553,7 @@ module rbt_regs
     set.status_error = count_event[CNT_STATUS_ERRORS];
     set.calib_done = calib_done_q;
     set.decode_repair = count_event[CNT_DECODE_REPAIRS];
+    set.calib_fold = count_event[CNT_CALIB_FOLDS];
     sticky_set = set[STICKY_BITS-1:0];
     sticky_d = sticky_q;
     if (write_ok && sel_sticky) begin

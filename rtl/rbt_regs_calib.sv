@@ -65,6 +65,17 @@ module rbt_regs_calib
     DATA_DONE = 2'd2
   } data_state_e;
 
+  // one CALIB_DATA transfer: its state, the access sent to a group and the answer held
+  typedef struct packed {
+    data_state_e   state;
+    logic          merge;
+    wait_count_t   waited;
+    calib_access_t access;
+    group_t        group;
+    apb_data_t     answer_rdata;
+    logic          answer_error;
+  } transfer_t;
+
   function automatic apb_data_t pointer_word(pointer_t pointer);
     calib_addr_reg_t word;
     word = '{
@@ -101,13 +112,8 @@ module rbt_regs_calib
   logic hits_mismatch, pointer_mismatch;
 
   // Window access
-  data_state_e state_d, state_q;
-  logic merge_d, merge_q;
-  wait_count_t wait_d, wait_q;
-  calib_access_t access_d, access_q;
-  group_t access_group_d, access_group_q;
-  apb_data_t answer_rdata_d, answer_rdata_q;
-  logic answer_error_d, answer_error_q;
+  transfer_t transfer_d, transfer_q;
+  logic transfer_mismatch;
   calib_answer_t answer;
   logic [NUM_GROUPS-1:0] answer_done;
   logic setup, refused, step;
@@ -201,34 +207,28 @@ module rbt_regs_calib
 
   // Window access: issue in the setup phase, wait for the group, answer from flops. A write
   // with a partial strobe over the entry reads it first and writes the merged value.
-  assign setup = psel_i && !penable_i && sel_data && state_q == DATA_IDLE;
+  assign setup = psel_i && !penable_i && sel_data && transfer_q.state == DATA_IDLE;
   assign refused = pwrite_i && pointer_q.histogram;
-  assign answer = calib_answer_i[access_group_q];
+  assign answer = calib_answer_i[transfer_q.group];
   assign table_merged = {
     pstrb_i[1] ? pwdata_i[8] : answer.rdata[8], pstrb_i[0] ? pwdata_i[7:0] : answer.rdata[7:0]
   };
 
   always_comb begin
-    state_d = state_q;
-    merge_d = merge_q;
-    wait_d = wait_q;
-    access_d = access_q;
-    access_d.valid = 1'b0;
-    access_group_d = access_group_q;
-    answer_rdata_d = answer_rdata_q;
-    answer_error_d = answer_error_q;
-    case (state_q)
+    transfer_d = transfer_q;
+    transfer_d.access.valid = 1'b0;
+    case (transfer_q.state)
       DATA_IDLE: begin
         if (setup && refused) begin
-          state_d = DATA_DONE;
-          answer_rdata_d = '0;
-          answer_error_d = 1'b1;
+          transfer_d.state = DATA_DONE;
+          transfer_d.answer_rdata = '0;
+          transfer_d.answer_error = 1'b1;
         end else if (setup) begin
-          state_d = DATA_WAIT;
-          merge_d = pwrite_i && pstrb_i[1:0] != 2'b11;
-          wait_d = '0;
-          access_group_d = group_t'(pointer_q.channel >> SLICE_W);
-          access_d = '{
+          transfer_d.state = DATA_WAIT;
+          transfer_d.merge = pwrite_i && pstrb_i[1:0] != 2'b11;
+          transfer_d.waited = '0;
+          transfer_d.group = group_t'(pointer_q.channel >> SLICE_W);
+          transfer_d.access = '{
               valid: 1'b1,
               write: pwrite_i && pstrb_i[1:0] == 2'b11,
               histogram: pointer_q.histogram,
@@ -240,32 +240,33 @@ module rbt_regs_calib
         end
       end
       DATA_WAIT: begin
-        wait_d = wait_q + 1'b1;
-        if (answer.done && merge_q && !answer.error) begin
-          merge_d = 1'b0;
-          wait_d = '0;
-          access_d.valid = 1'b1;
-          access_d.write = 1'b1;
-          access_d.wdata = calib_count_t'(table_merged);
+        transfer_d.waited = transfer_q.waited + 1'b1;
+        if (answer.done && transfer_q.merge && !answer.error) begin
+          transfer_d.merge = 1'b0;
+          transfer_d.waited = '0;
+          transfer_d.access.valid = 1'b1;
+          transfer_d.access.write = 1'b1;
+          transfer_d.access.wdata = calib_count_t'(table_merged);
         end else if (answer.done) begin
-          state_d = DATA_DONE;
-          answer_error_d = answer.error;
-          answer_rdata_d = access_q.histogram ? apb_data_t'(answer.rdata) :
+          transfer_d.state = DATA_DONE;
+          transfer_d.answer_error = answer.error;
+          transfer_d.answer_rdata = transfer_q.access.histogram ? apb_data_t'(answer.rdata) :
               apb_data_t'(answer.rdata[TABLE_W-1:0]);
-        end else if (wait_q == wait_count_t'(ANSWER_LIMIT)) begin
-          state_d = DATA_DONE;
-          answer_error_d = 1'b1;
-          answer_rdata_d = '0;
+        end else if (transfer_q.waited == wait_count_t'(ANSWER_LIMIT)) begin
+          transfer_d.state = DATA_DONE;
+          transfer_d.answer_error = 1'b1;
+          transfer_d.answer_rdata = '0;
         end
       end
       default: begin
-        if (complete_i || !psel_i) state_d = DATA_IDLE;
+        if (complete_i || !psel_i) transfer_d.state = DATA_IDLE;
       end
     endcase
   end
 
   // A refused write leaves the pointer where it was
-  assign step = state_q == DATA_DONE && complete_i && !(pwrite_i && answer_error_q);
+  assign step = transfer_q.state == DATA_DONE && complete_i &&
+      !(pwrite_i && transfer_q.answer_error);
 
   always_comb begin
     hits_d = (write_i && sel_hits) ? hits_written : hits_q;
@@ -296,57 +297,51 @@ module rbt_regs_calib
       .mismatch_o(pointer_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q        <= DATA_IDLE;
-      merge_q        <= 1'b0;
-      wait_q         <= '0;
-      access_q       <= '0;
-      access_group_q <= '0;
-      answer_rdata_q <= '0;
-      answer_error_q <= 1'b0;
-    end else begin
-      state_q        <= state_d;
-      merge_q        <= merge_d;
-      wait_q         <= wait_d;
-      access_q       <= access_d;
-      access_group_q <= access_group_d;
-      answer_rdata_q <= answer_rdata_d;
-      answer_error_q <= answer_error_d;
-    end
-  end
+  rbt_tmr_reg #(
+      .WIDTH($bits(transfer_t)),
+      .RESET_VALUE('0)
+  ) u_window (
+      .clk_i,
+      .rst_ni,
+      .d_i       (transfer_d),
+      .q_o       (transfer_q),
+      .mismatch_o(transfer_mismatch)
+  );
 
   // Route the access to its group only
   always_comb begin
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      calib_access_o[g] = access_q;
-      calib_access_o[g].valid = access_q.valid && access_group_q == group_t'(g);
+      calib_access_o[g] = transfer_q.access;
+      calib_access_o[g].valid = transfer_q.access.valid && transfer_q.group == group_t'(g);
       answer_done[g] = calib_answer_i[g].done;
     end
   end
 
-  assign ready_o = state_q != DATA_WAIT;
-  assign answer_valid_o = state_q == DATA_DONE;
-  assign answer_rdata_o = answer_rdata_q;
-  assign answer_error_o = answer_error_q;
+  assign ready_o = transfer_q.state != DATA_WAIT;
+  assign answer_valid_o = transfer_q.state == DATA_DONE;
+  assign answer_rdata_o = transfer_q.answer_rdata;
+  assign answer_error_o = transfer_q.answer_error;
   assign calib_log2_o = hits_q;
-  assign tmr_error_o = hits_mismatch || pointer_mismatch;
+  assign tmr_error_o = hits_mismatch || pointer_mismatch || transfer_mismatch;
 
   // Window protocol
-  `RBT_ASSERT(StateKnown, state_q inside {DATA_IDLE, DATA_WAIT, DATA_DONE}, clk_i, rst_ni)
-  `RBT_ASSERT(AccessOnePulse, access_q.valid |=> !access_q.valid || $past(answer.done), clk_i,
-              rst_ni)
-  `RBT_ASSERT(
-      AnswerOnlyWhenAsked,
-      |answer_done |-> state_q == DATA_WAIT && answer_done == NUM_GROUPS'(1) << access_group_q,
-      clk_i, rst_ni)
-  `RBT_ASSERT(AnswerInTime, state_q == DATA_WAIT |-> wait_q <= wait_count_t'(ANSWER_BOUND), clk_i,
-              rst_ni)
-  `RBT_ASSERT(HeldWhileWaiting, state_q == DATA_WAIT |-> psel_i && sel_data, clk_i, rst_ni)
-  `RBT_ASSERT(HistogramNeverWritten, access_q.valid |-> !(access_q.write && access_q.histogram),
+  `RBT_ASSERT(StateKnown, transfer_q.state inside {DATA_IDLE, DATA_WAIT, DATA_DONE}, clk_i, rst_ni)
+  `RBT_ASSERT(AccessOnePulse, transfer_q.access.valid |=> !transfer_q.access.valid || $past
+                              (answer.done), clk_i, rst_ni)
+  `RBT_ASSERT(AnswerOnlyWhenAsked,
+              |answer_done |-> transfer_q.state == DATA_WAIT &&
+                  answer_done == NUM_GROUPS'(1) << transfer_q.group, clk_i, rst_ni)
+  `RBT_ASSERT(AnswerInTime,
+              transfer_q.state == DATA_WAIT |-> transfer_q.waited <= wait_count_t'(ANSWER_BOUND),
               clk_i, rst_ni)
-  `RBT_COVER(PartialWrite, state_q == DATA_WAIT && merge_q && answer.done, clk_i, rst_ni)
-  `RBT_COVER(RefusedWrite, state_q == DATA_DONE && answer_error_q && pwrite_i, clk_i, rst_ni)
-
+  `RBT_ASSERT(HeldWhileWaiting, transfer_q.state == DATA_WAIT |-> psel_i && sel_data, clk_i,
+              rst_ni)
+  `RBT_ASSERT(HistogramNeverWritten,
+              transfer_q.access.valid |-> !(transfer_q.access.write && transfer_q.access.histogram),
+              clk_i, rst_ni)
+  `RBT_COVER(PartialWrite, transfer_q.state == DATA_WAIT && transfer_q.merge && answer.done, clk_i,
+             rst_ni)
+  `RBT_COVER(RefusedWrite, transfer_q.state == DATA_DONE && transfer_q.answer_error && pwrite_i,
+             clk_i, rst_ni)
 
 endmodule

@@ -114,7 +114,7 @@ module rbt_top
   calib_access_t [NUM_GROUPS-1:0] calib_access;
   calib_answer_t [NUM_GROUPS-1:0] calib_answer;
   calib_state_t [NUM_GROUPS-1:0] calib_state;
-  logic [NUM_GROUPS-1:0] calib_done, calib_swap;
+  logic [NUM_GROUPS-1:0] calib_done, calib_swap, calib_fold;
   logic [NUM_GROUPS-1:0][1:0] calib_skip;
   logic [NUM_GROUPS-1:0] calib_ecc_corrected, calib_ecc_uncorrectable;
 
@@ -211,6 +211,7 @@ module rbt_top
         .calib_done_o             (calib_done[g]),
         .calib_skip_o             (calib_skip[g]),
         .calib_swap_o             (calib_swap[g]),
+        .calib_fold_o             (calib_fold[g]),
         .calib_ecc_corrected_o    (calib_ecc_corrected[g]),
         .calib_ecc_uncorrectable_o(calib_ecc_uncorrectable[g]),
         .req_valid_i              (req_valid[g]),
@@ -340,6 +341,7 @@ module rbt_top
     cnt_pulse[CNT_CALIB_SKIPS][2*NUM_GROUPS-1:0] = calib_skip;
     cnt_pulse[CNT_CALIB_SWAPS][NUM_GROUPS-1:0] = calib_swap;
     cnt_pulse[CNT_DECODE_REPAIRS] = decode_repair;
+    cnt_pulse[CNT_CALIB_FOLDS][NUM_GROUPS-1:0] = calib_fold;
   end
 
   rbt_regs u_regs (

@@ -79,9 +79,10 @@ enum rbt_counter {
   RBT_CNT_IGNORED_TRIGGERS = 21,
   RBT_CNT_CALIB_SKIPS = 22,
   RBT_CNT_CALIB_SWAPS = 23,
-  RBT_CNT_DECODE_REPAIRS = 24
+  RBT_CNT_DECODE_REPAIRS = 24,
+  RBT_CNT_CALIB_FOLDS = 25
 };
-#define RBT_NUM_COUNTERS 25u
+#define RBT_NUM_COUNTERS 26u
 
 /* Per-channel registers, 4 bytes a channel */
 #define RBT_NUM_CHANNELS        128u
@@ -122,7 +123,8 @@ enum rbt_counter {
 #define RBT_STICKY_STATUS_ERROR      (1u << 12)
 #define RBT_STICKY_CALIB_DONE        (1u << 13)
 #define RBT_STICKY_DECODE_REPAIR     (1u << 14)
-#define RBT_STICKY_ALL               0x00007FFFu
+#define RBT_STICKY_CALIB_FOLD        (1u << 15)
+#define RBT_STICKY_ALL               0x0000FFFFu
 
 /* Field limits */
 #define RBT_LATENCY_MIN        16u

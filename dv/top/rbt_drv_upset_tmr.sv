@@ -16,12 +16,25 @@ module rbt_drv_upset_tmr #(
   int unsigned id;
   int unsigned serial;
 
-  // register with the harness
+  // instance path holds the name given by +upset_only
+  function automatic bit selected(string path);
+    string name;
+    if (!$value$plusargs("upset_only=%s", name)) return 1;
+    for (int i = 0; i + name.len() <= path.len(); i++) begin
+      if (path.substr(i, i + name.len() - 1) == name) return 1;
+    end
+    return 0;
+  endfunction
+
+  // register with the harness, all registers or only those +upset_only names
   initial begin
-    id = tb_top.tmr_paths.size();
-    tb_top.tmr_paths.push_back($sformatf("%m"));
-    tb_top.tmr_widths.push_back(WIDTH);
     serial = 0;
+    id = '1;
+    if (selected($sformatf("%m"))) begin
+      id = tb_top.tmr_paths.size();
+      tb_top.tmr_paths.push_back($sformatf("%m"));
+      tb_top.tmr_widths.push_back(WIDTH);
+    end
   end
 
   // flip one bit of one copy away from the clock edge

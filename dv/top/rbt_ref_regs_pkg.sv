@@ -41,8 +41,8 @@ package rbt_ref_regs_pkg;
   localparam int SPEC_CALIB_HITS_MIN = 12;
   localparam int SPEC_CALIB_HITS_MAX = 20;
   localparam apb_data_t SPEC_CALIB_ADDR_BITS = 32'h0000_3fff;
-  localparam int SPEC_COUNTERS = 25;
-  localparam apb_data_t SPEC_STICKY_BITS = 32'h0000_7fff;
+  localparam int SPEC_COUNTERS = 26;
+  localparam apb_data_t SPEC_STICKY_BITS = 32'h0000_ffff;
 
   // Last shadow configuration word, CALIB_ENABLE (index 10 from LATENCY)
   localparam apb_addr_t SPEC_GLOBAL_LAST = 12'h048;

@@ -133,7 +133,7 @@
 
   // Unmapped addresses, one or more in every gap of the map
   function automatic void regs_unmapped(ref apb_addr_t list[$]);
-    list = '{12'h01C, 12'h0AC, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h264,
+    list = '{12'h01C, 12'h0AC, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h268,
              12'h3FC, 12'hC00, 12'hD10, 12'hFFC};
   endfunction
 

@@ -28,13 +28,14 @@ module tb_rbt_calib_ram_agent #(
     serial = 0;
   end
 
-  // flip one or two bits in every word, away from the clock edge
+  // flip one or two bits in every word or in one word, away from the clock edge
   always @(negedge clk_i) begin
     int unsigned first;
     if (tb_rbt_calib.upset_serial != serial) begin
       serial = tb_rbt_calib.upset_serial;
       if (tb_rbt_calib.upset_ram && tb_rbt_calib.upset_target == id) begin
         for (int unsigned address = 0; address < DEPTH; address++) begin
+          if (tb_rbt_calib.upset_one_word && address != tb_rbt_calib.upset_address) continue;
           first = tb_rbt_calib.upset_bit % WIDTH;
           rbt_ram_1p.flip_bit(address, first);
           if (tb_rbt_calib.upset_double) rbt_ram_1p.flip_bit(address, (first + 1) % WIDTH);
@@ -88,6 +89,10 @@ module tb_rbt_calib;
   localparam int SWAP_LIMIT = 600;
   // Core cycles around an injected table error in which a lookup may give either value
   localparam int FLIP_MARGIN = 24;
+  // Configuration copies a group keeps waiting, and the lookup reads of one table error
+  // before its write-back, as the specification gives them
+  localparam int COPIES_WAITING = 4;
+  localparam int WRITEBACK_READS = 3;
 
   // one input beat, keyed in absolute ticks
   typedef struct {
@@ -145,6 +150,7 @@ module tb_rbt_calib;
   logic          done_pulse;
   logic [1:0]    skip_count;
   logic          swap_pulse;
+  logic          fold_pulse;
   logic          ecc_corrected;
   logic          ecc_uncorrectable;
   logic          tmr_error;
@@ -161,6 +167,8 @@ module tb_rbt_calib;
   int unsigned   upset_copy;
   int unsigned   upset_bit;
   bit            upset_double;
+  bit            upset_one_word;
+  int unsigned   upset_address;
 
   // stimulus
   beat_t         stim             [$];
@@ -189,6 +197,8 @@ module tb_rbt_calib;
   epoch_t        epochs           [$];
   longint        enable_from      [$];
   bit            enable_value     [$];
+  bit            enable_fix;
+  longint        waiting          [$];
   longint        swap_key;
   longint        swap_cycle;
   bit            swap_open;
@@ -214,6 +224,10 @@ module tb_rbt_calib;
   longint        skips_seen;
   longint        swaps_seen;
   longint        swaps_model;
+  longint        folds_seen;
+  longint        folds_model;
+  longint        first_take_cycle;
+  longint        last_take_cycle;
   longint        corrected_seen;
   longint        uncorrectable_seen;
   longint        tmr_seen;
@@ -256,6 +270,7 @@ module tb_rbt_calib;
       .calib_done_o            (done_pulse),
       .calib_skip_o            (skip_count),
       .calib_swap_o            (swap_pulse),
+      .calib_fold_o            (fold_pulse),
       .calib_ecc_corrected_o   (ecc_corrected),
       .calib_ecc_uncorrectable_o(ecc_uncorrectable),
       .tmr_error_o             (tmr_error)
@@ -383,6 +398,8 @@ module tb_rbt_calib;
     enable_value.delete();
     enable_from.push_back(-WRAP * 1024);
     enable_value.push_back(calib_enable);
+    enable_fix = 1'b0;
+    waiting.delete();
     swap_open = 1'b0;
     table_broken = 1'b0;
     engine_busy = '0;
@@ -435,6 +452,8 @@ module tb_rbt_calib;
     e.span = beat.span;
     e.taken_cycle = cycle;
     e.either = 1'b0;
+    if (first_take_cycle < 0) first_take_cycle = cycle;
+    last_take_cycle = cycle;
     s = beat.hit.slice;
     if (!beat.loss) begin
       if (h_run[s] && beat.key_tick >= h_start[s]) begin
@@ -456,6 +475,22 @@ module tb_rbt_calib;
     end
     expected.push_back(e);
     if (swap_open && beat.key_tick >= swap_key && swap_passed_cycle < 0) swap_passed_cycle = cycle;
+  endfunction
+
+  // A copy waits until the watermark passes its time. One that finds four waiting folds into
+  // the newest of them, which then takes effect at the new copy's time instead of its own.
+  function automatic void model_copy(longint key);
+    longint replaced;
+    if (waiting.size() < COPIES_WAITING) begin
+      waiting.push_back(key);
+      return;
+    end
+    replaced = waiting[$];
+    waiting[$] = key;
+    folds_model++;
+    foreach (enable_from[i]) if (enable_from[i] == replaced) enable_from[i] = key;
+    foreach (epochs[i]) if (epochs[i].from == replaced) epochs[i].from = key;
+    if (swap_open && swap_key == replaced) swap_key = key;
   endfunction
 
   // begin-of-spill: swap when a channel is done and every enabled channel is
@@ -533,10 +568,19 @@ module tb_rbt_calib;
         if (calib_abort[s]) model_stop(s);
       end
       if (fast_in_reset) for (int s = 0; s < CHANNELS; s++) if (h_run[s]) model_stop(s);
+
+      // the active enable shows the copy's value from the cycle after the copy
+      if (enable_fix) enable_value[enable_value.size() - 1] = calib_enable;
+      enable_fix = 1'b0;
+
+      // copies the watermark has passed no longer wait, and a flush passes them all
+      while (waiting.size() > 0 && (flush || wm_in_abs >= waiting[0])) void'(waiting.pop_front());
+      if (bos || cfg_copy) model_copy(unwrap_past(bos ? bos_time : cfg_time));
       if (bos) model_bos(unwrap_past(bos_time), chan_enable);
       if (cfg_copy) begin
         enable_from.push_back(unwrap_past(cfg_time));
         enable_value.push_back(calib_enable);
+        enable_fix = 1'b1;
       end
 
       // input beat and watermark taken at this edge
@@ -573,6 +617,7 @@ module tb_rbt_calib;
       // event outputs
       if (done_pulse === 1'b1) done_pulses++;
       if (swap_pulse === 1'b1) swaps_seen++;
+      if (fold_pulse === 1'b1) folds_seen++;
       // one bit for each edge of the beat, so a paired hit can lose two
       skips_seen += $countones(skip_count);
       if (ecc_corrected === 1'b1) corrected_seen++;
@@ -911,6 +956,7 @@ module tb_rbt_calib;
 
   task automatic upset_ram_words(int target, int bit_index, bit double);
     upset_ram = 1'b1;
+    upset_one_word = 1'b0;
     upset_target = target;
     upset_bit = bit_index;
     upset_double = double;
@@ -1433,6 +1479,238 @@ module tb_rbt_calib;
     check(tmr_seen > 0, $sformatf("tmr_error_o seen in %0d cycles after %0d upsets", tmr_seen, upsets));
   endtask
 
+  // load nondecreasing tables into the inactive bank over the window and swap them in
+  task automatic load_tables(logic [CHANNELS-1:0] slices);
+    bit error;
+    int value;
+    int fine;
+    for (int s = 0; s < CHANNELS; s++) begin
+      if (!slices[s]) continue;
+      fine = $urandom_range(20);
+      for (int i = 0; i < CODES; i++) begin
+        window(1, 0, 1 - active_bank, s, i, fine, error, value);
+        if (error) fail($sformatf("load of slice %0d entry %0d refused", s, i));
+        fine += $urandom_range(4, 24);
+        if (fine > CENTER_MAX) fine = CENTER_MAX;
+      end
+    end
+    begin_spill();
+    traffic(slices, 60, 2, KIND_PAIRED);
+    drain();
+    check(calibrated_out > 0, "the loaded tables are in use");
+  endtask
+
+  // flip one bit of one word of a RAM
+  task automatic upset_ram_word(int target, int address, int bit_index);
+    upset_ram = 1'b1;
+    upset_one_word = 1'b1;
+    upset_target = target;
+    upset_address = address;
+    upset_bit = bit_index;
+    upset_double = 1'b0;
+    upset_serial++;
+    $display("[cycle %0d] one-bit error in word %0d of %s", cycle, address, ram_paths[target]);
+    wait_cycles(2);
+    upset_one_word = 1'b0;
+  endtask
+
+  // configuration copies on consecutive cycles, each with the active enable following one
+  // cycle later, as the register block drives them
+  task automatic copy_burst(bit values[]);
+    foreach (values[k]) begin
+      @(negedge clk);
+      if (k > 0) calib_enable = values[k-1];
+      cfg_copy = 1'b1;
+      cfg_time = coarse_t'(now_tick + 2);
+    end
+    @(negedge clk);
+    calib_enable = values[values.size()-1];
+    cfg_copy = 1'b0;
+  endtask
+
+  // begin-of-spill that also copies the configuration, as at the top level
+  task automatic begin_spill_copy();
+    @(negedge clk);
+    bos = 1'b1;
+    bos_time = coarse_t'(now_tick + 2);
+    cfg_copy = 1'b1;
+    cfg_time = bos_time;
+    @(negedge clk);
+    bos = 1'b0;
+    cfg_copy = 1'b0;
+  endtask
+
+  // one hit of a slice at every tick from first to last, so every copy splits some
+  task automatic hits_over(longint first, longint last);
+    int pos;
+    for (longint key = first; key <= last; key++) begin
+      pos = $urandom_range(CODES - 1);
+      push_hit(int'(key) & 1, KIND_PAIRED, pos, 1 + $urandom_range(6), $urandom_range(CODES - 1),
+               key);
+    end
+  endtask
+
+  // table errors met by back-to-back paired lookups of one slice are written back at once
+  task automatic run_writeback();
+    int table_ram;
+    int s;
+    int bin;
+    int lead;
+    int trail;
+    int hits;
+    longint key;
+    longint count_before;
+    longint reads;
+    longint took;
+    bit error;
+    int value;
+    chan_enable = 16'h0003;
+    copy_enable(1'b1);
+    load_tables(16'h0003);
+    table_ram = find_ram(0, active_bank);
+    check(table_ram >= 0, "active table RAM found");
+    if (table_ram < 0) return;
+    $display("  active table RAM: %s", ram_paths[table_ram]);
+    hits = 80;
+    for (int r = 0; r < 36; r++) begin
+      s = r % 2;
+      bin = $urandom_range(CODES - 1);
+      count_before = corrected_seen;
+      first_take_cycle = -1;
+
+      // the leading edge, the trailing edge or both read the entry; half the errors come
+      // count_before the burst and half in its middle
+      if (r < 18) upset_ram_word(table_ram, s * CODES + bin, $urandom);
+      key = now_tick - LAG_MIN;
+      for (int h = 0; h < hits; h++) begin
+        lead = (r % 3 != 1) ? bin : (bin + 1 + $urandom_range(CODES - 2)) % CODES;
+        trail = (r % 3 != 0) ? bin : (bin + 1 + $urandom_range(CODES - 2)) % CODES;
+        push_hit(s, KIND_PAIRED, lead, 1 + $urandom_range(8), trail, key + h / 4);
+      end
+      if (r >= 18) begin
+        wait_cycles($urandom_range(8, 60));
+        upset_ram_word(table_ram, s * CODES + bin, $urandom);
+      end
+      drain();
+      reads = corrected_seen - count_before;
+      took = last_take_cycle - first_take_cycle;
+      check(reads >= 1 && reads <= WRITEBACK_READS,
+            $sformatf("round %0d: slice %0d entry %0d corrected %0d times before its write-back",
+                      r, s, bin, reads));
+      check(took <= 2 * hits, $sformatf("round %0d: %0d paired hits taken in %0d cycles", r, hits,
+                                        took + 1));
+
+      // the entry now reads back without an error
+      count_before = corrected_seen;
+      window(0, 0, active_bank, s, bin, 0, error, value);
+      wait_cycles(4);
+      check(!error && value == tables[active_bank][s][bin] && corrected_seen == count_before,
+            $sformatf("round %0d: entry reads %0d (expected %0d) with %0d corrections", r, value,
+                      tables[active_bank][s][bin], corrected_seen - count_before));
+    end
+  endtask
+
+  // copies closer than the watermark's lag: the fifth and later fold and are flagged
+  task automatic run_fold();
+    longint first;
+    longint folds_before;
+    bit error;
+    int value;
+    chan_enable = 16'h0003;
+    copy_enable(1'b1);
+    load_tables(16'h0003);
+    wait_cycles(100);
+
+    $display("[cycle %0d] six copies two cycles apart", cycle);
+    folds_before = folds_model;
+    first = now_tick + 2;
+    for (int k = 0; k < 6; k++) copy_enable(k % 2 == 0);
+    hits_over(first - 8, now_tick + 8);
+    drain();
+    check(folds_model - folds_before == 2, $sformatf("%0d folds expected", folds_model - folds_before));
+    wait_cycles(100);
+
+    $display("[cycle %0d] seven copies on consecutive cycles", cycle);
+    folds_before = folds_model;
+    first = now_tick + 2;
+    copy_burst('{1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0});
+    hits_over(first - 8, now_tick + 8);
+    drain();
+    check(folds_model - folds_before == 3, $sformatf("%0d folds expected", folds_model - folds_before));
+    copy_enable(1'b1);
+    wait_cycles(100);
+
+    // a swapping begin-of-spill that is folded swaps at the next copy's time
+    $display("[cycle %0d] a swapping begin-of-spill folded by the copy after it", cycle);
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < CODES; i++) begin
+        window(1, 0, 1 - active_bank, s, i, CENTER_MAX - 4 * (CODES - i), error, value);
+        if (error) fail($sformatf("load of slice %0d entry %0d refused", s, i));
+      end
+    end
+    folds_before = folds_model;
+    first = now_tick + 2;
+    copy_enable(1'b1);
+    copy_enable(1'b0);
+    copy_enable(1'b1);
+    begin_spill_copy();
+    wait_cycles(3);
+    copy_enable(1'b1);
+    hits_over(first - 8, now_tick + 8);
+    drain();
+    check(folds_model - folds_before == 1, $sformatf("%0d fold expected", folds_model - folds_before));
+    check(swaps_seen == 2 && swaps_model == 2, $sformatf("%0d swaps", swaps_seen));
+    check(folds_seen == folds_model, $sformatf("%0d folds flagged, %0d expected", folds_seen,
+                                               folds_model));
+  endtask
+
+  // upsets of the window's triplicated transfer state while accesses are in flight
+  task automatic run_window_tmr();
+    int targets[$];
+    int upsets;
+    int kind;
+    int s;
+    int bin;
+    int wdata;
+    bit error;
+    int value;
+    chan_enable = 16'h0003;
+    copy_enable(1'b1);
+    foreach (tmr_paths[i]) if (path_has(tmr_paths[i], "u_window")) targets.push_back(i);
+    foreach (targets[i]) $display("  window state: %s (%0d bits)", tmr_paths[targets[i]],
+                                  tmr_widths[targets[i]]);
+    check(targets.size() == 3, $sformatf("%0d triplicated window registers found", targets.size()));
+    if (targets.size() == 0) return;
+    upsets = 0;
+    for (int k = 0; k < 2 * CODES + 90; k++) begin
+      // load slices 0 and 1 first, then mix reads, loads and refused writes
+      kind = k < 2 * CODES ? 1 : $urandom_range(3);
+      s = k < 2 * CODES ? k / CODES : $urandom_range(1);
+      bin = k < 2 * CODES ? k % CODES : $urandom_range(CODES - 1);
+      wdata = $urandom_range(CENTER_MAX);
+      fork
+        window(kind == 1 || kind == 3, kind == 2, kind == 3 ? active_bank : 1 - active_bank, s,
+               bin, wdata, error, value);
+        begin
+          wait_cycles($urandom_range(5));
+          upset_tmr(targets[$urandom_range(targets.size() - 1)], $urandom_range(2), $urandom);
+        end
+      join
+      upsets++;
+      case (kind)
+        0: check(!error && value == tables[1 - active_bank][s][bin],
+                 $sformatf("table read of slice %0d bin %0d: %0d, expected %0d", s, bin, value,
+                           tables[1 - active_bank][s][bin]));
+        1: check(!error, $sformatf("load of slice %0d bin %0d taken", s, bin));
+        2: check(!error && value == 0, $sformatf("histogram read of an idle slice: %0d", value));
+        default: check(error, "load of the active bank refused");
+      endcase
+    end
+    check(tmr_seen >= upsets, $sformatf("tmr_error_o in %0d cycles after %0d upsets", tmr_seen,
+                                        upsets));
+    check(answer_count == upsets, $sformatf("%0d answers to %0d accesses", answer_count, upsets));
+  endtask
+
   // core reset and fast reset in the middle of histograms
   task automatic run_reset();
     chan_enable = 16'h00FF;
@@ -1512,6 +1790,12 @@ module tb_rbt_calib;
     flip_cycle = -1000;
     reset_cycle = 0;
     upset_serial = 0;
+    upset_one_word = 1'b0;
+    upset_address = 0;
+    folds_seen = 0;
+    folds_model = 0;
+    first_take_cycle = -1;
+    last_take_cycle = -1;
     presenting = 1'b0;
     rst_n = 1'b0;
     flush = 1'b0;
@@ -1560,12 +1844,17 @@ module tb_rbt_calib;
       "tmr": run_tmr();
       "reset": run_reset();
       "flush": run_flush();
+      "writeback": run_writeback();
+      "fold": run_fold();
+      "window_tmr": run_window_tmr();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
-    $display("%s: %0d hits (%0d calibrated) and %0d loss marks out, %0d swaps, %0d done pulses, %0d skips, %0d corrected, %0d uncorrectable, %0d TMR cycles",
-             scenario, hits_out, calibrated_out, marks_out, swaps_seen, done_pulses, skips_seen,
-             corrected_seen, uncorrectable_seen, tmr_seen);
+    check(folds_seen == folds_model,
+          $sformatf("%0d folded configuration copies flagged, %0d expected", folds_seen, folds_model));
+    $display("%s: %0d hits (%0d calibrated) and %0d loss marks out, %0d swaps, %0d folds, %0d done pulses, %0d skips, %0d corrected, %0d uncorrectable, %0d TMR cycles",
+             scenario, hits_out, calibrated_out, marks_out, swaps_seen, folds_seen, done_pulses,
+             skips_seen, corrected_seen, uncorrectable_seen, tmr_seen);
     if (errors == 0) $display("PASS %s", scenario);
     else $error("FAIL %s: %0d errors", scenario, errors);
     $finish;

@@ -39,6 +39,7 @@ module tb_rbt_calib_smoke;
   logic                               calib_done;
   logic          [               1:0] calib_skip;
   logic                               calib_swap;
+  logic                               calib_fold;
   logic                               ecc_corrected;
   logic                               ecc_uncorrectable;
   logic                               tmr_error;
@@ -86,6 +87,7 @@ module tb_rbt_calib_smoke;
       .calib_done_o             (calib_done),
       .calib_skip_o             (calib_skip),
       .calib_swap_o             (calib_swap),
+      .calib_fold_o             (calib_fold),
       .calib_ecc_corrected_o    (ecc_corrected),
       .calib_ecc_uncorrectable_o(ecc_uncorrectable),
       .tmr_error_o              (tmr_error)
@@ -104,6 +106,10 @@ module tb_rbt_calib_smoke;
     if (rst_n && ecc_uncorrectable) uncorrectable++;
     if (rst_n && tmr_error) begin
       $error("voter mismatch without an upset");
+      errors++;
+    end
+    if (rst_n && calib_fold) begin
+      $error("configuration change folded with at most two waiting");
       errors++;
     end
   end

@@ -33,7 +33,7 @@ module tb_rbt_regs;
   localparam int unsigned BUSY_DEPTH[8] = '{0, 0, 0, 0, 0, 32, 64, 256};
   localparam logic [31:0] CHAN_RESET = 32'h0000_0014;
   localparam logic [31:0] RATE_RESET = 32'd311_040;
-  localparam logic [31:0] STICKY_ALL = 32'h0000_7FFF;
+  localparam logic [31:0] STICKY_ALL = 32'h0000_FFFF;
   localparam logic [31:0] RUN_RESET[3] = '{32'd0, 32'd128, 32'd0};
   localparam logic [31:0] RUN_FIELDS[3] = '{32'h1, 32'h7FF, 32'h1};
   localparam logic [31:0] CALIB_HITS_RESET_VALUE = 32'd16;
@@ -835,6 +835,7 @@ module tb_rbt_regs;
       CNT_TRUNCATED: return 32'h1 << 10;
       CNT_STATUS_ERRORS: return 32'h1 << 12;
       CNT_DECODE_REPAIRS: return 32'h1 << 14;
+      CNT_CALIB_FOLDS: return 32'h1 << 15;
       default: return '0;
     endcase
   endfunction
@@ -1396,6 +1397,47 @@ module tb_rbt_regs;
     m_count[CNT_TMR_DISAGREE] = 2;
     m_sticky |= sticky_of(CNT_TMR_DISAGREE);
     check_all();
+    write(12'h008, 32'h2);
+    check_all();
+
+    // Upsets of the window's transfer state during transfers are corrected and counted once
+    $display("tb_rbt_regs: upset of the window transfer state in mid-transfer");
+    g_latency_max = 8;
+    write(12'h0A4, {18'd0, 1'b0, 1'b1, 7'd40, 5'd3});
+    write(12'h008, 32'h2);
+    for (int t = 0; t < 36; t++) begin
+      fork
+        data_read();
+        begin
+          cycles(1 + t % 6);
+          dut.u_calib.u_window.upset(t % 3, $urandom_range(0, dut.u_calib.u_window.WIDTH - 1));
+        end
+      join
+      m_count[CNT_TMR_DISAGREE]++;
+      if (t % 9 == 0) write(12'h0A4, $urandom);
+    end
+    m_sticky |= sticky_of(CNT_TMR_DISAGREE);
+    check_windows();
+    check_all();
+    write(12'h008, 32'h2);
+
+    // Configuration folds count every group of a cycle and raise irq through sticky bit 15
+    $display("tb_rbt_regs: calibration configuration folds");
+    write(12'h010, STICKY_ALL);
+    write(12'h014, 32'h0000_8000);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq before a fold");
+    pulse_counters(CNT_CALIB_FOLDS, NUM_GROUPS, 2);
+    pulse_counters(CNT_CALIB_FOLDS, 1, 3);
+    cycles(4);
+    if (irq !== 1'b1) fail("no irq for calib_fold");
+    check_addr(12'h200 + 4 * CNT_CALIB_FOLDS);
+    check_addr(12'h010);
+    write(12'h010, 32'h0000_8000);
+    cycles(2);
+    if (irq !== 1'b0) fail("irq stays after clearing calib_fold");
+    check_addr(12'h010);
+    write(12'h014, 32'h0);
     write(12'h008, 32'h2);
     check_all();
 
