@@ -483,7 +483,7 @@
           $sformatf("CHAN_CFG[3] with reserved bits: pslverr %0d, reads 0x%08h", error, value));
     u_apb.write(ADDR_IRQ_MASK, 32'hffff_dfff, 4'b1111, error);
     u_apb.read_ok(ADDR_IRQ_MASK, value);
-    check(!error && value == 32'h0000_5fff,
+    check(!error && value == 32'h0000_dfff,
           $sformatf("IRQ_MASK all ones but calib_done: pslverr %0d, reads 0x%08h", error, value));
     u_apb.write(ADDR_IRQ_MASK, 32'h0, 4'b1111, error);
   endtask
