@@ -396,17 +396,17 @@ counted (``ECC_CORRECTED``), and a corrected table entry is written back. The wr
 an entry that a lookup found in error takes place within eight core cycles of that lookup.
 To make room for it, the lookup holds the group's hit stream for one or two cycles, and no
 hit is lost or reordered. Lookups that read the entry before its write-back correct and
-count it again, so an entry with one bit in error counts at most three times in lookups. A
-double-bit error in a
-table entry is counted (``ECC_UNCORRECTABLE``), and that edge gets the uncalibrated value. A
-double-bit error in a histogram bin is counted, stops the channel's histogram without
-``CALIB_DONE`` and sets ``CALIB_SKIPPED``, also when a ``CALIB_DATA`` read finds it while
-the channel is running. A ``CALIB_DATA`` read counts a table error only where the channel's
-table in that bank is valid or complete. Calibration reports at most one corrected and one
-uncorrectable error per group per cycle and carries up to seven more, so a sustained error
-rate above that is undercounted. Bank selects, table valid bits, the control state of
-histograms and engine, and the state of a ``CALIB_DATA`` access in the register block and
-in each group are triplicated.
+count it again, so an entry with one bit in error counts at most three times in lookups.
+
+A double-bit error in a table entry is counted (``ECC_UNCORRECTABLE``), and that edge gets
+the uncalibrated value. A double-bit error in a histogram bin is counted, stops the channel's
+histogram without ``CALIB_DONE`` and sets ``CALIB_SKIPPED``, also when a ``CALIB_DATA`` read
+finds it while the channel is running. A ``CALIB_DATA`` read counts a table error only where
+the channel's table in that bank is valid or complete. Calibration reports at most one
+corrected and one uncorrectable error per group per cycle and carries up to seven more, so a
+sustained error rate above that is undercounted. Bank selects, table valid bits, the control
+state of histograms and engine, and the state of a ``CALIB_DATA`` access in the register
+block and in each group are triplicated.
 
 Resets. A core reset clears every histogram run, ``CALIB_RUNNING``, ``CALIB_DONE``,
 ``CALIB_SKIPPED``, the bank selects and the table valid bits, so fine values are uncalibrated
