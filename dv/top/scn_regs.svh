@@ -133,7 +133,7 @@
 
   // Unmapped addresses, one or more in every gap of the map
   function automatic void regs_unmapped(ref apb_addr_t list[$]);
-    list = '{12'h01C, 12'h0AC, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h264,
+    list = '{12'h01C, 12'h0AC, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h268,
              12'h3FC, 12'hC00, 12'hD10, 12'hFFC};
   endfunction
 
@@ -483,7 +483,7 @@
           $sformatf("CHAN_CFG[3] with reserved bits: pslverr %0d, reads 0x%08h", error, value));
     u_apb.write(ADDR_IRQ_MASK, 32'hffff_dfff, 4'b1111, error);
     u_apb.read_ok(ADDR_IRQ_MASK, value);
-    check(!error && value == 32'h0000_5fff,
+    check(!error && value == 32'h0000_dfff,
           $sformatf("IRQ_MASK all ones but calib_done: pslverr %0d, reads 0x%08h", error, value));
     u_apb.write(ADDR_IRQ_MASK, 32'h0, 4'b1111, error);
   endtask
