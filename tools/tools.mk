@@ -1,6 +1,7 @@
 # Commands of the simulator, synthesis and equivalence tools
 #
-# Poppy simulates, gatesyn elaborates and synthesizes. See tools/README.rst.
+# Poppy simulates, gatesyn elaborates and synthesizes, eqcheck proves netlists. See
+# tools/README.rst.
 
 SIM_TEST := tools/run-test.sh
 
@@ -8,3 +9,6 @@ SIM_TEST := tools/run-test.sh
 ELAB = tools/elab.sh $(TOP) $(FILELIST) $(BUILD_DIR)/elab
 
 SYNTH = tools/synth.sh $(TOP) $(FILELIST) $(BUILD_DIR)/synth
+
+# Equivalence of one unit's netlist with its RTL; without NETLIST the unit's own synthesis
+EQUIV = tools/equiv.sh $(UNIT) '$(NETLIST)' $(BUILD_DIR)/equiv/$(UNIT)
