@@ -12,3 +12,6 @@ SYNTH = tools/synth.sh $(TOP) $(FILELIST) $(BUILD_DIR)/synth
 
 # Equivalence of one unit's netlist with its RTL; without NETLIST the unit's own synthesis
 EQUIV = tools/equiv.sh $(UNIT) '$(NETLIST)' $(BUILD_DIR)/equiv/$(UNIT)
+
+# One top-level scenario on the synthesized netlist of the whole design
+NETLIST_TEST = tools/netlist-test.sh $(BUILD_DIR)/netlist-test $(SCENARIO) $(EVENTS)
