@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth gate-check mutants coverage formal clean
+.PHONY: all lint lint-verilator lint-slang test elab synth gate-check equiv netlist-test mutants coverage formal clean
 
 all: lint test elab
 
@@ -37,6 +37,17 @@ synth:
 # Synthesize the FIFO and a triplicated register, then upset every copy in the netlists
 gate-check:
 	BUILD_DIR=$(BUILD_DIR)/gatecheck dv/gate/run_gate_check.sh
+
+# Prove one unit's netlist equal to its RTL: make equiv UNIT=rbt_readout [NETLIST=file]
+equiv:
+	@test -n "$(UNIT)" || { echo "equiv: name the unit, UNIT=module"; exit 1; }
+	$(EQUIV)
+
+# Run one top-level scenario on the synthesized netlist of the whole design, from X
+SCENARIO ?= target_rated
+EVENTS ?= 20
+netlist-test:
+	$(NETLIST_TEST)
 
 # Run the SymbiYosys proofs of formal/ at their small sizes
 formal:
