@@ -1,11 +1,22 @@
 #!/usr/bin/env bash
-# Synthesize the FIFO and a triplicated register, then upset every copy in the netlists
+# Triplicated registers in netlists: copies kept, upsets corrected and flagged
 #
 # usage: dv/gate/run_gate_check.sh   (from the repository root; BUILD_DIR defaults to build/gatecheck)
+# PNR_DIR is the layout build (build/pnr unless given). Its routed unit netlists are counted
+# and upset, and GATE_UNITS are upset from their synthesized netlists where none is routed.
 set -euo pipefail
 build=${BUILD_DIR:-build/gatecheck}
+pnr=${PNR_DIR:-build/pnr}
+gate_units=${GATE_UNITS:-rbt_regs rbt_time_base rbt_event_builder rbt_readout rbt_calib rbt_trigger_unit}
+required_kinds=("configuration" "state machines" "pointers" "time counters"
+  "calibration bank and table control" "calibration change queue" "framer frame state")
 mkdir -p "$build"
 start=$(date +%s)
+status=0
+
+#----------------------------------------------------------------------------------------------
+# FIFO and a lone triplicated register, every copy upset
+#----------------------------------------------------------------------------------------------
 
 # Synthesize both blocks; synthesis fails when a copy is merged
 echo "gate check: synthesizing rbt_fifo and rbt_gate_tmr"
@@ -80,10 +91,132 @@ fi
 } >"$flops"
 
 # Run the testbench on both netlists
-echo "gate check: simulating the netlists"
-status=0
+echo "gate check: simulating the FIFO and register netlists"
+primitive=0
 tools/gate-sim.sh "$build/sim" rbt_gate_tb "+incdir+$build" \
-  "$build/rbt_gate_fifo/rbt_fifo.v" "$build/rbt_gate_tmr/rbt_gate_tmr.v" dv/gate/rbt_gate_tb.sv || status=$?
-grep -q '^PASS' "$build/sim/log" || status=1
+  "$build/rbt_gate_fifo/rbt_fifo.v" "$build/rbt_gate_tmr/rbt_gate_tmr.v" dv/gate/rbt_gate_tb.sv >/dev/null || primitive=1
+grep -q '^PASS' "$build/sim/log" || primitive=1
+grep -E '^(upsets|PASS|FAIL)' "$build/sim/log" || true
+if [ "$primitive" -ne 0 ]; then
+  echo "gate check: FIFO and register netlists FAILED, see $build/sim/log"
+  status=1
+fi
+
+#----------------------------------------------------------------------------------------------
+# Routed unit netlists: every copy kept
+#----------------------------------------------------------------------------------------------
+
+declare -A routed
+summary=$build/summary.tsv
+printf 'unit\tnetlist\tcheck\tresult\n' >"$summary"
+shopt -s nullglob
+for netlist in "$pnr"/*/results/asap7/*/base/6_final.v; do
+  unit=$(basename "$(dirname "$(dirname "$netlist")")")
+  routed[$unit]=$netlist
+done
+shopt -u nullglob
+echo "gate check: ${#routed[@]} routed unit netlists in $pnr"
+
+for unit in $(printf '%s\n' "${!routed[@]}" | sort); do
+  netlist=${routed[$unit]}
+  mkdir -p "$build/routed/$unit"
+
+  # Expected copies come from the register report of the unit's own synthesis of the RTL
+  if ! tools/unit-synth.sh "$unit" "$build/units/$unit" >"$build/routed/$unit/synth.log" 2>&1; then
+    tail -n 5 "$build/routed/$unit/synth.log"
+    echo "gate check: $unit synthesis for the copy list FAILED"
+    status=1
+    continue
+  fi
+  removed=$build/units/$unit/removed.txt
+  awk -F'\t' '$1 ~ /\.copy[012]_q/ {print $1}' "$removed" |
+    sed -E 's/\.copy([012])_q(\[([0-9]+)\])?$/ \1 \3/; s/ $/ 0/' | sort >"$build/routed/$unit/expected.txt"
+  not_kept=$(awk -F'\t' '$1 ~ /\.copy[012]_q/ && $2 != "kept"' "$removed" | wc -l)
+
+  # Found copies are the copy flip-flops of the routed netlist
+  python3 dv/gate/unit_harness.py --copies-only "$unit" "$netlist" "$build/routed/$unit"
+  awk -F'\t' '{print $2, $3, $4}' "$build/routed/$unit/copies.tsv" | sort >"$build/routed/$unit/found.txt"
+  expected=$(wc -l <"$build/routed/$unit/expected.txt")
+  found=$(wc -l <"$build/routed/$unit/found.txt")
+  missing=$(comm -23 "$build/routed/$unit/expected.txt" "$build/routed/$unit/found.txt" | wc -l)
+  extra=$(comm -13 "$build/routed/$unit/expected.txt" "$build/routed/$unit/found.txt" | wc -l)
+  line="$found of $expected copy flip-flops, $missing missing, $extra unexpected, $not_kept not kept by synthesis"
+  if [ "$missing" -eq 0 ] && [ "$extra" -eq 0 ] && [ "$not_kept" -eq 0 ]; then
+    echo "gate check: $unit routed netlist keeps $line"
+    printf '%s\trouted\tcopies\t%s\n' "$unit" "$line" >>"$summary"
+  else
+    echo "gate check: $unit routed netlist has merged or lost copies: $line"
+    comm -23 "$build/routed/$unit/expected.txt" "$build/routed/$unit/found.txt" | head -n 10
+    printf '%s\trouted\tcopies\tFAILED: %s\n' "$unit" "$line" >>"$summary"
+    status=1
+  fi
+done
+
+#----------------------------------------------------------------------------------------------
+# Unit netlists: one upset in each copy of every triplicated register
+#----------------------------------------------------------------------------------------------
+
+upset_units=$(
+  printf '%s\n' $gate_units
+  for unit in "${!routed[@]}"; do
+    if [ -s "$build/routed/$unit/copies.tsv" ]; then echo "$unit"; fi
+  done
+)
+upset_units=$(printf '%s\n' $upset_units | sort -u)
+: >"$build/kinds.txt"
+for unit in $upset_units; do
+  work=$build/upset/$unit
+  mkdir -p "$work"
+  if [ -n "${routed[$unit]:-}" ]; then
+    netlist=${routed[$unit]}
+    source=routed
+  else
+    if ! tools/unit-synth.sh "$unit" "$build/units/$unit" >"$work/synth.log" 2>&1; then
+      tail -n 5 "$work/synth.log"
+      echo "gate check: $unit synthesis FAILED"
+      status=1
+      continue
+    fi
+    netlist=$build/units/$unit/synth.v
+    source=synthesized
+  fi
+  echo "gate check: upsets in the $source netlist of $unit"
+  if ! python3 dv/gate/unit_harness.py "$unit" "$netlist" "$work"; then
+    echo "gate check: harness of $unit FAILED"
+    printf '%s\t%s\tupsets\tFAILED: no harness\n' "$unit" "$source" >>"$summary"
+    status=1
+    continue
+  fi
+  [ -s "$work/rbt_gate_unit_flops.svh" ] || continue
+
+  defines=()
+  [ "$unit" = rbt_regs ] && defines+=(+define+RBT_GATE_REGS)
+  unit_status=0
+  tools/gate-sim.sh "$work/sim" rbt_gate_unit_tb "${defines[@]}" "+incdir+$work" +incdir+dv/gate \
+    +incdir+rtl rtl/rbt_pkg.sv rtl/rbt_reg_pkg.sv "$netlist" -F dv/models/models.f \
+    dv/gate/rbt_gate_unit_tb.sv >/dev/null || unit_status=1
+  grep -q '^PASS' "$work/sim/log" || unit_status=1
+  grep -E '^KIND ' "$work/sim/log" | sed "s/^KIND /$source | /" | tee -a "$build/kinds.txt"
+  grep -E '^(PASS|FAIL|Error|ERROR)' "$work/sim/log" | head -n 5 || true
+  if [ "$unit_status" -eq 0 ]; then
+    printf '%s\t%s\tupsets\tpassed\n' "$unit" "$source" >>"$summary"
+  else
+    echo "gate check: upsets in $unit FAILED, see $work/sim/log"
+    printf '%s\t%s\tupsets\tFAILED\n' "$unit" "$source" >>"$summary"
+    status=1
+  fi
+done
+
+# Every kind must have been upset, corrected and flagged somewhere
+for kind in "${required_kinds[@]}"; do
+  if awk -F' [|] ' -v kind="$kind" '$3 == kind {split($4, u, " "); split($5, c, " "); split($6, f, " ");
+       if (u[2] > 0 && u[2] == c[2] && u[2] == f[2]) good = 1} END {exit !good}' "$build/kinds.txt"; then
+    echo "gate check: kind '$kind' upset, corrected and flagged"
+  else
+    echo "gate check: kind '$kind' was not upset, corrected and flagged in any netlist"
+    status=1
+  fi
+done
+
 echo "gate check: $([ "$status" -eq 0 ] && echo passed || echo FAILED) in $(($(date +%s) - start)) s"
 exit "$status"

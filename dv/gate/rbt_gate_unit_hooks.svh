@@ -1,0 +1,51 @@
+// Unit-specific stimulus and flag probes of the upset harness
+
+`ifdef RBT_GATE_REGS
+
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+
+  localparam apb_addr_t PROBE_ADDR = ADDR_COUNTERS + apb_addr_t'(4 * CNT_TMR_DISAGREE);
+
+  // Keep random accesses off the disagreement counter, the sticky bits, the status and the
+  // control register. These read differently in the disturbed twin once it has counted, and a
+  // counter clear between an upset and its probe would hide the count.
+  task automatic unit_adjust_inputs();
+    if (in_paddr_i inside {PROBE_ADDR, ADDR_STICKY, ADDR_STATUS, ADDR_CTRL}) in_paddr_i = ADDR_ID;
+  endtask
+
+  // Read the disagreement counter of both twins; the disturbed one must be ahead
+  task automatic unit_probe_flag(inout bit flagged);
+    @(negedge clk_fast);
+    in_psel_i = 1'b1;
+    in_penable_i = 1'b0;
+    in_pwrite_i = 1'b0;
+    in_paddr_i = PROBE_ADDR;
+    repeat (2) @(negedge clk_fast);
+    in_penable_i = 1'b1;
+    for (int unsigned wait_cycle = 0; wait_cycle < 32; wait_cycle++) begin
+      @(negedge clk_fast);
+      if (ref_pready_o === 1'b1 && hit_pready_o === 1'b1) break;
+    end
+    if (ref_pready_o !== 1'b1 || hit_pready_o !== 1'b1) begin
+      fail("the counter probe got no ready");
+    end else if (hit_prdata_o > ref_prdata_o) begin
+      flagged = 1'b1;
+    end
+    $display("probe: TMR_DISAGREE %0d in the disturbed twin, %0d in the other", hit_prdata_o,
+             ref_prdata_o);
+    repeat (2) @(negedge clk_fast);
+    in_psel_i = 1'b0;
+    in_penable_i = 1'b0;
+    repeat (2) @(negedge clk_fast);
+  endtask
+
+`else
+
+  task automatic unit_adjust_inputs();
+  endtask
+
+  task automatic unit_probe_flag(inout bit flagged);
+  endtask
+
+`endif
