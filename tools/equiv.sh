@@ -3,8 +3,9 @@
 #
 # usage: equiv.sh UNIT [NETLIST] [OUTDIR]
 # Without NETLIST the unit's own synthesized netlist is checked. Parameters of the unit go in
-# UNIT_PARAMS as name=value words. Only exit 0 of eqcheck passes, and every other end, a
-# time-out included, fails.
+# UNIT_PARAMS as name=value words. EQUIV_HINTS names the stages of the synthesis that the
+# netlist came from (tools/layout-stages.sh), in place of those of the unit's own synthesis.
+# Only exit 0 of eqcheck passes, and every other end, a time-out included, fails.
 set -euo pipefail
 
 unit=$1
@@ -56,8 +57,20 @@ for name, port in ports.items():
 }
 echo "equiv: clocks ${clocks[*]}"
 
-# Synthesize the unit for its inner stages, which guide the proof
-tools/unit-synth.sh "$unit" "$out/in/synth"
+# Take the stages that guide the proof, from the netlist's own synthesis where given
+rm -rf "$out/in/hints"
+if [ -n "${EQUIV_HINTS:-}" ]; then
+  [ -s "$EQUIV_HINTS/ladder.txt" ] || {
+    echo "equiv: no stages in $EQUIV_HINTS"
+    exit 1
+  }
+  cp -r "$EQUIV_HINTS" "$out/in/hints"
+  hints=in/hints
+  echo "equiv: hints from $EQUIV_HINTS"
+else
+  tools/unit-synth.sh "$unit" "$out/in/synth"
+  hints=in/synth/stages
+fi
 
 # Write the reference with the macros as boxes
 echo "equiv: writing the reference"
@@ -86,6 +99,10 @@ fi
 
 # Copy the candidate below the working folder
 if [ -z "$netlist" ]; then
+  [ -z "${EQUIV_HINTS:-}" ] || {
+    echo "equiv: EQUIV_HINTS needs the netlist of that synthesis"
+    exit 1
+  }
   netlist=$out/in/synth/synth.v
 fi
 [ -s "$netlist" ] || {
@@ -112,7 +129,7 @@ lib_list=$(printf "'%s', " "${libs[@]}")
   if [ "${#clocks[@]}" -gt 1 ]; then
     echo "control_rule: off"
   fi
-  echo "hints: ['in/synth/stages']"
+  echo "hints: ['$hints']"
   echo "threads: $threads"
   echo "budget_wall_s: $budget"
   echo "report_json: 'report.json'"
