@@ -18,4 +18,6 @@
 ../top/rbt_drv_upset_status.sv
 ../top/rbt_drv_upset_frag.sv
 ../top/tb_top.sv
+rbt_gate_stand_ins.sv
+rbt_gate_reset_check.sv
 rbt_gate_top.sv

@@ -2,23 +2,6 @@
 
 `timescale 1ps / 1fs
 
-// The testbench reaches into the RTL hierarchy only from the upset scenarios. Stand-ins keep
-// those paths, and the netlist test never runs these scenarios.
-module rbt_gate_status_stand_in;
-  task automatic upset(input int unsigned copy, input int unsigned bit_index);
-    $fatal(1, "%m: no RTL register to upset (copy %0d bit %0d) in the netlist test", copy,
-           bit_index);
-  endtask
-endmodule
-
-module rbt_gate_engine_stand_in;
-  rbt_gate_status_stand_in u_status_data ();
-endmodule
-
-module rbt_gate_group_stand_in;
-  rbt_gate_engine_stand_in u_match_engine ();
-endmodule
-
 module rbt_top
   import rbt_pkg::*;
   import rbt_reg_pkg::*;
@@ -54,48 +37,10 @@ module rbt_top
   // Synthesized top level, renamed
   rbt_top_netlist u_netlist (.*);
 
+  // Stand-ins for the testbench's paths into the RTL
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : gen_group
     rbt_gate_group_stand_in u_group ();
   end
-
-  // Reset check: from two core edges into a reset of both domains on, every control output
-  // must be known at every core edge.
-  int unsigned reset_edges;
-  int unsigned known_checks;
-  bit reset_done;
-
-  always @(posedge clk_core_i) begin
-    if (!rst_core_ni && !rst_fast_ni) begin
-      if (reset_edges < 2) reset_edges++;
-    end
-    if (reset_edges == 2 && rst_core_ni && rst_fast_ni && !reset_done) begin
-      reset_done = 1'b1;
-      $display("[%0.0f ns] reset check: left reset with busy %b, tvalid %b, irq %b, pready %b, pslverr %b",
-               $realtime / 1000.0, busy_o, m_axis_tvalid_o, irq_o, pready_o, pslverr_o);
-    end
-    if (reset_edges == 2) known_checks++;
-  end
-
-  ControlKnown :
-  assert property (@(posedge clk_core_i) reset_edges == 2 |->
-                   !$isunknown({busy_o, m_axis_tvalid_o, irq_o, pready_o, pslverr_o}))
-  else $error("reset check: a control output is unknown (busy %b, tvalid %b, irq %b, pready %b, pslverr %b)",
-              busy_o, m_axis_tvalid_o, irq_o, pready_o, pslverr_o);
-
-  ValidDataKnown :
-  assert property (@(posedge clk_core_i) reset_edges == 2 && m_axis_tvalid_o |->
-                   !$isunknown({m_axis_tdata_o, m_axis_tlast_o}))
-  else $error("reset check: stream data unknown while valid");
-
-  ReadDataKnown :
-  assert property (@(posedge clk_core_i) reset_edges == 2 && psel_i && penable_i && pready_o
-                   && !pwrite_i |-> !$isunknown(prdata_o))
-  else $error("reset check: APB read data unknown while ready");
-
-  final begin
-    $display("reset check: %0d core edges checked, reset %s", known_checks,
-             reset_done ? "left" : "never left");
-    if (!reset_done || known_checks == 0) $error("reset check: the reset was never checked");
-  end
+  rbt_gate_trigger_stand_in u_trigger_unit ();
 
 endmodule

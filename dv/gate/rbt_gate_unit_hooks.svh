@@ -9,9 +9,11 @@
 
   // Keep random accesses off the disagreement counter, the sticky bits, the status and the
   // control register. These read differently in the disturbed twin once it has counted, and a
-  // counter clear between an upset and its probe would hide the count.
+  // counter clear between an upset and its probe would hide the count. The counter's own
+  // input pulse stays low, because a pulse in the cycle of a disagreement would absorb it.
   task automatic unit_adjust_inputs();
     if (in_paddr_i inside {PROBE_ADDR, ADDR_STICKY, ADDR_STATUS, ADDR_CTRL}) in_paddr_i = ADDR_ID;
+    in_cnt_pulse_i[CNT_TMR_DISAGREE*NUM_CHANNELS+:NUM_CHANNELS] = '0;
   endtask
 
   // Read the disagreement counter of both twins; the disturbed one must be ahead

@@ -122,7 +122,7 @@ for unit in $(printf '%s\n' "${!routed[@]}" | sort); do
   mkdir -p "$build/routed/$unit"
 
   # Expected copies come from the register report of the unit's own synthesis of the RTL
-  if ! tools/unit-synth.sh "$unit" "$build/units/$unit" >"$build/routed/$unit/synth.log" 2>&1; then
+  if ! UNIT_STAGES=0 tools/unit-synth.sh "$unit" "$build/units/$unit" >"$build/routed/$unit/synth.log" 2>&1; then
     tail -n 5 "$build/routed/$unit/synth.log"
     echo "gate check: $unit synthesis for the copy list FAILED"
     status=1
@@ -171,7 +171,7 @@ for unit in $upset_units; do
     netlist=${routed[$unit]}
     source=routed
   else
-    if ! tools/unit-synth.sh "$unit" "$build/units/$unit" >"$work/synth.log" 2>&1; then
+    if ! UNIT_STAGES=0 tools/unit-synth.sh "$unit" "$build/units/$unit" >"$work/synth.log" 2>&1; then
       tail -n 5 "$work/synth.log"
       echo "gate check: $unit synthesis FAILED"
       status=1
