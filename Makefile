@@ -43,7 +43,7 @@ equiv:
 	@test -n "$(UNIT)" || { echo "equiv: name the unit, UNIT=module"; exit 1; }
 	$(EQUIV)
 
-# Run one top-level scenario on the synthesized netlist of the whole design, from X
+# Run one top-level scenario with group 0 and the shared units as netlists, from X
 SCENARIO ?= target_rated
 EVENTS ?= 20
 netlist-test:
