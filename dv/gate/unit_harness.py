@@ -23,7 +23,9 @@ KINDS = [
 
 FLOP_CELL = "DFFASRHQNx1_ASAP7_75t_R"
 FLAG_PORT = re.compile(r"tmr_error")
-UNIT_FLAGS = {"rbt_regs": ["irq_o"]}
+# Outputs that follow the voter flags, left out of the comparison; the registers flag through
+# their disagreement counter, which a probe reads
+UNIT_IGNORED = {"rbt_regs": ["irq_o"]}
 RARE_PORT = re.compile(r"reset|clear|abort|flush")
 
 
@@ -85,7 +87,8 @@ def write_ports(path, unit, ports):
     inputs = [(name, width) for direction, name, width in ports
               if direction == "input" and name not in resets and name not in clocks]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    flags = [name for name, _ in outputs if FLAG_PORT.search(name) or name in UNIT_FLAGS.get(unit, [])]
+    flags = [name for name, _ in outputs if FLAG_PORT.search(name)]
+    ignored = flags + UNIT_IGNORED.get(unit, [])
 
     # Declarations
     for name, width in inputs:
@@ -126,7 +129,7 @@ def write_ports(path, unit, ports):
     # Output comparison, flags apart
     lines.append("function automatic string differing_output();")
     for name, _ in outputs:
-        if name not in flags:
+        if name not in ignored:
             lines.append(f'  if (ref_{name} !== hit_{name}) return "{name}";')
     lines.append('  return "";')
     lines.append("endfunction")
