@@ -3,9 +3,10 @@
 #
 # usage: equiv.sh UNIT [NETLIST] [OUTDIR]
 # Without NETLIST the unit's own synthesized netlist is checked. Parameters of the unit go in
-# UNIT_PARAMS as name=value words. EQUIV_HINTS names the stages of the synthesis that the
-# netlist came from (tools/layout-stages.sh), in place of those of the unit's own synthesis.
-# Only exit 0 of eqcheck passes, and every other end, a time-out included, fails.
+# UNIT_PARAMS as name=value words. A routed netlist is proved with the stages of the layout's
+# own synthesis where the layout flow is there (tools/layout-stages.sh, LAYOUT_ROOT), and
+# EQUIV_HINTS names such stages directly. Otherwise the unit's own synthesis gives them. Only
+# exit 0 of eqcheck passes, and every other end, a time-out included, fails.
 set -euo pipefail
 
 unit=$1
@@ -57,8 +58,16 @@ for name, port in ports.items():
 }
 echo "equiv: clocks ${clocks[*]}"
 
-# Take the stages that guide the proof, from the netlist's own synthesis where given
+# Take the stages that guide the proof, from the netlist's own synthesis where known
 rm -rf "$out/in/hints"
+layout_root=${LAYOUT_ROOT:-.}
+if [ -z "${EQUIV_HINTS:-}" ] && [ -n "$netlist" ] && [ -s "$layout_root/syn/pnr/config.mk" ]; then
+  if tools/layout-stages.sh "$unit" "$out/layout"; then
+    EQUIV_HINTS=$out/layout/stages
+  else
+    echo "equiv: the layout's synthesis is not repeated, so the unit's own stages guide the proof"
+  fi
+fi
 if [ -n "${EQUIV_HINTS:-}" ]; then
   [ -s "$EQUIV_HINTS/ladder.txt" ] || {
     echo "equiv: no stages in $EQUIV_HINTS"
