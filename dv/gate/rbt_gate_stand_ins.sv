@@ -19,15 +19,15 @@ module rbt_gate_group_stand_in;
   rbt_gate_engine_stand_in u_match_engine ();
 endmodule
 
-module rbt_gate_trigger_fifo_stand_in
+module rbt_gate_trigger_fifo_stand_in;
   import rbt_pkg::*;
-;
+
   typedef logic [$clog2(TRIG_FIFO_DEPTH):0] pointer_t;
 
   typedef struct packed {
-    pointer_t                  write;
-    pointer_t                  tail;
-    pointer_t [NUM_GROUPS:0]   read;
+    pointer_t                write;
+    pointer_t                tail;
+    pointer_t [NUM_GROUPS:0] read;
   } pointers_t;
 
   pointers_t                  pointers_q = '0;
