@@ -45,7 +45,7 @@ equiv:
 
 # Run one top-level scenario with group 0 and the shared units as netlists, from X
 SCENARIO ?= target_rated
-EVENTS ?= 20
+EVENTS ?= 100
 netlist-test:
 	$(NETLIST_TEST)
 
