@@ -9,7 +9,7 @@
 set -euo pipefail
 out=$1
 scenario=${2:-target_rated}
-events=${3:-20}
+events=${3:-100}
 watchdog_us=${WATCHDOG_US:-3000}
 units=${NETLIST_UNITS:-rbt_group rbt_reset_ctrl rbt_time_base rbt_trigger_unit rbt_event_builder rbt_readout rbt_throttle rbt_regs}
 mkdir -p "$out"
