@@ -34,9 +34,11 @@ elab:
 synth:
 	$(SYNTH)
 
-# Synthesize the FIFO and a triplicated register, then upset every copy in the netlists
+# Count the triplicated copies in the routed unit netlists of PNR_DIR, and upset each copy of
+# every triplicated register in the unit netlists and in the FIFO
+PNR_DIR ?= $(BUILD_DIR)/pnr
 gate-check:
-	BUILD_DIR=$(BUILD_DIR)/gatecheck dv/gate/run_gate_check.sh
+	BUILD_DIR=$(BUILD_DIR)/gatecheck PNR_DIR=$(PNR_DIR) dv/gate/run_gate_check.sh
 
 # Prove one unit's netlist equal to its RTL: make equiv UNIT=rbt_readout [NETLIST=file]
 equiv:
