@@ -86,7 +86,7 @@ module rbt_gate_unit_tb;
     repeat (RESET_CYCLES) @(posedge clk_core);
     @(negedge clk_fast);
     rst_n = 1'b1;
-    if (FLAG_PORTS > 0 && !outputs_known()) fail("a voter flag is unknown after reset");
+    if (FLAG_PORTS > 0 && !flags_known()) fail("a voter flag is unknown after reset");
 
     // Random traffic with both twins alike
     repeat (WARMUP_CYCLES) traffic_cycle("traffic", 1'b0);

@@ -98,7 +98,6 @@ def write_ports(path, unit, ports):
         lines.append(f"wire [{width - 1}:0] hit_{name};")
     lines.append(f'localparam string UNIT = "{unit}";')
     lines.append(f"localparam int unsigned FLAG_PORTS = {len(flags)};")
-    lines.append(f"localparam bit TWO_CLOCKS = {int('clk_fast_i' in clocks)};")
 
     # Twin instances
     for twin in ("ref", "hit"):
@@ -143,7 +142,7 @@ def write_ports(path, unit, ports):
     lines.append("  return 1'b1" + "".join(f" && ref_{name} === 1'b0 && (upset_done || hit_{name} === 1'b0)" for name in flags) + ";")
     lines.append("endfunction")
 
-    lines.append("function automatic bit outputs_known();")
+    lines.append("function automatic bit flags_known();")
     lines.append("  return 1'b1" + "".join(f" && !$isunknown(ref_{name})" for name in flags) + ";")
     lines.append("endfunction")
 
