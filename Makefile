@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth gate-check mutants coverage formal clean
+.PHONY: all lint lint-verilator lint-slang test elab synth gate-check equiv netlist-test mutants coverage formal clean
 
 all: lint test elab
 
@@ -34,9 +34,22 @@ elab:
 synth:
 	$(SYNTH)
 
-# Synthesize the FIFO and a triplicated register, then upset every copy in the netlists
+# Count the triplicated copies in the routed unit netlists of PNR_DIR, and upset each copy of
+# every triplicated register in the unit netlists and in the FIFO
+PNR_DIR ?= $(BUILD_DIR)/pnr
 gate-check:
-	BUILD_DIR=$(BUILD_DIR)/gatecheck dv/gate/run_gate_check.sh
+	BUILD_DIR=$(BUILD_DIR)/gatecheck PNR_DIR=$(PNR_DIR) dv/gate/run_gate_check.sh
+
+# Prove one unit's netlist equal to its RTL: make equiv UNIT=rbt_readout [NETLIST=file]
+equiv:
+	@test -n "$(UNIT)" || { echo "equiv: name the unit, UNIT=module"; exit 1; }
+	$(EQUIV)
+
+# Run one top-level scenario with group 0 and the shared units as netlists, from X
+SCENARIO ?= target_rated
+EVENTS ?= 100
+netlist-test:
+	$(NETLIST_TEST)
 
 # Run the SymbiYosys proofs of formal/ at their small sizes
 formal:
