@@ -8,8 +8,9 @@ cover
 [options]
 timeout 1200
 prove: mode prove
+prove: depth 4
 bmc_once: mode bmc
-bmc_once: depth 16
+bmc_once: depth 17
 bmc_hit: mode bmc
 bmc_hit: depth 14
 bmc_error: mode bmc
@@ -18,8 +19,8 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc_once: smtbmc yices
+prove: smtbmc yices
+bmc_once: abc bmc3
 bmc_hit: smtbmc yices
 bmc_error: smtbmc yices
 cover: smtbmc yices
@@ -37,7 +38,7 @@ setattr -unset keep
 setattr -unset dont_touch
 opt_merge -share_all
 opt_clean
-prove: select -set keep rbt_l1_match_fv/u_props.StatusAtPop rbt_l1_match_fv/u_props.StatusCount rbt_l1_match_fv/u_props.StatusTag rbt_l1_match_fv/u_props.FragmentTag rbt_l1_match_fv/u_props.FragmentOnlyForRequest
+prove: select -set keep rbt_l1_match_fv/u_props.StatusAtPop rbt_l1_match_fv/u_props.StatusCount rbt_l1_match_fv/u_props.StatusTag rbt_l1_match_fv/u_props.FragmentTag rbt_l1_match_fv/u_props.FragmentOnlyForRequest rbt_l1_match_fv/u_props.ReadsCounted rbt_l1_match_fv/u_props.ReadsOnlyInReadState rbt_l1_match_fv/u_props.RequestHeldByEngine rbt_l1_match_fv/u_props.BusyOnlyForHits rbt_l1_match_fv/u_props.CountFollowsFragments rbt_l1_match_fv/u_props.TagFollowsPops
 prove: chformal -assert -remove rbt_l1_match_fv/t:$check @keep %d
 bmc_once: select -set keep rbt_l1_match_fv/u_props.HitInWindowSentOnce
 bmc_once: chformal -assert -remove rbt_l1_match_fv/t:$check @keep %d

@@ -249,7 +249,14 @@ module rbt_l1_match_fv
       .frag_push_i   (u_engine.emit),
       .frag_i        (u_engine.frag_in),
       .status_push_i (u_engine.status_push),
-      .status_i      (u_engine.status_in)
+      .status_i      (u_engine.status_in),
+      .ring_rd_gnt_i (ring_rd_gnt),
+      .ring_rd_valid_i(ring_rd_valid),
+      .engine_state_i(u_engine.ctrl_q.state),
+      .inflight_i    (u_engine.ctrl_q.inflight),
+      .compare_valid_i({u_engine.s2_valid_q, u_engine.s1_valid_q}),
+      .count_i       (u_engine.ctrl_q.count),
+      .request_tag_i (u_engine.ctrl_q.request_tag)
   );
 
   // No error is reported without an upset

@@ -14,5 +14,12 @@ bind tb_rbt_match_engine rbt_match_props u_match_props (
     .frag_push_i   (dut.emit),
     .frag_i        (dut.frag_in),
     .status_push_i (dut.status_push),
-    .status_i      (dut.status_in)
+    .status_i      (dut.status_in),
+    .ring_rd_gnt_i (ring_rd_gnt),
+    .ring_rd_valid_i(ring_rd_valid),
+    .engine_state_i(dut.ctrl_q.state),
+    .inflight_i    (dut.ctrl_q.inflight),
+    .compare_valid_i({dut.s2_valid_q, dut.s1_valid_q}),
+    .count_i       (dut.ctrl_q.count),
+    .request_tag_i (dut.ctrl_q.request_tag)
 );

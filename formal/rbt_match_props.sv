@@ -34,11 +34,24 @@ module rbt_match_props
     input fragment_t                     frag_i,
     input logic                          status_push_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input status_t                       status_i
+    input status_t                       status_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // ring read port and engine state behind the invariants
+    input logic                          ring_rd_gnt_i,
+    input logic                          ring_rd_valid_i,
+    input logic          [          2:0] engine_state_i,
+    input logic          [          2:0] inflight_i,
+    input logic          [          1:0] compare_valid_i,
+    input hit_limit_t                    count_i,
+    input request_tag_t                  request_tag_i
 );
 
   localparam int unsigned PTR_W = RING_ADDR_W + 1;
+
+  // Engine state codes, as rbt_match_engine encodes them
+  localparam logic [2:0] EngineIdle = 3'd0;
+  localparam logic [2:0] EngineRead = 3'd4;
+  localparam logic [2:0] EngineStatus = 3'd5;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -186,6 +199,31 @@ module rbt_match_props
   `RBT_PROP(
       HitInWindowSentOnce,
       !(status_push_i && watch_q && reads_hits && in_window && clean) || matches_q == 2'd1 || (frag_push_i && frag_matches && matches_q == '0))
+
+  // Invariants that carry the induction: every read in flight is counted, reads happen only in
+  // the read state of a request that reads hits, and count and tag follow the fragments and pops
+  logic issued_q;
+  logic busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= 1'b0;
+    end else begin
+      issued_q <= ring_rd_gnt_i;
+    end
+  end
+
+  assign busy = engine_state_i != EngineIdle && engine_state_i != EngineStatus;
+
+  `RBT_PROP(ReadsCounted,
+            inflight_i == 3'(issued_q) + 3'(ring_rd_valid_i) + 3'(compare_valid_i[0]) +
+            3'(compare_valid_i[1]))
+  `RBT_PROP(ReadsOnlyInReadState, engine_state_i == EngineRead || inflight_i == '0)
+  `RBT_PROP(RequestHeldByEngine, engine_state_i == EngineIdle || req_valid_i)
+  `RBT_PROP(BusyOnlyForHits, !busy || reads_hits)
+  `RBT_PROP(CountFollowsFragments,
+            engine_state_i == EngineIdle ? emitted_q == '0 : count_i == emitted_q)
+  `RBT_PROP(TagFollowsPops, request_tag_i == taken_q)
 
 endmodule
 

@@ -1,0 +1,178 @@
+// Calibration table proof harness
+
+module rbt_calib_table_fv
+  import rbt_pkg::*;
+#(
+    // watermark and keys behind now, in ticks
+    parameter int unsigned LAG_MAX = 64
+) (
+    input logic                         clk_i,
+    input coarse_t                      now_i,
+    input logic                         look_valid_i,
+    input coarse_t                      look_coarse_i,
+    input slice_t                       look_slice_i,
+    input pos_t                         look_lead_pos_i,
+    input pos_t                         look_trail_pos_i,
+    input logic                         look_paired_i,
+    input coarse_t                      watermark_i,
+    input logic                         calib_enable_i,
+    input logic                         cfg_copy_i,
+    input logic                         bos_i,
+    input logic    [GROUP_CHANNELS-1:0] chan_enable_i,
+    input logic    [GROUP_CHANNELS-1:0] start_i,
+    input logic                         engine_wr_valid_i,
+    input slice_t                       engine_slice_i,
+    input pos_t                         engine_wr_bin_i,
+    input fine_t                        engine_wr_center_i,
+    input logic                         engine_done_i,
+    input logic                         apb_valid_i,
+    input logic                         apb_write_i,
+    input logic                         apb_bank_i,
+    input slice_t                       apb_slice_i,
+    input pos_t                         apb_bin_i,
+    input fine_t                        apb_wdata_i
+);
+
+  logic                         rst_ni;
+  logic                         boot_q = 1'b0;
+  logic                         prior_q = 1'b0;
+  coarse_t                      now_q;
+  coarse_t                      watermark_q;
+  coarse_t                      key_q;
+  logic                         key_valid_q;
+  logic                         busy;
+  fine_t                        lead_fine;
+  fine_t                        trail_fine;
+  logic                         hold;
+  logic                         swap_now;
+  logic                         apb_done;
+  logic                         apb_error;
+  fine_t                        apb_rdata;
+  logic    [GROUP_CHANNELS-1:0] done;
+  logic                         active_bank;
+  logic                         active_valid;
+  logic                         swap_pending;
+  logic                         swap;
+  logic    [               1:0] ecc_corrected;
+  logic    [               1:0] ecc_uncorrectable;
+  logic                         tmr_error;
+
+  // Reset in the first cycle
+  always_ff @(posedge clk_i) boot_q <= 1'b1;
+  assign rst_ni = boot_q;
+
+  always_ff @(posedge clk_i) begin
+    prior_q     <= 1'b1;
+    now_q       <= now_i;
+    watermark_q <= watermark_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_valid_q <= 1'b0;
+    end else if (look_valid_i) begin
+      key_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (look_valid_i) key_q <= look_coarse_i;
+  end
+
+  // Time advances two ticks a cycle. The watermark and the keys follow it in order, and a copy
+  // takes effect at now, which the hit stream has not passed. The engine writes only while no
+  // swap waits, as the table's hold asks, and finishes a channel with its last entry.
+  always_comb begin
+    if (prior_q) begin
+      assume (now_i == now_q + coarse_t'(2));
+      assume (!time_before(watermark_i, watermark_q));
+    end
+    assume (!time_before(now_i, watermark_i));
+    assume (coarse_t'(now_i - watermark_i) <= coarse_t'(LAG_MAX));
+    if (look_valid_i) begin
+      assume (!time_before(look_coarse_i, watermark_i));
+      assume (!time_before(now_i, look_coarse_i));
+      if (key_valid_q) assume (!time_before(look_coarse_i, key_q));
+    end
+    if (engine_wr_valid_i) assume (!hold);
+    assume (engine_done_i == (engine_wr_valid_i && engine_wr_bin_i == '1));
+  end
+
+  rbt_calib_table u_table (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (1'b0),
+      .look_valid_i       (look_valid_i),
+      .look_coarse_i      (look_coarse_i),
+      .look_slice_i       (look_slice_i),
+      .look_lead_pos_i    (look_lead_pos_i),
+      .look_trail_pos_i   (look_trail_pos_i),
+      .look_paired_i      (look_paired_i),
+      .watermark_i        (watermark_i),
+      .busy_o             (busy),
+      .lead_fine_o        (lead_fine),
+      .trail_fine_o       (trail_fine),
+      .calib_enable_i     (calib_enable_i),
+      .cfg_copy_i         (cfg_copy_i),
+      .cfg_time_i         (now_i),
+      .bos_i              (bos_i),
+      .bos_time_i         (now_i),
+      .chan_enable_i      (chan_enable_i),
+      .start_i            (start_i),
+      .engine_wr_valid_i  (engine_wr_valid_i),
+      .engine_slice_i     (engine_slice_i),
+      .engine_wr_bin_i    (engine_wr_bin_i),
+      .engine_wr_center_i (engine_wr_center_i),
+      .engine_done_i      (engine_done_i),
+      .hold_o             (hold),
+      .swap_now_o         (swap_now),
+      .apb_valid_i        (apb_valid_i),
+      .apb_write_i        (apb_write_i),
+      .apb_bank_i         (apb_bank_i),
+      .apb_slice_i        (apb_slice_i),
+      .apb_bin_i          (apb_bin_i),
+      .apb_wdata_i        (apb_wdata_i),
+      .apb_done_o         (apb_done),
+      .apb_error_o        (apb_error),
+      .apb_rdata_o        (apb_rdata),
+      .done_o             (done),
+      .active_bank_o      (active_bank),
+      .active_valid_o     (active_valid),
+      .swap_pending_o     (swap_pending),
+      .swap_o             (swap),
+      .ecc_corrected_o    (ecc_corrected),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .tmr_error_o        (tmr_error)
+  );
+
+  rbt_calib_table_props u_props (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (1'b0),
+      .look_valid_i     (look_valid_i),
+      .look_coarse_i    (look_coarse_i),
+      .look_slice_i     (look_slice_i),
+      .watermark_i      (watermark_i),
+      .calib_enable_i   (calib_enable_i),
+      .cfg_copy_i       (cfg_copy_i),
+      .cfg_time_i       (now_i),
+      .bos_i            (bos_i),
+      .bos_time_i       (now_i),
+      .swap_now_o       (swap_now),
+      .done_o           (done),
+      .start_i          (start_i),
+      .used_calibrated_i(u_table.calibrated),
+      .used_bank_i      (u_table.selected.bank),
+      .ram_we_i         (u_table.ram_we),
+      .ram_addr_i       (u_table.ram_addr)
+  );
+
+  // Reach a calibrated lookup after a swap, keyed at the begin-of-spill or later
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      CalibratedAfterSwap : cover (look_valid_i && u_table.calibrated && u_props.count_q == '0 &&
+                                   u_props.current_q.bank);
+    end
+  end
+
+endmodule

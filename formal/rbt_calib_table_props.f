@@ -1,0 +1,3 @@
+-F ../dv/unit/calib/calib.f
+rbt_calib_table_props.sv
+rbt_calib_table_bind.sv

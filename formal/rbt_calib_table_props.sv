@@ -1,0 +1,178 @@
+// Calibration table bank swap properties
+
+`include "rbt_assert.svh"
+
+// Check each property as an immediate assertion for SymbiYosys, else as concurrent SVA
+`ifdef FORMAL
+`define RBT_PROP(name, prop) \
+  always_ff @(posedge clk_i) if (rst_ni) name: assert (prop);
+`else
+`define RBT_PROP(name, prop) `RBT_ASSERT(name, prop, clk_i, rst_ni)
+`endif
+
+module rbt_calib_table_props
+  import rbt_pkg::*;
+#(
+    localparam int unsigned Changes = 4,
+    localparam int unsigned Tables = 2 * GROUP_CHANNELS
+) (
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                flush_i,
+    input logic                                look_valid_i,
+    input coarse_t                             look_coarse_i,
+    input slice_t                              look_slice_i,
+    input coarse_t                             watermark_i,
+    input logic                                calib_enable_i,
+    input logic                                cfg_copy_i,
+    input coarse_t                             cfg_time_i,
+    input logic                                bos_i,
+    input coarse_t                             bos_time_i,
+    input logic                                swap_now_o,
+    input logic          [GROUP_CHANNELS-1:0] done_o,
+    input logic          [GROUP_CHANNELS-1:0] start_i,
+    // lookup decision and table writes inside the table
+    input logic                                used_calibrated_i,
+    input logic                                used_bank_i,
+    input logic          [               1:0] ram_we_i,
+    // Only the entry index of each write is compared.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic          [               1:0][SLICE_W+POS_W-1:0] ram_addr_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam pos_t LAST_BIN = '1;
+
+  typedef struct packed {
+    logic                      enable;
+    logic                      bank;
+    logic [GROUP_CHANNELS-1:0] valid;
+  } state_t;
+
+  typedef struct packed {
+    coarse_t key_time;
+    state_t  state;
+  } change_t;
+
+  state_t                       current_q;
+  change_t [Changes-1:0]        pending_q;
+  logic    [$clog2(Changes):0]  count_q;
+  logic                         fix_enable_q;
+  logic    [Tables-1:0]         written_q;
+  logic                         overflow_q;
+  state_t                       expected;
+  logic                         expected_calibrated;
+  logic    [$clog2(Changes):0]  passed;
+  logic                         tracked;
+
+  // State for a key: the newest change whose time the key has reached, else the current one
+  always_comb begin
+    expected = current_q;
+    for (int i = 0; i < Changes; i++) begin
+      if (i < int'(count_q) && !time_before(look_coarse_i, pending_q[i].key_time)) begin
+        expected = pending_q[i].state;
+      end
+    end
+    expected_calibrated = expected.enable && expected.valid[look_slice_i];
+  end
+
+  // Changes the watermark has passed
+  always_comb begin
+    passed = '0;
+    for (int i = 0; i < Changes; i++) begin
+      if (i == int'(passed) && i < int'(count_q) &&
+          !time_before(watermark_i, pending_q[i].key_time)) begin
+        passed = passed + 1'b1;
+      end
+    end
+  end
+
+  // Follow the configuration copies and swaps in key order. The enable of a copy shows one
+  // cycle after it; a fifth waiting copy or a flush ends the check until the next reset.
+  state_t                      next_current;
+  change_t [Changes-1:0]       next_pending;
+  logic    [$clog2(Changes):0] next_count;
+  change_t                     change;
+  logic                        full;
+
+  always_comb begin
+    next_current = current_q;
+    next_pending = pending_q;
+    next_count   = count_q - passed;
+    for (int i = 0; i < Changes; i++) begin
+      if (i + 1 == int'(passed)) next_current = pending_q[i].state;
+      next_pending[i] = '0;
+      for (int k = 0; k < Changes; k++) begin
+        if (k == i + int'(passed)) next_pending[i] = pending_q[k];
+      end
+    end
+    if (fix_enable_q) begin
+      if (next_count == '0) begin
+        next_current.enable = calib_enable_i;
+      end else begin
+        for (int i = 0; i < Changes; i++) begin
+          if (i + 1 == int'(next_count)) next_pending[i].state.enable = calib_enable_i;
+        end
+      end
+    end
+
+    change.key_time = bos_i ? bos_time_i : cfg_time_i;
+    change.state = next_current;
+    for (int i = 0; i < Changes; i++) begin
+      if (i < int'(next_count)) change.state = next_pending[i].state;
+    end
+    if (swap_now_o) begin
+      change.state.bank  = !change.state.bank;
+      change.state.valid = done_o & ~start_i;
+    end
+    full = next_count == Changes;
+    if ((cfg_copy_i || bos_i) && !full) begin
+      for (int i = 0; i < Changes; i++) begin
+        if (i == int'(next_count)) next_pending[i] = change;
+      end
+      next_count = next_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_q    <= '0;
+      pending_q    <= '0;
+      count_q      <= '0;
+      fix_enable_q <= 1'b0;
+      overflow_q   <= 1'b0;
+    end else begin
+      current_q    <= next_current;
+      pending_q    <= next_pending;
+      count_q      <= next_count;
+      fix_enable_q <= cfg_copy_i;
+      if (flush_i || ((cfg_copy_i || bos_i) && full)) overflow_q <= 1'b1;
+    end
+  end
+
+  // Tables whose last entry has been written since the reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (ram_we_i[b] && ram_addr_i[b][POS_W-1:0] == LAST_BIN) begin
+          written_q[b*GROUP_CHANNELS+int'(ram_addr_i[b][SLICE_W+POS_W-1:POS_W])] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign tracked = !overflow_q && !flush_i;
+
+  // Every lookup uses the state in force at its key, and never a table not yet written
+  `RBT_PROP(LookupUsesStateOfKey,
+            !look_valid_i || !tracked || (used_calibrated_i == expected_calibrated &&
+                                          (!expected_calibrated || used_bank_i == expected.bank)))
+  `RBT_PROP(UnwrittenTableNotUsed,
+            !look_valid_i || !used_calibrated_i ||
+            written_q[int'(used_bank_i)*GROUP_CHANNELS+int'(look_slice_i)])
+
+endmodule
+
+`undef RBT_PROP

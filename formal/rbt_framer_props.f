@@ -1,0 +1,3 @@
+-F ../dv/unit/trigger/trigger.f
+rbt_framer_props.sv
+rbt_framer_bind.sv
