@@ -19,5 +19,9 @@ bind rbt_calib_table rbt_calib_table_props u_props (
     .used_calibrated_i(calibrated),
     .used_bank_i      (selected.bank),
     .ram_we_i         (ram_we),
-    .ram_addr_i       (ram_addr)
+    .ram_addr_i       (ram_addr),
+    .control_i        (control_q),
+    .lead_reads_i     (lead_q.valid && lead_q.calibrated),
+    .lead_bank_i      (lead_q.bank),
+    .in_flight_i      (in_flight)
 );

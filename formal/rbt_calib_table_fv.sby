@@ -1,17 +1,16 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
 timeout 600
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 3
 cover: mode cover
-cover: depth 16
+cover: depth 10
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 --blackboxed-module fakeram_512x8 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_ram_1p.sv rbt_ram_macro.sv fakeram_512x8.sv rbt_fakeram_model.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_calib_table.sv rbt_calib_table_props.sv rbt_calib_table_fv.sv --top rbt_calib_table_fv
@@ -25,8 +24,8 @@ opt_clean
 delete t:fakeram_512x8
 setundef -undriven -anyseq
 opt_clean
-bmc: select -set keep rbt_calib_table_fv/u_props.LookupUsesStateOfKey rbt_calib_table_fv/u_props.UnwrittenTableNotUsed
-bmc: chformal -assert -remove rbt_calib_table_fv/t:$check @keep %d
+prove: select -set keep rbt_calib_table_fv/u_props.* rbt_calib_table_fv/NoFold rbt_calib_table_fv/gen_bank*.OnePortUser rbt_calib_table_fv/gen_change*.ChangeNearNow
+prove: chformal -assert -remove rbt_calib_table_fv/t:$check @keep %d
 
 [files]
 rtl/rbt_assert.svh

@@ -92,10 +92,14 @@ module rbt_calib_table_fv
     if (look_valid_i) begin
       assume (!time_before(look_coarse_i, watermark_i));
       assume (!time_before(now_i, look_coarse_i));
+      assume (coarse_t'(now_i - look_coarse_i) <= coarse_t'(LAG_MAX));
       if (key_valid_q) assume (!time_before(look_coarse_i, key_q));
     end
     if (engine_wr_valid_i) assume (!hold);
     assume (engine_done_i == (engine_wr_valid_i && engine_wr_bin_i == '1));
+
+    // At most four copies wait, so none is folded into another
+    if (cfg_copy_i || bos_i) assume (!u_props.full);
   end
 
   rbt_calib_table u_table (
@@ -164,8 +168,42 @@ module rbt_calib_table_fv
       .used_calibrated_i(u_table.calibrated),
       .used_bank_i      (u_table.selected.bank),
       .ram_we_i         (u_table.ram_we),
-      .ram_addr_i       (u_table.ram_addr)
+      .ram_addr_i       (u_table.ram_addr),
+      .control_i        (u_table.control_q),
+      .lead_reads_i     (u_table.lead_q.valid && u_table.lead_q.calibrated),
+      .lead_bank_i      (u_table.lead_q.bank),
+      .in_flight_i      (u_table.in_flight)
   );
+
+  // At most one user per bank port in a cycle
+  for (genvar b = 0; b < 2; b++) begin : gen_bank
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        OnePortUser :
+        assert (3'(u_table.lookup_read[b]) + 3'(u_table.engine_write[b]) +
+                3'(u_table.apb_port[b]) + 3'(u_table.writeback_port[b]) <= 3'd1);
+      end
+    end
+  end
+
+  // Waiting copies were taken at now, within the reach of the watermark
+  for (genvar i = 0; i < 4; i++) begin : gen_change
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        ChangeNearNow :
+        assert (i >= int'(u_props.count_q) ||
+                (!time_before(now_i, u_props.pending_q[i].key_time) &&
+                 coarse_t'(now_i - u_props.pending_q[i].key_time) <= coarse_t'(LAG_MAX + 2)));
+      end
+    end
+  end
+
+  // The model never stops following the table
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      NoFold : assert (!u_props.overflow_q);
+    end
+  end
 
   // Reach a calibrated lookup after a swap, keyed at the begin-of-spill or later
   always_ff @(posedge clk_i) begin

@@ -14,7 +14,10 @@ module rbt_calib_table_props
   import rbt_pkg::*;
 #(
     localparam int unsigned Changes = 4,
-    localparam int unsigned Tables = 2 * GROUP_CHANNELS
+    localparam int unsigned Tables = 2 * GROUP_CHANNELS,
+    localparam int unsigned StateW = 2 + GROUP_CHANNELS,
+    localparam int unsigned ControlW = StateW + Changes * (COARSE_W + StateW) + 3 + 1 +
+                                       GROUP_CHANNELS
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -37,8 +40,13 @@ module rbt_calib_table_props
     input logic          [               1:0] ram_we_i,
     // Only the entry index of each write is compared.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic          [               1:0][SLICE_W+POS_W-1:0] ram_addr_i
+    input logic          [               1:0][SLICE_W+POS_W-1:0] ram_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // control state of the table behind the invariants, in its own layout
+    input logic          [      ControlW-1:0] control_i,
+    input logic                                lead_reads_i,
+    input logic                                lead_bank_i,
+    input logic                                in_flight_i
 );
 
   localparam pos_t LAST_BIN = '1;
@@ -54,6 +62,16 @@ module rbt_calib_table_props
     state_t  state;
   } change_t;
 
+  // the table's control register, field for field
+  typedef struct packed {
+    state_t                    current;
+    change_t [Changes-1:0]     pending;
+    logic [2:0]                count;
+    logic                      fix_enable;
+    logic [GROUP_CHANNELS-1:0] done;
+  } control_view_t;
+
+  control_view_t                control;
   state_t                       current_q;
   change_t [Changes-1:0]        pending_q;
   logic    [$clog2(Changes):0]  count_q;
@@ -172,6 +190,42 @@ module rbt_calib_table_props
   `RBT_PROP(UnwrittenTableNotUsed,
             !look_valid_i || !used_calibrated_i ||
             written_q[int'(used_bank_i)*GROUP_CHANNELS+int'(look_slice_i)])
+
+  // Invariants that carry the induction: the model holds the table's own changes, and every
+  // table a state can select or a swap can bring in has been written
+  function automatic logic [GROUP_CHANNELS-1:0] written_in(logic bank);
+    return bank ? written_q[Tables-1:GROUP_CHANNELS] : written_q[GROUP_CHANNELS-1:0];
+  endfunction
+
+  logic [GROUP_CHANNELS-1:0] unwritten_selectable;
+  state_t                    newest_state;
+
+  assign control = control_view_t'(control_i);
+
+  always_comb begin
+    unwritten_selectable = current_q.valid & ~written_in(current_q.bank);
+    newest_state = current_q;
+    for (int i = 0; i < Changes; i++) begin
+      if (i < int'(count_q)) begin
+        unwritten_selectable |= pending_q[i].state.valid & ~written_in(pending_q[i].state.bank);
+        newest_state = pending_q[i].state;
+      end
+    end
+  end
+
+  `RBT_PROP(ModelFollowsTable,
+            !tracked || (control.current == current_q && control.pending == pending_q &&
+                         control.count == count_q && control.fix_enable == fix_enable_q))
+  `RBT_PROP(CountInRange, count_q <= Changes)
+  for (genvar i = 1; i < Changes; i++) begin : gen_order
+    `RBT_PROP(ChangesInOrder, !tracked || i >= int'(count_q) || !time_before(
+              pending_q[i].key_time, pending_q[i-1].key_time))
+  end
+  `RBT_PROP(OldBankReadInFlight, !tracked || !lead_reads_i || lead_bank_i == newest_state.bank ||
+                                 in_flight_i)
+  `RBT_PROP(SelectableTablesWritten, !tracked || unwritten_selectable == '0)
+  `RBT_PROP(CompleteTablesWritten,
+            !tracked || (control.done & ~written_in(!newest_state.bank)) == '0)
 
 endmodule
 
