@@ -27,7 +27,7 @@ cover: smtbmc yices
 
 [script]
 prove: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
-bmc_once: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
+bmc_once: read_slang -DSYNTHESIS -DFORMAL -DRBT_FV_NARROW -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
 bmc_hit: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
 bmc_error: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
 cover: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv

@@ -97,6 +97,20 @@ module rbt_l1_match_fv
     end
   end
 
+`ifdef RBT_FV_NARROW
+  // Latency holds still, and hits differ only in key and slice, because kind and ToT pass the
+  // ring as plain data. This narrows the search for the deep bounded check.
+  latency_t latency_q;
+
+  always_ff @(posedge clk_i) latency_q <= latency_i;
+
+  always_comb begin
+    if (rst_ni) assume (latency_i == latency_q);
+    assume (stream_i.hit.kind == hit_kind_e'(0));
+    assume (stream_i.hit.tot == '0);
+  end
+`endif
+
   always_comb begin
     if (stream_i.hit_valid) begin
       assume (stream_i.hit.fine == fine_t'({stream_i.hit.key.pos, 4'd8}));
