@@ -101,6 +101,15 @@ if [ "${#tasks[@]}" -eq 0 ]; then
   exit 1
 fi
 
+# Start the deepest bounded checks first, as they take longest
+mapfile -t tasks < <(for entry in "${tasks[@]}"; do
+  read -r sby_file task <<<"$entry"
+  mode=$(task_option "$sby_file" options "$task" mode)
+  depth=$(task_option "$sby_file" options "$task" depth)
+  [ "$mode" = "bmc" ] || depth=0
+  printf '%s %s\n' "${depth:-20}" "$entry"
+done | sort -s -k1,1nr | cut -d' ' -f2-)
+
 echo "[formal] ${#tasks[@]} tasks, ${jobs} at a time"
 start=$SECONDS
 rm -f "${build_dir}"/*.verdict
