@@ -39,7 +39,7 @@ export -f task_option
 # Run one task and write its verdict line
 run_task() {
   local sby_file=$1 task=$2
-  local proof name log start verdict mode depth engine kept
+  local proof name log start verdict mode depth engine kept limit code cpu
   proof=$(basename "$sby_file" .sby)
   name="${proof}_${task}"
   log="${build_dir}/${name}.log"
@@ -48,9 +48,10 @@ run_task() {
 
   # sby stops the task at its own time-out; the outer limit catches a hang around it
   limit=$(task_option "$sby_file" options "$task" timeout)
-  timeout $((${limit:-1200} + 120)) sby -f --prefix "${build_dir}/${proof}" "$sby_file" "$task" \
-    >"$log" 2>&1
+  timeout $((${limit:-1200} + 120)) /usr/bin/time -o "${build_dir}/${name}.cpu" -f '%U %S' \
+    sby -f --prefix "${build_dir}/${proof}" "$sby_file" "$task" >"$log" 2>&1
   code=$?
+  cpu=$(awk 'NF == 2 { printf "%d", $1 + $2 }' "${build_dir}/${name}.cpu" 2>/dev/null)
 
   verdict=$(sed -nE 's/.*DONE \(([A-Z]+), rc=[0-9]+\).*/\1/p' "$log" | tail -n 1)
   [ -n "$verdict" ] || verdict="ERROR"
@@ -79,9 +80,10 @@ run_task() {
     fi
   fi
 
-  printf '%s\t%s\t%s\t%s\t%s\t%s s\n' "$verdict" "$name" "$mode" "$depth" "$engine" \
-    "$((SECONDS - start))" >"${build_dir}/${name}.verdict"
-  echo "[formal] ${name}: ${verdict}, ${mode}, ${depth}, ${engine}, $((SECONDS - start)) s"
+  printf '%s\t%s\t%s\t%s\t%s\t%s s\t%s s cpu\n' "$verdict" "$name" "$mode" "$depth" "$engine" \
+    "$((SECONDS - start))" "${cpu:-?}" >"${build_dir}/${name}.verdict"
+  echo "[formal] ${name}: ${verdict}, ${mode}, ${depth}, ${engine}, $((SECONDS - start)) s," \
+    "${cpu:-?} s cpu"
 }
 export -f run_task
 
@@ -117,7 +119,7 @@ printf '%s\n' "${tasks[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_task $1
 
 # Summarize, one line a task
 status=0
-echo "[formal] summary (verdict, task, mode, depth, engine, wall time)"
+echo "[formal] summary (verdict, task, mode, depth, engine, wall time, processor time)"
 for entry in "${tasks[@]}"; do
   read -r sby_file task <<<"$entry"
   name="$(basename "$sby_file" .sby)_${task}"
