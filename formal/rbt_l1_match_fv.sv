@@ -97,6 +97,20 @@ module rbt_l1_match_fv
     end
   end
 
+`ifdef RBT_FV_NARROW
+  // Latency holds still, and hits differ only in key and slice, because kind and ToT pass the
+  // ring as plain data. This narrows the search for the deep bounded check.
+  latency_t latency_q;
+
+  always_ff @(posedge clk_i) latency_q <= latency_i;
+
+  always_comb begin
+    if (rst_ni) assume (latency_i == latency_q);
+    assume (stream_i.hit.kind == hit_kind_e'(0));
+    assume (stream_i.hit.tot == '0);
+  end
+`endif
+
   always_comb begin
     if (stream_i.hit_valid) begin
       assume (stream_i.hit.fine == fine_t'({stream_i.hit.key.pos, 4'd8}));
@@ -249,7 +263,14 @@ module rbt_l1_match_fv
       .frag_push_i   (u_engine.emit),
       .frag_i        (u_engine.frag_in),
       .status_push_i (u_engine.status_push),
-      .status_i      (u_engine.status_in)
+      .status_i      (u_engine.status_in),
+      .ring_rd_gnt_i (ring_rd_gnt),
+      .ring_rd_valid_i(ring_rd_valid),
+      .engine_state_i(u_engine.ctrl_q.state),
+      .inflight_i    (u_engine.ctrl_q.inflight),
+      .compare_valid_i({u_engine.s2_valid_q, u_engine.s1_valid_q}),
+      .count_i       (u_engine.ctrl_q.count),
+      .request_tag_i (u_engine.ctrl_q.request_tag)
   );
 
   // No error is reported without an upset
