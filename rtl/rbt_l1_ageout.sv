@@ -126,7 +126,7 @@ module rbt_l1_ageout
     // now - latency - margin, and the expiry floor
     latency_bound_q <= now_q - latency_sum_q;
     expiry_bound_q <= now_q - coarse_t'(FLOOR_TICKS);
-    // older of the engine's request and the oldest one it has not popped
+    // older of the engine's request and the oldest one queued for it
     hold_start_2q <= hold_valid_q && engine_older ? hold_start_q : oldest_start_q;
 
     // oldest start a pending or coming request can have
@@ -174,13 +174,12 @@ module rbt_l1_ageout
       .mismatch_o(ctrl_mismatch)
   );
 
-  // A lost run can reach the FIFO long after its first trigger, so its export can show a start
-  // that the bound pipeline has already passed. Drop an apply that would free the bucket of
-  // such a start, because the target was chosen before the export was seen. The next bound
-  // honours the start.
-  assign export_passed = oldest_valid_i && !bucket_before(
-      oldest_start_i, {freed_bucket_i, BUCKET_SHIFT'(0)}
-  ) && bucket_before(
+  // The oldest queued start is exported a few cycles after its push, and a lost run can reach
+  // the FIFO long after its first trigger, so an export can show a start that the bound
+  // pipeline has already passed. Drop an apply that would free the bucket of such a start,
+  // because the target was chosen before the export was seen, and the next bound honours it.
+  // The freed point is not compared, since an older export can stand for newer queued starts.
+  assign export_passed = oldest_valid_i && bucket_before(
       oldest_start_i, {ctrl_q.target, BUCKET_SHIFT'(0)}
   ) && !time_before(
       oldest_start_i, expiry_bound_q
@@ -197,12 +196,7 @@ module rbt_l1_ageout
 `ifndef SYNTHESIS
   // Requests still pending from before a flush refer to the old time base. They are left out
   // of the check below until the FIFO has shown this engine nothing to hold.
-  localparam int unsigned SETTLE_CYCLES = 32;
-
-  logic     fresh_q;
-  latency_t latency_q;
-  typedef logic [$clog2(SETTLE_CYCLES):0] settle_t;
-  settle_t settle_q;
+  logic fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,24 +208,11 @@ module rbt_l1_ageout
     end
   end
 
-  // count the cycles since the latency last changed
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      latency_q <= '0;
-      settle_q  <= '0;
-    end else begin
-      latency_q <= latency_i;
-      if (latency_i != latency_q) settle_q <= '0;
-      else if (settle_q != settle_t'(SETTLE_CYCLES)) settle_q <= settle_q + 1'b1;
-    end
-  end
-
   // A window that has not lost its first bucket keeps it while its request is pending and
-  // above the floor. A latency increase makes later windows start behind the freed point, so
-  // the check waits until the bound pipeline has seen the new latency.
+  // above the floor, whatever the latency did meanwhile
   `RBT_ASSERT(
       PendingWindowKept,
-      apply_o && oldest_valid_i && fresh_q && !flush_i && settle_q == settle_t'(SETTLE_CYCLES) && !bucket_before(
+      apply_o && oldest_valid_i && fresh_q && !flush_i && !bucket_before(
       oldest_start_i, {freed_bucket_i, BUCKET_SHIFT'(0)}) && !time_before(
       oldest_start_i, now_i - coarse_t'(FLOOR_TICKS)) |-> !bucket_before(
       oldest_start_i, {apply_bucket_o, BUCKET_SHIFT'(0)}), clk_i, rst_ni)

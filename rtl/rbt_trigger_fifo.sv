@@ -58,6 +58,19 @@ module rbt_trigger_fifo
     logic [CONSUMERS-1:0] in_flight;
   } heads_t;
 
+  // An engine's oldest queued start behind its read position: the earliest start of the
+  // entries pushed out of order since it last reached the end of such an entry
+  typedef struct packed {
+    logic     valid;
+    coarse_t  start;
+    pointer_t stop;
+  } behind_t;
+
+  typedef struct packed {
+    coarse_t               last_start;
+    behind_t [Engines-1:0] engine;
+  } order_t;
+
   pointers_t                 pointers_d;
   pointers_t                 pointers_q;
   logic                      pointers_tmr_error;
@@ -67,9 +80,18 @@ module rbt_trigger_fifo
   logic      [   IndexW-1:0] write_index;
 
   coarse_t                   window_start_q     [    DEPTH];
+  coarse_t                   order_start_q      [    DEPTH];
+  coarse_t                   push_order_start;
+  coarse_t                   store_order_start_q;
   logic      [    DEPTH-1:0] is_run_q;
   logic      [  Engines-1:0] oldest_valid_d;
   coarse_t                   oldest_start_d     [  Engines];
+  coarse_t                   head_start         [  Engines];
+  logic                      push_reads;
+  logic                      push_out_of_order;
+  order_t                    order_d;
+  order_t                    order_q;
+  logic                      order_tmr_error;
   logic      [  Engines-1:0] oldest_valid_q;
   coarse_t                   oldest_start_q     [  Engines];
   logic      [    DEPTH-1:0] expired_q;
@@ -196,6 +218,7 @@ module rbt_trigger_fifo
     if (push_i) begin
       store_index_q <= write_index;
       store_entry_q <= push_entry_i;
+      store_order_start_q <= push_order_start;
     end
   end
 
@@ -294,26 +317,71 @@ module rbt_trigger_fifo
     end
   end
 
-  // window starts kept beside the RAM for the sweep
+  // window starts kept beside the RAM for the sweep and the export
   always_ff @(posedge clk_i) begin
     if (store_q) begin
       window_start_q[store_index_q] <= store_entry_q.window_start;
+      order_start_q[store_index_q] <= store_order_start_q;
       is_run_q[store_index_q] <= store_entry_q.is_run;
     end
   end
 
-  // Export, per engine, the window start of the entry at its read position, from the cycle
-  // after it is stored. Run, time-invalid and expired entries are exported too, because the
-  // requests queued behind them are no older and are not seen here. An expired start lies
-  // behind the expiry floor of age-out, so it holds nothing more. The slot being stored is
-  // taken from the store register, as its flop copy is written at the end of that cycle.
+  // An entry that reads no hits takes the start of the last entry that does, so that every
+  // entry starts no earlier than the one pushed before it, except after a latency increase.
+  // Then a new window can start before one already queued, and each engine keeps the
+  // earliest such start until it has popped the last entry pushed out of order. The start at
+  // the read position and that one cover every queued window without a search.
+  assign push_reads = reads_hits(push_entry_i.is_run, push_entry_i.flags.time_invalid);
+  assign push_order_start = push_reads ? push_entry_i.window_start : order_q.last_start;
+  assign push_out_of_order = push_reads
+      && time_before(push_entry_i.window_start, order_q.last_start);
+
+  always_comb begin
+    order_d = order_q;
+    if (push_i) order_d.last_start = push_order_start;
+    for (int unsigned g = 0; g < Engines; g++) begin
+      logic    reached;
+      logic    queued;
+      logic    keep;
+      reached = order_q.engine[g].valid && pointers_q.read[g] == order_q.engine[g].stop;
+      queued = pointers_q.read[g] != pointers_q.write;
+      keep = order_q.engine[g].valid && !reached
+          && time_before(order_q.engine[g].start, push_entry_i.window_start);
+      if (reached) order_d.engine[g].valid = 1'b0;
+      if (push_i && push_out_of_order && queued) begin
+        order_d.engine[g].valid = 1'b1;
+        order_d.engine[g].stop = pointers_q.write + 1'b1;
+        if (!keep) order_d.engine[g].start = push_entry_i.window_start;
+      end
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(order_t)),
+      .RESET_VALUE('0)
+  ) u_order (
+      .clk_i,
+      .rst_ni,
+      .d_i(order_d),
+      .q_o(order_q),
+      .mismatch_o(order_tmr_error)
+  );
+
+  // Export, per engine, the older of the start at its read position and its earliest
+  // out-of-order start, from the cycle after the entry is stored. Expired entries are
+  // exported too, as an expired start lies behind the expiry floor of age-out and holds
+  // nothing more. The slot being stored is taken from the store register, as its flop copy
+  // is written at the end of that cycle.
   always_comb begin
     for (int unsigned g = 0; g < Engines; g++) begin
       logic [IndexW-1:0] slot;
       slot = pointers_q.read[g][IndexW-1:0];
+      head_start[g] = store_q && slot == store_index_q ? store_order_start_q :
+          order_start_q[slot];
       oldest_valid_d[g] = pointers_q.read[g] != pointers_q.write;
-      oldest_start_d[g] = store_q && slot == store_index_q ? store_entry_q.window_start :
-          window_start_q[slot];
+      oldest_start_d[g] = order_q.engine[g].valid
+          && time_before(order_q.engine[g].start, head_start[g]) ?
+          order_q.engine[g].start : head_start[g];
     end
   end
 
@@ -375,7 +443,8 @@ module rbt_trigger_fifo
     end
   end
 
-  assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || heads_tmr_error;
+  assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || heads_tmr_error
+      || order_tmr_error;
 
   // assertions
   `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
@@ -396,6 +465,15 @@ module rbt_trigger_fifo
                 rst_ni)
     `RBT_ASSERT(ValidUntilPop, req_valid_o[c] && !req_pop_i[c] |=> req_valid_o[c], clk_i, rst_ni)
   end
+
+  // an out-of-order start ends at an entry the engine has not passed
+  for (genvar g = 0; g < Engines; g++) begin : gen_order_check
+    `RBT_ASSERT(OrderEndInsideQueue,
+                order_q.engine[g].valid |-> pointer_t'(order_q.engine[g].stop
+                - pointers_q.read[g]) <= pointer_t'(pointers_q.write - pointers_q.read[g]),
+                clk_i, rst_ni)
+  end
+  `RBT_COVER(PushedOutOfOrder, push_i && push_out_of_order, clk_i, rst_ni)
 
   // the age-out margin covers the decode pipeline up to the push
   `RBT_ASSERT(PushWithinMargin,

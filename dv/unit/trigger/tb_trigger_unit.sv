@@ -136,10 +136,15 @@ module tb_trigger_unit;
     int unsigned start_age;
   } decision_t;
 
+  // An entry that reads no hits orders as the last one pushed that does. An entry whose start
+  // lies before that order is out of order, which a latency increase causes.
   typedef struct {
     request_t    entry;
     int unsigned sample_edge;
     int unsigned start_age;
+    int unsigned push_edge;
+    coarse_t     order;
+    bit          out_of_order;
   } slot_t;
 
   // sent triggers, for the final invariant
@@ -159,6 +164,9 @@ module tb_trigger_unit;
   int unsigned m_wr;
   int unsigned m_tail;
   int unsigned m_rd          [Consumers];
+  coarse_t     m_last_order;
+  int unsigned m_queued_out_of_order;
+  int unsigned queued_checks;
   sent_t       m_sent        [        $];
 
   event_num_t  m_expected;
@@ -195,6 +203,9 @@ module tb_trigger_unit;
   hit_limit_t  shadow_hit_limit;
   run_cfg_t    copy_run;
   hit_limit_t  copy_hit_limit;
+  bit          latency_shadowed;
+  latency_t    shadow_latency;
+  latency_t    copy_latency;
   int unsigned copy_due;
   bit          m_streaming;
   bit bad_lag1, bad_lag2, bad_lag3;
@@ -252,6 +263,8 @@ module tb_trigger_unit;
     checked = is_bos || m_armed;
     pass = msg.ref_tick == expected_ref;
     if (is_trigger) begin
+      latency_t latency;
+      latency = copy_due == at_edge ? copy_latency : cfg.latency;
       m_triggers++;
       e = '0;
       e.event_num = msg.event_num;
@@ -259,7 +272,7 @@ module tb_trigger_unit;
       e.event_type = msg.event_type;
       e.spill_num = msg.spill_num;
       e.spill_time = st;
-      e.window_start = now_at_edge() - coarse_t'(cfg.latency);
+      e.window_start = now_at_edge() - coarse_t'(latency);
       e.window_len = cfg.window;
       e.hit_limit = copy_due == at_edge ? copy_hit_limit : cfg.hit_limit;
       e.arrival = now_at_edge();
@@ -274,7 +287,7 @@ module tb_trigger_unit;
         m_ignored++;
       end else begin
         m_pending.push_back('{due: at_edge + DecideDelay, seal: 0, entry: e,
-                            sample_edge: at_edge, start_age: cfg.latency});
+                            sample_edge: at_edge, start_age: latency});
       end
     end
     if (is_bos) begin
@@ -287,12 +300,38 @@ module tb_trigger_unit;
       copy_due = at_edge + 1;
       copy_run = shadow_run;
       copy_hit_limit = shadow_hit_limit;
+      copy_latency = latency_shadowed ? shadow_latency : cfg.latency;
     end
     if (checked) begin
       if (!pass) m_resync++;
       m_bad = !pass;
     end
   endtask
+
+  // Enter one request into the model FIFO with its order start
+  function automatic void push_slot(request_t e, int unsigned sample_edge, int unsigned start_age,
+                                    int unsigned at_edge);
+    slot_t s;
+    bit reads;
+    s.entry = e;
+    s.sample_edge = sample_edge;
+    s.start_age = start_age;
+    s.push_edge = at_edge;
+    reads = !e.is_run && !e.flags.time_invalid;
+    s.order = reads ? e.window_start : m_last_order;
+    s.out_of_order = reads && earlier(e.window_start, m_last_order);
+    m_last_order = s.order;
+    // count the windows that start before one queued for engine 0
+    if (reads) begin
+      for (int unsigned i = m_rd[0]; i < m_wr; i++) begin
+        if (!m_fifo[i].entry.is_run && earlier(e.window_start, m_fifo[i].entry.window_start)) begin
+          m_queued_out_of_order++;
+          break;
+        end
+      end
+    end
+    m_fifo.push_back(s);
+  endfunction
 
   // one edge of the FIFO and lost-run rules
   task automatic model_edge(int unsigned at_edge, logic [Consumers-1:0] pops);
@@ -334,11 +373,11 @@ module tb_trigger_unit;
     push_open = !full && m_queue.size() == 0 && m_open_valid;
     push_trigger = !full && m_queue.size() == 0 && !m_open_valid && trig;
     if (push_queued) begin
-      m_fifo.push_back('{entry: m_queue.pop_front(), sample_edge: at_edge, start_age: 0});
+      push_slot(m_queue.pop_front(), at_edge, 0, at_edge);
     end else if (push_open) begin
-      m_fifo.push_back('{entry: m_open, sample_edge: m_open_sample, start_age: 0});
+      push_slot(m_open, m_open_sample, 0, at_edge);
     end else if (push_trigger) begin
-      m_fifo.push_back('{entry: t, sample_edge: t_sample, start_age: t_age});
+      push_slot(t, t_sample, t_age, at_edge);
     end
 
     lost = trig && !push_trigger;
@@ -476,6 +515,7 @@ module tb_trigger_unit;
         m_streaming = copy_run.mode == RUN_STREAMING;
         run_cfg <= copy_run;
         cfg.hit_limit <= copy_hit_limit;
+        cfg.latency <= copy_latency;
       end
       bad_lag3 = bad_lag2;
       bad_lag2 = bad_lag1;
@@ -538,25 +578,27 @@ module tb_trigger_unit;
           if (req[c].expired) expired_seen[m_rd[c]] = 1;
         end
       end
-      // the age-out export follows each engine's read position
+      // The age-out export follows each engine's read position, and its oldest out-of-order
+      // start while such an entry is queued
       for (int c = 0; c < NUM_GROUPS; c++) begin
         int key;
+        bit in_order;
         key = m_rd[c] < m_wr ? int'(m_rd[c]) : -1;
         if (key == export_key[c]) export_age[c]++;
         else begin
           export_key[c] = key;
           export_age[c] = 1;
         end
+        in_order = 1;
+        for (int unsigned i = m_rd[c]; i < m_wr; i++) if (m_fifo[i].out_of_order) in_order = 0;
         // Settled: the older of the engine's entry and the open frame, or nothing
-        if (export_age[c] >= ExportLag && (last_mark_edge == 0 || at_edge > last_mark_edge + 5))
-        begin
+        if (export_age[c] >= ExportLag && in_order &&
+            (last_mark_edge == 0 || at_edge > last_mark_edge + 5)) begin
           bit      want_valid;
           coarse_t want_start;
           want_valid = key >= 0 || frame_open;
-          if (key >= 0 && (!frame_open || earlier(
-                  m_fifo[key].entry.window_start, frame_open_start
-              )))
-            want_start = m_fifo[key].entry.window_start;
+          if (key >= 0 && (!frame_open || earlier(m_fifo[key].order, frame_open_start)))
+            want_start = m_fifo[key].order;
           else want_start = frame_open_start;
           if (oldest_valid[c] !== want_valid || (want_valid && oldest_start[c] !== want_start))
           begin
@@ -566,6 +608,22 @@ module tb_trigger_unit;
             errors++;
           end
           exports_checked++;
+        end
+
+        // Every cycle: no live window queued for the engine starts before its export
+        for (int unsigned i = m_rd[c]; i < m_wr; i++) begin
+          slot_t s;
+          int unsigned age;
+          s = m_fifo[i];
+          age = s.start_age + 2 * (at_edge - 1 - s.sample_edge);
+          if (s.entry.is_run || s.entry.flags.time_invalid || s.start_age == 0) continue;
+          if (at_edge < s.push_edge + ExportLag || age > EXPIRY_TICKS) continue;
+          queued_checks++;
+          if (oldest_valid[c] !== 1'b1 || earlier(s.entry.window_start, oldest_start[c])) begin
+            $error("edge %0d engine %0d: export %b/%0d leaves queued entry %0d from %0d unheld",
+                   at_edge, c, oldest_valid[c], oldest_start[c], i, s.entry.window_start);
+            errors++;
+          end
         end
 
         // Every cycle: no frame start the engine can still read is left unheld
@@ -778,6 +836,7 @@ module tb_trigger_unit;
     m_sent = {};
     m_open_valid = 0;
     m_open_sealed = 0;
+    m_last_order = '0;
     m_wr = 0;
     m_tail = 0;
     foreach (m_rd[c]) m_rd[c] = 0;
@@ -793,6 +852,7 @@ module tb_trigger_unit;
     copy_due = 0;
     shadow_run = RUN_CFG_RESET;
     shadow_hit_limit = HIT_LIMIT_RESET;
+    latency_shadowed = 0;
     bad_lag1 = 0;
     bad_lag2 = 0;
     bad_lag3 = 0;
@@ -809,6 +869,78 @@ module tb_trigger_unit;
       while (m_rd[c] != m_wr) idle(1);
     end
     idle(5);
+  endtask
+
+  // Latency 16 raised to 15,926 while engine 0 is slow, lowered and raised again, at
+  // begin-of-spill and by an apply with no spill open. Windows that start before ones already
+  // queued must stay covered by every engine's export.
+  task automatic trigger_gap(int unsigned count);
+    repeat (count) begin
+      trigger();
+      idle($urandom_range(10, 40));
+    end
+  endtask
+
+  task automatic apply_latency(latency_t latency);
+    // no message is decoded across the change
+    idle(3);
+    cfg.latency = latency;
+    idle(3);
+  endtask
+
+  task automatic bos_latency(latency_t latency);
+    shadow_latency = latency;
+    latency_shadowed = 1;
+    begin_spill();
+    latency_shadowed = 0;
+  endtask
+
+  task automatic latency_steps();
+    int unsigned out_of_order_before;
+    $display("[%0d] phase 13: latency raised behind a slow engine, lowered and raised again",
+             edges);
+    out_of_order_before = m_queued_out_of_order;
+    cfg.window = 11'd40;
+    set_pop(100);
+    pop_percent[0] = 0;
+    pop_percent[5] = 4;
+    set_run(RUN_TRIGGERED, 128, 11'd2047);
+    apply_latency(14'd16);
+    begin_spill();
+    trigger_gap(6);
+
+    // raised at begin-of-spill behind six requests
+    bos_latency(14'd15926);
+    trigger_gap(6);
+    pop_percent[0] = 3;
+    trigger_gap(6);
+
+    // lowered and raised again by apply while no spill is open
+    send(MSG_EOS, '0);
+    apply_latency(14'd16);
+    trigger_gap(5);
+    apply_latency(14'd15926);
+    trigger_gap(5);
+    pop_percent[0] = 100;
+    idle(200);
+    pop_percent[0] = 0;
+
+    // lowered and raised again at begin-of-spill
+    trigger_gap(4);
+    bos_latency(14'd16);
+    trigger_gap(4);
+    bos_latency(14'd15926);
+    trigger_gap(4);
+    bos_latency(14'd200);
+    trigger_gap(4);
+    idle(500);
+    drain();
+    $display("  %0d windows start before one queued for engine 0, %0d queued entries checked",
+             m_queued_out_of_order - out_of_order_before, queued_checks);
+    if (m_queued_out_of_order - out_of_order_before < 10) begin
+      $error("phase 13: too few requests out of order");
+      errors++;
+    end
   endtask
 
   task automatic check_count(string name, int unsigned seen, int unsigned expected);
@@ -841,11 +973,24 @@ module tb_trigger_unit;
     event_type = 5'd3;
     next_num = 24'hFFFFF0;
     set_pop(0);
+    m_last_order = '0;
+    latency_shadowed = 0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     idle(3);
+
+    // +LATENCY_ONLY runs the latency changes alone
+    if ($test$plusargs("LATENCY_ONLY")) begin
+      latency_steps();
+      check_count("triggers", seen_triggers, m_triggers);
+      check_count("lost triggers", seen_lost, m_lost);
+      check_count("TMR disagreements", seen_tmr, upsets);
+      if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+      $display("PASS: trigger unit latency changes, %0d FIFO entries checked", m_wr);
+      $finish;
+    end
 
     // Triggers before any begin-of-spill carry no_spill and set the count
     $display("[%0d] phase 1: triggers before begin-of-spill, number rollover", edges);
@@ -1114,6 +1259,8 @@ module tb_trigger_unit;
     begin_spill();
     idle(300);
     drain();
+
+    latency_steps();
 
     // Model self-check: every sent trigger appears in order, unless dropped
     $display("[%0d] final checks", edges);
