@@ -176,14 +176,19 @@ module rbt_l1_ageout
 
   // The oldest queued start is exported a few cycles after its push, and a lost run can reach
   // the FIFO long after its first trigger, so an export can show a start that the bound
-  // pipeline has already passed. Drop an apply that would free the bucket of such a start,
-  // because the target was chosen before the export was seen, and the next bound honours it.
-  // The freed point is not compared, since an older export can stand for newer queued starts.
-  assign export_passed = oldest_valid_i && bucket_before(
+  // pipeline has already passed. The engine can take that request before the apply, so its
+  // hold is compared too. Drop an apply that would free the bucket of such a start, because
+  // the target was chosen before the start was seen, and the next bound honours it. The freed
+  // point is not compared, since an older export can stand for newer queued starts.
+  assign export_passed = (oldest_valid_i && bucket_before(
       oldest_start_i, {ctrl_q.target, BUCKET_SHIFT'(0)}
   ) && !time_before(
       oldest_start_i, expiry_bound_q
-  );
+  )) || (hold_valid_i && bucket_before(
+      hold_start_i, {ctrl_q.target, BUCKET_SHIFT'(0)}
+  ) && !time_before(
+      hold_start_i, expiry_bound_q
+  ));
 
   assign index_done = (ctrl_q.state == AGE_WAIT) && index_valid_i && !flush_i;
   assign index_req_o = (ctrl_q.state == AGE_READ) && !flush_i;

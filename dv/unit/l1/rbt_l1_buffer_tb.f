@@ -3,4 +3,6 @@
 ../../../rtl/rbt_l1_index.sv
 ../../../rtl/rbt_l1_ageout.sv
 ../../../rtl/rbt_l1_buffer.sv
+../../../rtl/rbt_trigger_sweep.sv
+../../../rtl/rbt_trigger_fifo.sv
 tb_rbt_l1_buffer.sv

@@ -58,7 +58,43 @@ module tb_rbt_l1_buffer;
   logic [GROUP_CHANNELS-1:0] ring_loss;
   logic tmr_error;
 
+  // trigger FIFO with one engine and the event builder, exporting to age-out
+  logic fifo_push;
+  request_t fifo_entry;
+  logic fifo_full;
+  fill_t fifo_fill;
+  logic [1:0] fifo_req_valid;
+  request_t fifo_req[2];
+  logic [1:0] fifo_pop;
+  logic [0:0] oldest_valid;
+  coarse_t oldest_start[1];
+  logic fifo_expired;
+  logic fifo_corrected;
+  logic fifo_uncorrectable;
+  logic fifo_tmr_error;
+
   always #(CLOCK_PS / 2) clk = ~clk;
+
+  rbt_trigger_fifo #(
+      .CONSUMERS(2)
+  ) u_fifo (
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .now_i                    (now),
+      .push_i                   (fifo_push),
+      .push_entry_i             (fifo_entry),
+      .full_o                   (fifo_full),
+      .fill_o                   (fifo_fill),
+      .req_valid_o              (fifo_req_valid),
+      .req_o                    (fifo_req),
+      .req_pop_i                (fifo_pop),
+      .oldest_valid_o           (oldest_valid),
+      .oldest_start_o           (oldest_start),
+      .count_expired_o          (fifo_expired),
+      .count_ecc_corrected_o    (fifo_corrected),
+      .count_ecc_uncorrectable_o(fifo_uncorrectable),
+      .tmr_error_o              (fifo_tmr_error)
+  );
 
   rbt_l1_buffer dut (
       .clk_i              (clk),
@@ -69,8 +105,8 @@ module tb_rbt_l1_buffer;
       .stream_i           (stream),
       .hold_valid_i       (hold_valid),
       .hold_start_i       (hold_start),
-      .oldest_valid_i     (1'b0),
-      .oldest_start_i     ('0),
+      .oldest_valid_i     (oldest_valid[0]),
+      .oldest_start_i     (oldest_start[0]),
       .ring_rd_req_i      (ring_rd_req),
       .ring_rd_ptr_i      (ring_rd_ptr),
       .ring_rd_gnt_o      (ring_rd_gnt),
@@ -151,7 +187,7 @@ module tb_rbt_l1_buffer;
       for (int s = 0; s < GROUP_CHANNELS; s++) if (ring_loss[s]) seen_drops[s]++;
       if (ecc_corrected != 0) corrected_seen++;
       if (ecc_uncorrectable != 0) uncorrectable_seen++;
-      if (tmr_error) fail("triplicated state disagrees");
+      if (tmr_error || fifo_tmr_error) fail("triplicated state disagrees");
     end
   end
 
@@ -514,6 +550,149 @@ module tb_rbt_l1_buffer;
     $finish;
   endtask
 
+  // Requests queued in the trigger FIFO and the one the engine works on, oldest first. A
+  // request is guarded when its window started in the bucket that age-out held at its
+  // arrival or later, so age-out must keep that bucket while the request is pending.
+  typedef struct {
+    coarse_t     start;
+    bit          guarded;
+    int unsigned id;
+  } request_seen_t;
+
+  request_seen_t pending[$];
+  bit engine_busy;
+  int unsigned engine_until;
+  int unsigned slow_next;
+  int unsigned engine_cycles;
+  int unsigned requests_sent;
+  int unsigned requests_guarded;
+  int unsigned guarded_behind;
+  int unsigned requests_lost;
+  int unsigned applies_dropped;
+  int unsigned checks_queued;
+  bucket_t held_bucket;
+  bit held_valid;
+
+  // count the applies that age-out drops for a start exported after their target was chosen
+  always @(posedge clk) begin
+    if (rst_n && dut.u_ageout.index_done && dut.u_ageout.export_passed) applies_dropped++;
+  end
+
+  // Oldest time that age-out may free up to now: the latency bound and every pending start,
+  // not behind the expiry floor, and the newest bucket of it seen so far
+  task automatic track_held();
+    coarse_t bound = now - coarse_t'(latency) - coarse_t'(TRIGGER_MARGIN);
+    coarse_t floor_time = now - coarse_t'(FLOOR_TICKS);
+    foreach (pending[i]) if (is_before(pending[i].start, bound)) bound = pending[i].start;
+    if (is_before(bound, floor_time)) bound = floor_time;
+    if (!held_valid || bucket_lt(held_bucket, bucket_of(bound))) held_bucket = bucket_of(bound);
+    held_valid = 1'b1;
+  endtask
+
+  // Push one request whose window was computed with the given latency
+  task automatic push_request(latency_t used, bit force_guard);
+    request_seen_t r;
+    request_t e;
+    if (fifo_full) begin
+      requests_lost++;
+      return;
+    end
+    r.start = now - coarse_t'(used);
+    r.guarded = force_guard || (!bucket_lt(bucket_of(r.start), held_bucket) &&
+        !bucket_lt(bucket_of(r.start), freed_bucket));
+    r.id = requests_sent++;
+    if (r.guarded) requests_guarded++;
+    // count guarded windows that start before a queued one
+    if (r.guarded) begin
+      foreach (pending[i]) begin
+        if (i > 0 || !engine_busy) begin
+          if (is_before(r.start, pending[i].start)) begin
+            guarded_behind++;
+            break;
+          end
+        end
+      end
+    end
+    e = '0;
+    e.window_start = r.start;
+    e.window_len = 11'd40;
+    e.arrival = now;
+    fifo_entry = e;
+    fifo_push = 1'b1;
+    pending.push_back(r);
+  endtask
+
+  // One cycle of hits, requests and the engine. The engine takes the next request once the
+  // previous one is done and holds its start for engine_cycles, or slow_next cycles once.
+  task automatic queue_cycle(bit want_push, latency_t used);
+    beat($urandom_range(0, 999) < 60, 1'b0, 1'b0, '0);
+    fifo_push = 1'b0;
+    fifo_pop  = '0;
+    track_held();
+    if (want_push) push_request(used, 1'b0);
+    fifo_pop[1] = fifo_req_valid[1];
+    if (engine_busy && cycle >= engine_until) begin
+      engine_busy = 1'b0;
+      hold_valid = 1'b0;
+      void'(pending.pop_front());
+    end else if (!engine_busy && fifo_req_valid[0]) begin
+      if (pending.size() == 0 || fifo_req[0].window_start != pending[0].start) begin
+        fail("engine took a request the model does not hold");
+      end
+      fifo_pop[0] = 1'b1;
+      engine_busy = 1'b1;
+      engine_until = cycle + (slow_next != 0 ? slow_next : engine_cycles);
+      slow_next = 0;
+      hold_valid = 1'b1;
+      hold_start = fifo_req[0].window_start;
+    end
+    foreach (pending[i]) begin
+      if (!pending[i].guarded || !is_before(now - coarse_t'(EXPIRY_TICKS), pending[i].start))
+        continue;
+      checks_queued++;
+      if (bucket_lt(bucket_of(pending[i].start), freed_bucket)) begin
+        fail($sformatf("age-out freed bucket %0d of pending request %0d (%0d behind the engine)",
+                       bucket_of(pending[i].start), pending[i].id, i));
+      end
+    end
+    check_invariants(1'b0);
+    check_tail();
+  endtask
+
+  // Raise the latency from 16 to 15,926 behind a slow request and more queued behind it
+  task automatic raise_behind_slow(string how);
+    $display("[l1] latency 16 raised to 15,926 %s behind a slow request", how);
+    latency = 14'd16;
+    for (int c = 0; c < 100; c++) queue_cycle(1'b0, latency);
+    slow_next = 8500;
+    engine_cycles = 120;
+    for (int c = 0; c < 3000; c++) queue_cycle(c % 250 == 0, latency);
+    latency = 14'd15926;
+    for (int c = 3000; c < 12000 || pending.size() != 0; c++) begin
+      queue_cycle(c >= 3100 && c < 10000 && c % 400 == 300, latency);
+      if (c > 40000) begin
+        fail("requests never drained");
+        break;
+      end
+    end
+    engine_cycles = 40;
+  endtask
+
+  // A request decoded just before a decrease is exported after age-out has seen the lower
+  // latency, so the apply chosen meanwhile is dropped
+  task automatic lower_behind_push(int offset);
+    latency = 14'd1000;
+    for (int c = 0; c < 900; c++) queue_cycle(1'b0, latency);
+    for (int c = -2; c <= 2; c++) begin
+      if (c == offset) latency = 14'd16;
+      queue_cycle(1'b0, latency);
+      if (c == 0) begin
+        push_request(14'd1000, 1'b1);
+      end
+    end
+    for (int c = 0; c < 200; c++) queue_cycle(1'b0, latency);
+  endtask
+
   initial begin
     hit_t h;
     logic err;
@@ -545,6 +724,19 @@ module tb_rbt_l1_buffer;
     loss_bucket = '0;
     model_full_hold = 1'b0;
     wm_held = 1'b0;
+    fifo_push = 1'b0;
+    fifo_entry = '0;
+    fifo_pop = '0;
+    engine_busy = 1'b0;
+    slow_next = 0;
+    engine_cycles = 40;
+    held_valid = 1'b0;
+    requests_sent = 0;
+    requests_guarded = 0;
+    guarded_behind = 0;
+    requests_lost = 0;
+    applies_dropped = 0;
+    checks_queued = 0;
     max_span = 0;
     spans_sent = 0;
     span_buckets_checked = 0;
@@ -583,6 +775,28 @@ module tb_rbt_l1_buffer;
       $display("[l1] watermark %0d during the flush, time restarted at %0d", stale, now);
       end_flush("flush restart", stale);
       finish_run("flush restart");
+    end
+
+    // +LATENCY_STEPS_ONLY: latency raised behind a slow request with more queued, lowered and
+    // raised again, with the trigger FIFO's export holding age-out
+    if ($test$plusargs("LATENCY_STEPS_ONLY")) begin
+      do_flush();
+      latency = 14'd16;
+      run_traffic(300, 60, 0, 1'b0);
+      raise_behind_slow("at begin-of-spill");
+      $display("[l1] latency lowered by apply just around a push");
+      for (int offset = -2; offset <= 1; offset++) lower_behind_push(offset);
+      raise_behind_slow("again by apply");
+      $display("[l1] %0d requests, %0d guarded, %0d of them behind a later window, %0d lost",
+               requests_sent, requests_guarded, guarded_behind, requests_lost);
+      $display("[l1] %0d pending windows checked, %0d applies dropped", checks_queued,
+               applies_dropped);
+      if (guarded_behind < 4) fail("too few guarded windows behind a later one");
+      if (applies_dropped == 0) fail("no apply dropped for a late export");
+      if (requests_lost != 0) fail("trigger FIFO overflowed");
+      latency = 14'd200;
+      settle(20);
+      finish_run("latency steps");
     end
 
     // +DR4_ONLY runs the design-review case alone
