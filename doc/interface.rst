@@ -257,6 +257,36 @@ hits, or with the hits read before it expired. This happens only while the outpu
 or the FIFO is backed up, and it keeps every later event correct however long the stall
 lasts.
 
+Hit retention. Each group keeps its hits in a ring and frees them a bucket at a time, bucket
+``b`` holding the key times ``64b`` to ``64b + 63`` modulo 2^16 (see Loss mask). At every
+core edge the group's age-out bound is
+
+``B = max(min(C - latency - 16, S_1, ..., S_n), C - 24,648)``
+
+with ``C`` and the active latency of that edge and ``S_1`` to ``S_n`` the window starts of
+the requests pending in the group at that edge, taken in the time order above. A request is
+pending in a group from its trigger's arrival until the group has read its window. It is
+still pending while ``C`` has not passed its window end, and while an earlier request is
+pending in the group, because a group reads requests in trigger order. Lost triggers and
+triggers taken while time is invalid read no hits and are never pending. A group frees a
+bucket only when ``B`` has passed it at some earlier core edge, and it never takes a freed
+bucket back.
+
+A request whose trigger arrives at ``T`` is therefore complete in a group unless its window
+starts in an earlier bucket than ``B`` reached at some core edge before ``T``. Every request
+pending in the group holds the ring, including those queued behind the one being read, so a
+request that was held when its trigger arrived keeps every hit of its window whatever the
+latency does later. Only a latency increase, or a fast-domain reset, makes a window start
+behind ``B``. A trigger taken up to the new latency minus the old one minus 16 ticks after
+an increase can open a window that reaches into buckets already freed, unless a pending
+request still holds them. Such a request leaves with the ``incomplete`` flag and the hits
+that were still held.
+
+In a reference model you can take as pending at ``t`` every request taken by ``t`` whose
+window end, or the window end of an earlier request, lies after ``t``. That is never more
+than a group holds, so the model may allow an ``incomplete`` flag that the block never sets,
+but it never asks for a hit that the block has freed.
+
 Streaming operation
 -------------------
 
@@ -483,9 +513,10 @@ bit is clear are complete.
 Data flags in detail:
 
 * ``truncated``: the window held more hits than the hit limit.
-* ``incomplete``: the window started behind the oldest time still held in some group's
-  ring (after a latency increase, or after a fast-domain reset). Hits may be missing; every
-  hit present is correct.
+* ``incomplete``: the window starts in an earlier bucket than the age-out bound of some group
+  reached before the trigger arrived (see Hit retention), which follows a latency increase,
+  or the request was pending across a fast-domain reset. Hits may be missing; every hit
+  present is correct.
 * ``expired``: see Expiry above. Hits may be missing; every hit present is correct.
 * ``ecc_error``: an uncorrectable RAM error touched this event, either a hit of the window
   or the request itself. A hit whose ring entry had a double-bit error is dropped. None of
@@ -659,6 +690,11 @@ Requests that meet
   be taken or refused with ``pslverr``. The order is free.
 * A trigger and a begin-of-spill never meet, because a message has one kind. A trigger on
   the core cycle right after a begin-of-spill uses the new active configuration.
+* A trigger taken just before a latency decrease reaches the trigger FIFO after the
+  decrease is active. Its window is kept all the same, because it is pending from its
+  arrival (see Hit retention).
+* A trigger taken after a latency increase can open a window that starts before windows
+  already queued. Every queued window holds the ring, not only the oldest request's.
 * A trigger that arrives in the cycle in which a FIFO entry is freed may enter or become
   lost; either way it leaves as an event with its own number, flagged if lost. The order is
   free.
@@ -773,7 +809,7 @@ Errors
      - ``truncated``
      - TRUNCATED
      - truncated
-   * - window behind freed point
+   * - window starts behind the age-out bound reached before the trigger arrived
      - ``incomplete``
      - none
      - none
