@@ -4,6 +4,8 @@ bmc_request
 bmc_hit
 cover
 index_read
+bmc_queue
+bmc_export
 
 [options]
 timeout 1200
@@ -16,6 +18,10 @@ cover: mode cover
 cover: depth 24
 index_read: mode bmc
 index_read: depth 16
+bmc_queue: mode bmc
+bmc_queue: depth 12
+bmc_export: mode bmc
+bmc_export: depth 24
 
 [engines]
 prove: abc pdr
@@ -23,6 +29,8 @@ bmc_request: smtbmc yices
 bmc_hit: smtbmc yices
 cover: smtbmc yices
 index_read: smtbmc yices
+bmc_queue: abc bmc3
+bmc_export: abc bmc3
 
 [script]
 prove: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
@@ -30,6 +38,8 @@ bmc_request: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=
 bmc_hit: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
 cover: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
 index_read: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_FV_INDEX_READ -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
+bmc_queue: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_FV_QUEUE -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_trigger_sweep.sv rbt_trigger_fifo.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
+bmc_export: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_FV_QUEUE -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_trigger_sweep.sv rbt_trigger_fifo.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
 setundef -undriven -anyseq
 prep -top rbt_l1_ageout_fv
 flatten
@@ -45,6 +55,10 @@ bmc_hit: select -set keep rbt_l1_ageout_fv/u_props.HeldHitInRing rbt_l1_ageout_f
 bmc_hit: chformal -assert -remove rbt_l1_ageout_fv/t:$check @keep %d
 index_read: select -set keep rbt_l1_ageout_fv/AgeoutReadsIndexed
 index_read: chformal -assert -remove rbt_l1_ageout_fv/t:$check @keep %d
+bmc_queue: select -set keep rbt_l1_ageout_fv/AgeoutSparesQueued rbt_l1_ageout_fv/u_props.AgeoutSparesRequest
+bmc_queue: chformal -assert -remove rbt_l1_ageout_fv/t:$check @keep %d
+bmc_export: select -set keep rbt_l1_ageout_fv/QueuedStartExported
+bmc_export: chformal -assert -remove rbt_l1_ageout_fv/t:$check @keep %d
 
 [files]
 rtl/rbt_assert.svh
@@ -58,6 +72,8 @@ rtl/rbt_secded_dec.sv
 rtl/rbt_l1_index.sv
 rtl/rbt_l1_ageout.sv
 rtl/rbt_l1_buffer.sv
+rtl/rbt_trigger_sweep.sv
+rtl/rbt_trigger_fifo.sv
 formal/rbt_stream_env.sv
 formal/rbt_l1_buffer_props.sv
 formal/rbt_l1_ageout_fv.sv

@@ -7,6 +7,8 @@ module rbt_trigger_fifo
 #(
     parameter int unsigned DEPTH = TRIG_FIFO_DEPTH,
     parameter int unsigned CONSUMERS = NUM_GROUPS + 1,
+    // farthest a window that is pushed can start behind now
+    parameter int unsigned START_REACH = LATENCY_MAX + TRIGGER_MARGIN,
     localparam int unsigned IndexW = $clog2(DEPTH),
     localparam int unsigned ConsumerW = $clog2(CONSUMERS),
     localparam int unsigned Engines = CONSUMERS - 1
@@ -82,6 +84,7 @@ module rbt_trigger_fifo
   coarse_t                   window_start_q     [    DEPTH];
   coarse_t                   order_start_q      [    DEPTH];
   coarse_t                   push_order_start;
+  coarse_t                   last_start;
   coarse_t                   store_order_start_q;
   logic      [    DEPTH-1:0] is_run_q;
   logic      [  Engines-1:0] oldest_valid_d;
@@ -331,14 +334,19 @@ module rbt_trigger_fifo
   // Then a new window can start before one already queued, and each engine keeps the
   // earliest such start until it has popped the last entry pushed out of order. The start at
   // the read position and that one cover every queued window without a search.
+  //
+  // The last start is moved up to now - START_REACH once it falls further behind, which no
+  // later window can start before. Otherwise it would turn stale while no entry that reads
+  // hits comes, after a reset or a time restart among them, and compare at random.
+  assign last_start = coarse_t'(now_i - order_q.last_start) > coarse_t'(START_REACH) ?
+      now_i - coarse_t'(START_REACH) : order_q.last_start;
   assign push_reads = reads_hits(push_entry_i.is_run, push_entry_i.flags.time_invalid);
-  assign push_order_start = push_reads ? push_entry_i.window_start : order_q.last_start;
-  assign push_out_of_order = push_reads
-      && time_before(push_entry_i.window_start, order_q.last_start);
+  assign push_order_start = push_reads ? push_entry_i.window_start : last_start;
+  assign push_out_of_order = push_reads && time_before(push_entry_i.window_start, last_start);
 
   always_comb begin
     order_d = order_q;
-    if (push_i) order_d.last_start = push_order_start;
+    order_d.last_start = push_i ? push_order_start : last_start;
     for (int unsigned g = 0; g < Engines; g++) begin
       logic    reached;
       logic    queued;
@@ -465,6 +473,8 @@ module rbt_trigger_fifo
                 rst_ni)
     `RBT_ASSERT(ValidUntilPop, req_valid_o[c] && !req_pop_i[c] |=> req_valid_o[c], clk_i, rst_ni)
   end
+
+  `RBT_ASSERT_INIT(ReachInRange, START_REACH < (1 << (COARSE_W - 1)))
 
   // an out-of-order start ends at an entry the engine has not passed
   for (genvar g = 0; g < Engines; g++) begin : gen_order_check

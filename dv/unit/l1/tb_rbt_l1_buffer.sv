@@ -573,6 +573,13 @@ module tb_rbt_l1_buffer;
   bucket_t held_bucket;
   bit held_valid;
 
+  // A guarded request keeps its window while it is pending, as the age-out proof states
+  logic queued_freed = 1'b0;
+
+  AgeoutSparesQueued :
+  assert property (@(posedge clk) disable iff (!rst_n) !queued_freed)
+  else fail("age-out freed a bucket of a guarded pending request");
+
   // count the applies that age-out drops for a start exported after their target was chosen
   always @(posedge clk) begin
     if (rst_n && dut.u_ageout.index_done && dut.u_ageout.export_passed) applies_dropped++;
@@ -646,13 +653,15 @@ module tb_rbt_l1_buffer;
       hold_valid = 1'b1;
       hold_start = fifo_req[0].window_start;
     end
+    queued_freed = 1'b0;
     foreach (pending[i]) begin
       if (!pending[i].guarded || !is_before(now - coarse_t'(EXPIRY_TICKS), pending[i].start))
         continue;
       checks_queued++;
       if (bucket_lt(bucket_of(pending[i].start), freed_bucket)) begin
-        fail($sformatf("age-out freed bucket %0d of pending request %0d (%0d behind the engine)",
-                       bucket_of(pending[i].start), pending[i].id, i));
+        queued_freed = 1'b1;
+        $display("cycle %0d: age-out freed bucket %0d of pending request %0d (%0d behind the engine)",
+                 cycle, bucket_of(pending[i].start), pending[i].id, i);
       end
     end
     check_invariants(1'b0);

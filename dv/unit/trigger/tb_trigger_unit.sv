@@ -318,6 +318,10 @@ module tb_trigger_unit;
     s.start_age = start_age;
     s.push_edge = at_edge;
     reads = !e.is_run && !e.flags.time_invalid;
+    // no window starts more than the largest latency and the margin behind now
+    if (coarse_t'(now - m_last_order) > coarse_t'(LATENCY_MAX + TRIGGER_MARGIN)) begin
+      m_last_order = now - coarse_t'(LATENCY_MAX + TRIGGER_MARGIN);
+    end
     s.order = reads ? e.window_start : m_last_order;
     s.out_of_order = reads && earlier(e.window_start, m_last_order);
     m_last_order = s.order;
