@@ -19,9 +19,9 @@ cover: depth 24
 index_read: mode bmc
 index_read: depth 16
 bmc_queue: mode bmc
-bmc_queue: depth 12
+bmc_queue: depth 20
 bmc_export: mode bmc
-bmc_export: depth 24
+bmc_export: depth 12
 
 [engines]
 prove: abc pdr

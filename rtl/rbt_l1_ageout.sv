@@ -86,6 +86,51 @@ module rbt_l1_ageout
   age_ctrl_t ctrl_q;
   logic      ctrl_mismatch;
 
+  // A trigger taken just before a latency decrease reaches the FIFO's export some cycles
+  // later, and only the old latency covers its window until then. The bound therefore keeps
+  // the larger latency for LATENCY_HOLD cycles after every decrease, longer than a trigger
+  // takes from decode to the export.
+  localparam int unsigned LATENCY_HOLD = 2 * TRIGGER_MARGIN;
+
+  typedef logic [$clog2(LATENCY_HOLD+1)-1:0] hold_count_t;
+
+  typedef struct packed {
+    latency_t    last;
+    latency_t    held;
+    hold_count_t count;
+  } latency_state_t;
+
+  latency_state_t latency_d;
+  latency_state_t latency_q;
+  logic           latency_mismatch;
+
+  // Follow an increase at once and a decrease once it has stood for LATENCY_HOLD cycles
+  always_comb begin
+    latency_d = latency_q;
+    latency_d.last = latency_i;
+    if (latency_i >= latency_q.held) begin
+      latency_d.held  = latency_i;
+      latency_d.count = '0;
+    end else if (latency_i != latency_q.last) begin
+      latency_d.count = hold_count_t'(LATENCY_HOLD);
+    end else if (latency_q.count != '0) begin
+      latency_d.count = latency_q.count - 1'b1;
+    end else begin
+      latency_d.held = latency_i;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(latency_state_t)),
+      .RESET_VALUE('0)
+  ) u_latency_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (latency_d),
+      .q_o       (latency_q),
+      .mismatch_o(latency_mismatch)
+  );
+
   // Sample the inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,7 +166,8 @@ module rbt_l1_ageout
     hold_start_q <= hold_start_i;
     oldest_start_q <= oldest_start_i;
     now_q <= now_i;
-    latency_sum_q <= coarse_t'(latency_i) + coarse_t'(TRIGGER_MARGIN);
+    latency_sum_q <= coarse_t'(latency_t'(latency_i > latency_q.held ? latency_i : latency_q.held))
+        + coarse_t'(TRIGGER_MARGIN);
 
     // now - latency - margin, and the expiry floor
     latency_bound_q <= now_q - latency_sum_q;
@@ -174,12 +220,12 @@ module rbt_l1_ageout
       .mismatch_o(ctrl_mismatch)
   );
 
-  // The oldest queued start is exported a few cycles after its push, and a lost run can reach
-  // the FIFO long after its first trigger, so an export can show a start that the bound
-  // pipeline has already passed. The engine can take that request before the apply, so its
-  // hold is compared too. Drop an apply that would free the bucket of such a start, because
-  // the target was chosen before the start was seen, and the next bound honours it. The freed
-  // point is not compared, since an older export can stand for newer queued starts.
+  // A trigger taken after a latency increase can open a window behind a target that is being
+  // applied, and a lost run can reach the FIFO long after its first trigger, so the export or
+  // the engine's hold can show a start that the bound pipeline has already passed. Drop an
+  // apply that would free the bucket of such a start, because the target was chosen before
+  // the start was seen, and the next bound honours it. The freed point is not compared, since
+  // an older export can stand for newer queued starts.
   assign export_passed = (oldest_valid_i && bucket_before(
       oldest_start_i, {ctrl_q.target, BUCKET_SHIFT'(0)}
   ) && !time_before(
@@ -195,7 +241,7 @@ module rbt_l1_ageout
   assign index_bucket_o = ctrl_q.target;
   assign apply_o = index_done && !export_passed;
   assign apply_bucket_o = ctrl_q.target;
-  assign tmr_error_o = ctrl_mismatch;
+  assign tmr_error_o = ctrl_mismatch || latency_mismatch;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -224,6 +270,7 @@ module rbt_l1_ageout
 `endif
 
   `RBT_ASSERT_INIT(FloorInRange, FLOOR_TICKS < (1 << (COARSE_W - 1)))
+  `RBT_ASSERT(HeldLatencyNotBelow, latency_q.held >= latency_q.last, clk_i, rst_ni)
   `RBT_COVER(ApplyDropped, index_done && export_passed, clk_i, rst_ni)
   `RBT_ASSERT(GrantOnlyWhenAsked, index_gnt_i |-> index_req_o, clk_i, rst_ni)
   `RBT_ASSERT(ResultOnlyWhenWaiting, index_valid_i |-> ctrl_q.state == AGE_WAIT || flush_i || $past

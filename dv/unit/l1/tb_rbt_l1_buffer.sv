@@ -688,7 +688,7 @@ module tb_rbt_l1_buffer;
   endtask
 
   // A request decoded just before a decrease is exported after age-out has seen the lower
-  // latency, so the apply chosen meanwhile is dropped
+  // latency, which age-out holds back until the export has come
   task automatic lower_behind_push(int offset);
     latency = 14'd1000;
     for (int c = 0; c < 900; c++) queue_cycle(1'b0, latency);
@@ -700,6 +700,16 @@ module tb_rbt_l1_buffer;
       end
     end
     for (int c = 0; c < 200; c++) queue_cycle(1'b0, latency);
+  endtask
+
+  // A request taken right after an increase opens its window behind the target of an apply
+  // already under way, which is dropped once the request is exported
+  task automatic raise_during_apply(int unsigned phase);
+    latency = 14'd16;
+    for (int unsigned c = 0; c < 200 + phase; c++) queue_cycle(1'b0, latency);
+    latency = 14'd400;
+    queue_cycle(1'b1, latency);
+    for (int c = 0; c < 260; c++) queue_cycle(1'b0, latency);
   endtask
 
   initial begin
@@ -795,6 +805,8 @@ module tb_rbt_l1_buffer;
       raise_behind_slow("at begin-of-spill");
       $display("[l1] latency lowered by apply just around a push");
       for (int offset = -2; offset <= 1; offset++) lower_behind_push(offset);
+      $display("[l1] latency raised by apply while an age-out step is under way");
+      for (int unsigned phase = 0; phase < 32; phase++) raise_during_apply(phase);
       raise_behind_slow("again by apply");
       $display("[l1] %0d requests, %0d guarded, %0d of them behind a later window, %0d lost",
                requests_sent, requests_guarded, guarded_behind, requests_lost);
@@ -906,7 +918,8 @@ module tb_rbt_l1_buffer;
       model_full_hold = 1'b0;
       hold_valid = 1'b0;
       latency = 14'd100;
-      settle(20);
+      // age-out keeps the larger latency for 32 cycles after a decrease
+      settle(60);
       run_traffic(300, 300, 0, 1'b0);
       check_freed("after overflow");
       check_contents();
