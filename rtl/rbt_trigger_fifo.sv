@@ -337,12 +337,15 @@ module rbt_trigger_fifo
   //
   // The last start is moved up to now - START_REACH once it falls further behind, which no
   // later window can start before. Otherwise it would turn stale while no entry that reads
-  // hits comes, after a reset or a time restart among them, and compare at random.
+  // hits comes, after a reset or a time restart among them, and compare at random. The
+  // order check takes the register, which is at most a cycle behind, to keep one compare
+  // per cycle on that path.
   assign last_start = coarse_t'(now_i - order_q.last_start) > coarse_t'(START_REACH) ?
       now_i - coarse_t'(START_REACH) : order_q.last_start;
   assign push_reads = reads_hits(push_entry_i.is_run, push_entry_i.flags.time_invalid);
   assign push_order_start = push_reads ? push_entry_i.window_start : last_start;
-  assign push_out_of_order = push_reads && time_before(push_entry_i.window_start, last_start);
+  assign push_out_of_order = push_reads
+      && time_before(push_entry_i.window_start, order_q.last_start);
 
   always_comb begin
     order_d = order_q;
