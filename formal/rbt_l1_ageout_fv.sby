@@ -21,7 +21,7 @@ index_read: depth 16
 bmc_queue: mode bmc
 bmc_queue: depth 20
 bmc_export: mode bmc
-bmc_export: depth 12
+bmc_export: depth 11
 
 [engines]
 prove: abc pdr
