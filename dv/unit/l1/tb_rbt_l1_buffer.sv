@@ -887,6 +887,8 @@ module tb_rbt_l1_buffer;
       latency = 14'd200;
       settle(20);
       finish_run("index error at age-out");
+    end
+
     // +LATENCY_STEPS_ONLY: latency raised behind a slow request with more queued, lowered and
     // raised again, with the trigger FIFO's export holding age-out
     if ($test$plusargs("LATENCY_STEPS_ONLY")) begin
