@@ -8,3 +8,6 @@ SIM_TEST := tools/run-test.sh
 ELAB = tools/elab.sh $(TOP) $(FILELIST) $(BUILD_DIR)/elab
 
 SYNTH = tools/synth.sh $(TOP) $(FILELIST) $(BUILD_DIR)/synth
+
+# Layout of each unit: gatesyn netlist, then laypnr under the stock flow
+PNR = NUM_CORES=$(NUM_CORES) PNR_JOBS=$(PNR_JOBS) tools/pnr.sh $(BUILD_DIR) $(PNR_UNITS)
