@@ -5,11 +5,16 @@ FILELIST ?= rtl/rbt_top.f
 BUILD_DIR ?= build
 TESTS ?= .
 JOBS ?= $(shell nproc)
+NUM_CORES ?= 3
+PNR_JOBS ?= 2
+PNR_UNITS ?= rbt_reset_ctrl rbt_time_base rbt_capture_group rbt_derandomizer rbt_calib \
+	rbt_l1_buffer rbt_match_engine rbt_trigger_unit rbt_event_builder rbt_readout \
+	rbt_throttle rbt_regs
 
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth gate-check mutants coverage formal clean
+.PHONY: all lint lint-verilator lint-slang test elab synth pnr gate-check mutants coverage formal clean
 
 all: lint test elab
 
@@ -33,6 +38,10 @@ elab:
 # Synthesize the whole design at both clocks on the slow corner
 synth:
 	$(SYNTH)
+
+# Lay out every unit at both corners from syn/pnr and print the sign-off table
+pnr:
+	$(PNR)
 
 # Synthesize the FIFO and a triplicated register, then upset every copy in the netlists
 gate-check:

@@ -1,0 +1,53 @@
+# Layout of one unit of the design on ASAP7
+
+UNIT ?= rbt_reset_ctrl
+
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(PNR_DIR)/../../rtl)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Sources of the shipped build and the unit constraints
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(shell cat $(RTL_DIR)/rbt_top.f)))
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
+export SDC_FILE = $(PNR_DIR)/rbt_pnr.sdc
+
+# Reduced sizes, one line per unit that is not laid out at full size
+UNIT_DEFINES.rbt_l1_buffer =
+UNIT_DEFINES.rbt_match_engine =
+export VERILOG_DEFINES = $(UNIT_DEFINES.$(UNIT))
+
+# Floorplan per unit; macros need more room than their own area
+CORE_UTILIZATION.default = 45
+CORE_UTILIZATION.rbt_calib = 30
+CORE_UTILIZATION.rbt_l1_buffer = 30
+CORE_UTILIZATION.rbt_readout = 30
+CORE_UTILIZATION.rbt_trigger_unit = 35
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION.$(UNIT)),$(CORE_UTILIZATION.default))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# RAM macros with their halo
+FAKERAMS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_128x64 \
+           fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram_256x128 \
+           fakeram_256x64 fakeram_512x8 fakeram_32x46 fakeram_64x20 fakeram_64x22
+export ADDITIONAL_LEFS = $(foreach ram,$(FAKERAMS),$(FLOW_HOME)/platforms/asap7/lef/$(ram).lef)
+export ADDITIONAL_LIBS = $(foreach ram,$(FAKERAMS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(ram).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Keep a little hold margin, because the fast corner is timed on the same repair
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 0
+
+# Per-corner slack, cells, area and unrouted nets of the routed unit
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/unit_report.tcl

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+# Layout sign-off table of the units
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+FIGURES = ["unit", "cells", "area"] + [f"{kind} {corner}" for corner in CORNERS
+                                      for kind in ("setup", "hold")] + ["unrouted"]
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
+
+
+class ReportError(Exception):
+    pass
+
+
+# Read the per-corner report that unit_report.tcl writes after the final stage
+def read_unit_report(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = re.fullmatch(r"(unit|cells|area|unrouted|(?:setup|hold) (?:WC|BC)) (\S+)", line)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+        figures[match.group(1)] = match.group(2)
+    missing = [name for name in FIGURES if name not in figures]
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    return figures
+
+
+# Take the violation count of the last detailed-route pass from the stage metrics
+def read_drc_count(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    metrics = json.loads(path.read_text())
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"{path}: no {key}")
+    return int(metrics[key])
+
+
+# Add up the elapsed time of every stage log
+def read_run_time(log_dir):
+    logs = sorted(log_dir.glob("*.log"))
+    if not logs:
+        raise ReportError(f"no logs in {log_dir}")
+    seconds = 0.0
+    for log in logs:
+        for line in log.read_text(errors="replace").splitlines():
+            match = ELAPSED.match(line)
+            if match:
+                hours, minutes, secs = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+    return seconds
+
+
+def slack(value):
+    # A corner with no constrained path of the kind has nothing to miss
+    return None if value == "none" else float(value)
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: report_units.py PNR_DIR UNIT..")
+    root = Path(sys.argv[1])
+    header = f"{'unit':<20} {'cells':>8} {'area um2':>10}"
+    for corner in CORNERS:
+        header += f" {'setup ' + corner:>9} {'hold ' + corner:>8}"
+    header += f" {'DRC':>5} {'unrouted':>8} {'time s':>7}  result"
+    print(header)
+    failed = []
+    for unit in sys.argv[2:]:
+        base = Path("asap7") / unit / "base"
+        try:
+            figures = read_unit_report(root / unit / "reports" / base / "6_unit.rpt")
+            drc = read_drc_count(root / unit / "logs" / base / "5_2_route.json")
+            run_time = read_run_time(root / unit / "logs" / base)
+        except (ReportError, ValueError) as error:
+            print(f"{unit:<20} FAIL: {error}")
+            failed.append(unit)
+            continue
+        slacks = [slack(figures[f"{kind} {corner}"]) for corner in CORNERS
+                  for kind in ("setup", "hold")]
+        unrouted = int(figures["unrouted"])
+        passed = (all(value is None or value >= 0 for value in slacks)
+                  and drc == 0 and unrouted == 0)
+        row = f"{unit:<20} {int(figures['cells']):>8} {float(figures['area']):>10.1f}"
+        for index, value in enumerate(slacks):
+            width = 9 if index % 2 == 0 else 8
+            row += f" {'-' if value is None else f'{value:.1f}':>{width}}"
+        row += f" {drc:>5} {unrouted:>8} {run_time:>7.0f}  {'pass' if passed else 'FAIL'}"
+        print(row)
+        if not passed:
+            failed.append(unit)
+    if failed:
+        print(f"pnr: {len(failed)} of {len(sys.argv) - 2} units fail: {' '.join(failed)}")
+        return 1
+    print(f"pnr: all {len(sys.argv) - 2} units pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
