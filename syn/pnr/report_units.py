@@ -9,6 +9,8 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 FIGURES = ["unit", "cells", "area"] + [f"{kind} {corner}" for corner in CORNERS
                                       for kind in ("setup", "hold")] + ["unrouted"]
+# A flip-flop instance named after a copy of rbt_tmr_reg (tie cells beside it carry the name too)
+INSTANCE = re.compile(r"^\s*\w*DFF\w*\s+\\?(\S*copy([012])_q\S*)\s*\(")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 
 
@@ -43,6 +45,19 @@ def read_drc_count(path):
     return int(metrics[key])
 
 
+# Count the registers of each triplicated copy in a netlist
+def count_copies(path):
+    if not path.is_file():
+        raise ReportError(f"missing netlist {path}")
+    counts = [0, 0, 0]
+    with path.open(errors="replace") as netlist:
+        for line in netlist:
+            match = INSTANCE.match(line)
+            if match:
+                counts[int(match.group(2))] += 1
+    return counts
+
+
 # Add up the elapsed time of every stage log
 def read_run_time(log_dir):
     logs = sorted(log_dir.glob("*.log"))
@@ -70,7 +85,7 @@ def main():
     header = f"{'unit':<20} {'cells':>8} {'area um2':>10}"
     for corner in CORNERS:
         header += f" {'setup ' + corner:>9} {'hold ' + corner:>8}"
-    header += f" {'DRC':>5} {'unrouted':>8} {'time s':>7}  result"
+    header += f" {'DRC':>5} {'unrouted':>8} {'copies':>7} {'time s':>7}  result"
     print(header)
     failed = []
     for unit in sys.argv[2:]:
@@ -79,6 +94,8 @@ def main():
             figures = read_unit_report(root / unit / "reports" / base / "6_unit.rpt")
             drc = read_drc_count(root / unit / "logs" / base / "5_2_route.json")
             run_time = read_run_time(root / unit / "logs" / base)
+            synthesized = count_copies(root / unit / "results" / base / "1_2_yosys.v")
+            routed = count_copies(root / unit / "results" / base / "6_final.v")
         except (ReportError, ValueError) as error:
             print(f"{unit:<20} FAIL: {error}")
             failed.append(unit)
@@ -86,13 +103,16 @@ def main():
         slacks = [slack(figures[f"{kind} {corner}"]) for corner in CORNERS
                   for kind in ("setup", "hold")]
         unrouted = int(figures["unrouted"])
+        # Every copy of a triplicated register must reach the routed netlist
+        copies_kept = routed == synthesized and len(set(routed)) == 1
         passed = (all(value is None or value >= 0 for value in slacks)
-                  and drc == 0 and unrouted == 0)
+                  and drc == 0 and unrouted == 0 and copies_kept)
         row = f"{unit:<20} {int(figures['cells']):>8} {float(figures['area']):>10.1f}"
         for index, value in enumerate(slacks):
             width = 9 if index % 2 == 0 else 8
             row += f" {'-' if value is None else f'{value:.1f}':>{width}}"
-        row += f" {drc:>5} {unrouted:>8} {run_time:>7.0f}  {'pass' if passed else 'FAIL'}"
+        copies = f"{sum(routed)}/{sum(synthesized)}"
+        row += f" {drc:>5} {unrouted:>8} {copies:>7} {run_time:>7.0f}  {'pass' if passed else 'FAIL'}"
         print(row)
         if not passed:
             failed.append(unit)
