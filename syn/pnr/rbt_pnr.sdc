@@ -31,6 +31,8 @@ if {[llength [get_ports -quiet clk_i]] > 0} {
   }
   lappend clock_ports clk_i
 }
+
+# Jitter and margin for setup, unmodelled clock-tree mismatch for hold
 set_clock_uncertainty -setup 40 [all_clocks]
 set_clock_uncertainty -hold 10 [all_clocks]
 

@@ -85,7 +85,7 @@ def main():
     header = f"{'unit':<20} {'cells':>8} {'area um2':>10}"
     for corner in CORNERS:
         header += f" {'setup ' + corner:>9} {'hold ' + corner:>8}"
-    header += f" {'DRC':>5} {'unrouted':>8} {'copies':>7} {'time s':>7}  result"
+    header += f" {'DRC':>5} {'unrouted':>8} {'copies':>11} {'time s':>7}  result"
     print(header)
     failed = []
     for unit in sys.argv[2:]:
@@ -112,7 +112,7 @@ def main():
             width = 9 if index % 2 == 0 else 8
             row += f" {'-' if value is None else f'{value:.1f}':>{width}}"
         copies = f"{sum(routed)}/{sum(synthesized)}"
-        row += f" {drc:>5} {unrouted:>8} {copies:>7} {run_time:>7.0f}  {'pass' if passed else 'FAIL'}"
+        row += f" {drc:>5} {unrouted:>8} {copies:>11} {run_time:>7.0f}  {'pass' if passed else 'FAIL'}"
         print(row)
         if not passed:
             failed.append(unit)
