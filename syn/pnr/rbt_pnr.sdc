@@ -8,6 +8,7 @@ set unit $::env(DESIGN_NAME)
 set fast_ports {
   rbt_time_base  {coarse_tag_o* now_fast_o* core_toggle_o}
   rbt_reset_ctrl {rst_fast_no core_in_reset_o}
+  rbt_group      {tap_valid_i* tap_snapshot_i* tap_cycle_i* now_fast_i* core_in_reset_i core_toggle_i}
 }
 
 # Units with one clock pin (clk_i) that runs at the fast rate
