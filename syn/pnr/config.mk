@@ -25,6 +25,7 @@ CORE_UTILIZATION.rbt_calib = 30
 CORE_UTILIZATION.rbt_l1_buffer = 30
 CORE_UTILIZATION.rbt_readout = 30
 CORE_UTILIZATION.rbt_trigger_unit = 35
+CORE_UTILIZATION.rbt_group = 30
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION.$(UNIT)),$(CORE_UTILIZATION.default))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
