@@ -14,10 +14,9 @@ export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(shell cat $(RTL_D
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
 export SDC_FILE = $(PNR_DIR)/rbt_pnr.sdc
 
-# Reduced sizes, one line per unit that is not laid out at full size
-UNIT_DEFINES.rbt_l1_buffer =
-UNIT_DEFINES.rbt_match_engine =
-export VERILOG_DEFINES = $(UNIT_DEFINES.$(UNIT))
+# Every unit is laid out at full size; a reduced size is given as defines of rbt_pkg
+# (PNR_DEFINES=-DRBT_RING_DEPTH=1024)
+export VERILOG_DEFINES = $(PNR_DEFINES)
 
 # Floorplan per unit; macros need more room than their own area
 CORE_UTILIZATION.default = 45
