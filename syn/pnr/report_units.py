@@ -35,14 +35,18 @@ def read_unit_report(path):
 
 
 # Take the violation count of the last detailed-route pass from the stage metrics
-def read_drc_count(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
+# and from the router's own violation report, and keep the larger count
+def read_drc_count(path, drc_report):
+    for required in (path, drc_report):
+        if not required.is_file():
+            raise ReportError(f"missing report {required}")
     metrics = json.loads(path.read_text())
     key = "detailedroute__route__drc_errors"
     if key not in metrics:
         raise ReportError(f"{path}: no {key}")
-    return int(metrics[key])
+    listed = sum(1 for line in drc_report.read_text(errors="replace").splitlines()
+                 if line.startswith("violation type"))
+    return max(int(metrics[key]), listed)
 
 
 # Count the registers of each triplicated copy in a netlist
@@ -92,7 +96,8 @@ def main():
         base = Path("asap7") / unit / "base"
         try:
             figures = read_unit_report(root / unit / "reports" / base / "6_unit.rpt")
-            drc = read_drc_count(root / unit / "logs" / base / "5_2_route.json")
+            drc = read_drc_count(root / unit / "logs" / base / "5_2_route.json",
+                                 root / unit / "reports" / base / "5_route_drc.rpt")
             run_time = read_run_time(root / unit / "logs" / base)
             synthesized = count_copies(root / unit / "results" / base / "1_2_yosys.v")
             routed = count_copies(root / unit / "results" / base / "6_final.v")
