@@ -15,3 +15,6 @@ EQUIV = tools/equiv.sh $(UNIT) '$(NETLIST)' $(BUILD_DIR)/equiv/$(UNIT)
 
 # One top-level scenario on the synthesized netlist of the whole design
 NETLIST_TEST = tools/netlist-test.sh $(BUILD_DIR)/netlist-test $(SCENARIO) $(EVENTS)
+
+# Layout of each unit: gatesyn netlist, then laypnr under the stock flow
+PNR = NUM_CORES=$(NUM_CORES) PNR_JOBS=$(PNR_JOBS) tools/pnr.sh $(BUILD_DIR) $(PNR_UNITS)
