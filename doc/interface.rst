@@ -301,6 +301,12 @@ frame ends there as a short frame. When it changes the mode from triggered to st
 frame 0 starts at that begin-of-spill. Events and lost runs already queued leave before the
 first frame, because requests of both kinds share the trigger FIFO in arrival order.
 
+``MODE`` and ``FRAME_LENGTH`` never change inside a spill, because ``CTRL.APPLY`` is refused
+from the second core edge after a begin-of-spill (see Requests that meet). Frame 0 of a
+streaming spill therefore starts at its begin-of-spill, every frame of the spill has the
+length that the begin-of-spill made active unless it is cut short as above, and a triggered
+spill sends no frame.
+
 In streaming mode a trigger message produces no event. It is counted in ``TRIGGERS`` and
 ``IGNORED_TRIGGERS`` and still takes part in the event-number and resync checks. A frame
 that finds the trigger FIFO full joins a lost run exactly as a trigger does (see Lost
@@ -563,7 +569,7 @@ A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, an
 below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an unmapped
 address, on an address that is not word aligned, on a write to a read-only register, on a
 write of a value outside the range given below, and on a ``CTRL.APPLY`` while a spill is
-open. Reserved bits read as 0 and ignore writes. A read returns the register's value in the
+open, from the second core edge after its begin-of-spill (see Requests that meet). Reserved bits read as 0 and ignore writes. A read returns the register's value in the
 cycle of the setup phase.
 
 Configuration has a shadow copy, which software writes, and an active copy, which the
@@ -689,9 +695,15 @@ Requests that meet
   active one at edge ``n + 1``. A shadow write taken at that same edge takes effect at the
   next copy, because the copy uses the shadow value before the write, and
   ``shadow_pending`` stays set. A write taken at an earlier edge is in the copy.
-* ``CTRL.APPLY`` taken within four core edges after the edge at which a begin-of-spill or
-  end-of-spill message is taken may find the spill as it was before the message, so it may
-  be taken or refused with ``pslverr``. The order is free.
+* ``CTRL.APPLY`` and a begin-of-spill message taken at core edge ``n``: an APPLY taken at
+  edge ``n`` or earlier is carried out before the spill opens, one taken at edge ``n + 1``
+  is carried out together with the begin-of-spill's copy and has the same effect, and one
+  taken at edge ``n + 2`` or later is refused with ``pslverr`` while the spill is open. A
+  shadow write that meets the copy at ``n + 1`` therefore stays pending until the next
+  begin-of-spill.
+* ``CTRL.APPLY`` and an end-of-spill message taken at core edge ``n``: an APPLY taken at
+  edges ``n + 1`` to ``n + 3`` is still refused, and one taken at ``n + 4`` or later is
+  carried out.
 * A trigger and a begin-of-spill never meet, because a message has one kind. A trigger on
   the core cycle right after a begin-of-spill uses the new active configuration.
 * A trigger that arrives in the cycle in which a FIFO entry is freed may enter or become

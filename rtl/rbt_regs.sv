@@ -340,16 +340,22 @@ module rbt_regs
   // The spill state comes from a flop of its own, because its vote drives a net across the
   // chip and write_ok fans out to every group
   logic spill_open_q;
+  logic [1:0] spill_opening_q;
 
+  // Follow a begin-of-spill until spill_open_q shows it. The decode sets the spill state two
+  // edges after its copy, and an APPLY in between would change the active set mid-spill.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spill_open_q <= 1'b0;
+      spill_opening_q <= '0;
     end else begin
       spill_open_q <= spill_open_i;
+      spill_opening_q <= {spill_opening_q[0], bos_i};
     end
   end
 
-  assign apply_refused = sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] && spill_open_q;
+  assign apply_refused = sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] &&
+      (spill_open_q || spill_opening_q != '0);
   assign early_error = !mapped || (pwrite_i && (read_only || range_error));
   assign error = early_error_q || (pwrite_i && apply_refused) ||
       (calib_answer_valid && calib_answer_error);
@@ -648,6 +654,7 @@ module rbt_regs
               clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
   `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)
+  `RBT_COVER(ApplyRefusedOpening, access && apply_refused && !spill_open_q, clk_i, rst_ni)
   `RBT_COVER(WriteMeetsCopy, write_ok && sel_shadow && bos_i, clk_i, rst_ni)
 
 endmodule

@@ -1441,6 +1441,70 @@ module tb_rbt_regs;
     write(12'h008, 32'h2);
     check_all();
 
+    // APPLY 1 to 4 edges after a begin-of-spill copy: the first joins the copy, later ones are
+    // refused before the spill state arrives. A shadow write meeting the copy stays pending.
+    $display("tb_rbt_regs: APPLY right after a begin-of-spill");
+    for (int k = 1; k <= 4; k++) begin
+      for (int change = 0; change < 3; change++) begin
+        logic [11:0] meet_addr;
+        logic [31:0] meet_data;
+        logic apply_err;
+        logic expect_err;
+        meet_addr = change == 2 ? 12'h044 : 12'h040;
+        meet_data = change == 0 ? 32'd1 : (change == 1 ? 32'd0 : 32'(300 + 100 * k));
+        spill_open = 1'b0;
+        cycles(4);
+        write(12'h040, change == 1 ? 32'd1 : 32'd0);
+        write(12'h044, 32'd200);
+        expect_err = k >= 2;
+
+        // Copy at the begin-of-spill, then the shadow write that meets it
+        model_copy();
+        if (k >= 3 && model_write(meet_addr, meet_data, 4'hF)) fail("meeting write refused");
+        copy_count = 0;
+        fork
+          begin
+            cycles(2);
+            bos = 1'b1;
+            bos_time = coarse_t'($urandom);
+            cycles(1);
+            bos = 1'b0;
+            cycles(1);
+            spill_open = 1'b1;
+          end
+          begin
+            logic [31:0] rdata;
+            logic err;
+            if (k >= 3) begin
+              cycles(1);
+              apb(1'b1, meet_addr, meet_data, 4'hF, rdata, err);
+              if (err !== 1'b0) fail("shadow write meeting the copy refused");
+              if (k == 4) cycles(1);
+            end else begin
+              cycles(k);
+            end
+            apb(1'b1, 12'h008, 32'h1, 4'hF, rdata, apply_err);
+          end
+        join
+        #1;
+        if (apply_err !== expect_err) begin
+          fail($sformatf("APPLY %0d edges after a begin-of-spill (change %0d): pslverr %b, expected %b",
+                         k, change, apply_err, expect_err));
+        end
+        if (copy_count != 1) begin
+          fail($sformatf("APPLY %0d edges after a begin-of-spill: %0d copies", k, copy_count));
+        end
+        check_outputs();
+        check_addr(12'h00C);
+        check_addr(12'h140);
+        check_addr(12'h144);
+      end
+    end
+    spill_open = 1'b0;
+    cycles(4);
+    write(12'h008, 32'h1);
+    check_all();
+
     // A core reset returns everything to reset values
     $display("tb_rbt_regs: core reset");
     core_reset(5);
