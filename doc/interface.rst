@@ -528,8 +528,12 @@ Data flags in detail:
   the event sent before it and ``n`` the number of triggers or frames that the request
   stands for (1 for a single trigger or frame, the run's count for a lost run). The request
   leaves as the ``n`` events ``P + 1`` to ``P + n`` (modulo 2^24), each with no hits, the
-  ``lost`` flag, window length and spill time 0, and the type, spill number and request
-  flags ``time_invalid``, ``resync_error`` and ``no_spill`` of event ``P``. All of them
+  ``lost`` flag, window length and spill time 0, and the frame bit, type, spill number and
+  request flags ``time_invalid``, ``resync_error``, ``no_spill`` and ``short_frame`` of
+  event ``P``. When ``P`` was a frame, for example short frame 412 sent before a
+  begin-of-spill that switched to triggered operation, an unreadable first trigger of the
+  new spill therefore leaves as event 413 with frame bit 1, type 0, the old spill number
+  and the ``lost`` and ``short_frame`` flags. All of them
   carry ``ecc_error``, and all but the first carry no other data flag. They all leave
   before the next request, whatever its number, and without waiting for it (see Lost
   triggers). When several requests in a row are read with double-bit errors, their events

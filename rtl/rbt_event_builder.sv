@@ -235,6 +235,7 @@ module rbt_event_builder
     header0.spill_num = req_i.spill_num;
     header0.window_len = req_i.is_run ? '0 : req_i.window_len;
     if (renumber) begin
+      header0.frame      = current_q.frame;
       header0.event_type = current_q.event_type;
       header0.event_num  = next_num;
       header0.spill_num  = current_q.spill_num;
@@ -309,11 +310,13 @@ module rbt_event_builder
           word_d = header0;
           word_first_d = 1'b1;
 
-          // An unreadable request keeps the previous event's type, spill number and flags and
-          // leaves as lost, and more events may follow it until the numbers meet again.
+          // An unreadable request keeps the previous event's frame bit, type, spill number and
+          // flags and leaves as lost, and more events may follow it until the numbers meet
+          // again.
           control_d.filling = renumber;
           if (renumber) begin
             control_d.event_num = next_num;
+            current_d.frame = current_q.frame;
             current_d.event_type = current_q.event_type;
             current_d.spill_num = current_q.spill_num;
             current_d.flags = current_q.flags;

@@ -158,6 +158,7 @@ module tb_event_builder;
   // takes from it
   bit             m_counted;
   event_num_t     m_last;
+  logic           m_last_frame;
   event_type_t    m_last_type;
   spill_num_t     m_last_spill;
   request_flags_t m_last_flags;
@@ -250,6 +251,7 @@ module tb_event_builder;
       m_last++;
       h0 = '0;
       h0.tag = TAG_HEADER0;
+      h0.frame = m_last_frame;
       h0.event_type = m_last_type;
       h0.event_num = m_last;
       h0.spill_num = m_last_spill;
@@ -347,6 +349,7 @@ module tb_event_builder;
       event_flags = flags;
       h0 = '0;
       h0.tag = TAG_HEADER0;
+      h0.frame = r.frame;
       h0.event_type = r.event_type;
       h0.event_num = r.event_num + event_num_t'(n);
       h0.spill_num = r.spill_num;
@@ -359,6 +362,7 @@ module tb_event_builder;
       h1.spill_time = r.is_run ? '0 : r.spill_time;
       // an unreadable request is numbered on from the last event and takes its fields
       if (r.uncorrectable && m_counted) begin
+        h0.frame = m_last_frame;
         h0.event_type = m_last_type;
         h0.event_num = m_last + 1'b1;
         h0.spill_num = m_last_spill;
@@ -366,6 +370,7 @@ module tb_event_builder;
         h1.flags = m_last_flags;
         h1.spill_time = '0;
       end else begin
+        m_last_frame = r.frame;
         m_last_type = r.event_type;
         m_last_spill = r.spill_num;
         m_last_flags = r.flags;
@@ -809,6 +814,33 @@ module tb_event_builder;
       end
     end
     ready_percent = 100;
+
+    // A trigger request read with a double-bit error right after a short frame, and a frame
+    // request after a trigger: the replacement event takes the frame bit, type, spill number
+    // and request flags of the event before it, whatever the entry reads
+    $display("[%0d] phase 5f: unreadable request after a frame and after a trigger", cycle);
+    for (int n = 0; n < 4; n++) begin
+      bit after_frame;
+      after_frame = n % 2 == 0;
+      r = base_request(412);
+      r.frame = after_frame;
+      if (after_frame) begin
+        r.event_type = '0;
+        r.window_len = 11'd6;
+        r.flags = '0;
+        r.flags.short_frame = 1'b1;
+        r.flags.resync_error = n == 2;
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 1);
+      add_request(r, shares);
+      r = base_request(event_num_t'($urandom()));
+      r.uncorrectable = 1'b1;
+      r.frame = n < 2 ? !after_frame : 1'($urandom());
+      r.spill_num = r.spill_num + 1'b1;
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+      add_request(r, shares, n == 3 ? 3 : 1);
+      wait_drained();
+    end
 
     // Event numbers that jump by 128, 200 and 2^23 between requests with hits in every group.
     // The next request's words arrive while the builder still reads the one before.
