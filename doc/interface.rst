@@ -313,7 +313,11 @@ that finds the trigger FIFO full joins a lost run exactly as a trigger does (see
 triggers), numbered with its frame number, and leaves as an empty frame with the ``lost``
 flag. A lost short frame never joins a run. It opens a run of its own, which no later frame
 joins, so it leaves as an empty frame with both the ``lost`` and the ``short_frame`` flag. Like
-any frame that opens a run, it is dropped when the run queue is full. ``LATENCY`` and
+any frame that opens a run, it is dropped when the run queue is full. A dropped frame still
+counts in ``FRAMES``, and in ``SHORT_FRAMES`` when it was cut short, and it counts in
+``DROPPED_EVENTS`` instead of ``LOST_TRIGGERS``. A frame that a begin-of-spill cuts while the
+trigger FIFO and the run queue are full therefore adds one to each of ``FRAMES``,
+``SHORT_FRAMES`` and ``DROPPED_EVENTS``. ``LATENCY`` and
 ``WINDOW`` have no effect on frames. A frame carries the hit limit that its begin-of-spill
 made active.
 
@@ -645,7 +649,7 @@ n   Name                  Counts
 2   NUMBER_JUMPS          triggers flagged ``number_jump``
 3   RESYNC_ERRORS         messages that failed the resync check
 4   LOST_TRIGGERS         triggers and frames that became part of a lost run
-5   DROPPED_EVENTS        triggers dropped because the run queue was full
+5   DROPPED_EVENTS        triggers and frames dropped because the run queue was full
 6   EXPIRED               requests that expired
 7   GLITCHES              pulses dropped by the glitch filter
 8   DEAD_TIME_DROPS       pulses dropped by dead time
@@ -659,7 +663,7 @@ n   Name                  Counts
 16  EVENTS                events completed by the event builder
 17  TRUNCATED             events flagged ``truncated``
 18  STATUS_ERRORS         events flagged ``status_mismatch`` or ``fragment_error``
-19  FRAMES                frames ended, short and lost frames included
+19  FRAMES                frames ended, short, lost and dropped frames included
 20  SHORT_FRAMES          frames flagged ``short_frame``
 21  IGNORED_TRIGGERS      trigger messages taken in streaming mode
 22  CALIB_SKIPS           edges skipped by a histogram

@@ -223,6 +223,7 @@ module tb_trigger_unit;
   event_count_t m_events_committed;
   int unsigned  short_alone;
   int unsigned m_frames, m_short, m_ignored, m_frames_lost, m_frames_dropped;
+  int unsigned m_short_dropped;
   int unsigned seen_frames, seen_short, seen_ignored;
   int unsigned last_mark_edge;
   int unsigned hold_checks;
@@ -422,6 +423,7 @@ module tb_trigger_unit;
       m_open_sample = at_edge;
     end
     if (lost && t.frame) begin
+      if (drop && t.flags.short_frame) m_short_dropped++;
       if (drop) m_frames_dropped++;
       else m_frames_lost++;
     end
@@ -1247,6 +1249,44 @@ module tb_trigger_unit;
     begin_spill();
     repeat (3) trigger();
     drain();
+
+    // Begin-of-spill messages cut frames while the FIFO and the run queue are full. A cut frame
+    // that finds the queue full is dropped, and it still counts as a frame and a short frame.
+    $display("[%0d] phase 15: short frames dropped at a full run queue", edges);
+    begin
+      int unsigned frames_before, short_before, dropped_before, lost_before, cut_before;
+      int unsigned model_frames, model_short, model_dropped, model_lost;
+      set_pop(0);
+      set_run(RUN_STREAMING, 128, 11'd2047);
+      begin_spill();
+      idle(64 * 36 + 20);
+      frames_before = seen_frames;
+      short_before = seen_short;
+      dropped_before = seen_dropped;
+      lost_before = seen_lost;
+      cut_before = m_short_dropped;
+      model_frames = m_frames;
+      model_short = m_short;
+      model_dropped = m_dropped;
+      model_lost = m_lost;
+      send_burst('{MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS});
+      idle(20);
+      check_count("phase 15 frames", seen_frames - frames_before, m_frames - model_frames);
+      check_count("phase 15 short", seen_short - short_before, m_short - model_short);
+      check_count("phase 15 dropped", seen_dropped - dropped_before, m_dropped - model_dropped);
+      check_count("phase 15 lost", seen_lost - lost_before, m_lost - model_lost);
+      if (m_short_dropped - cut_before < 2) begin
+        $error("phase 15: %0d short frames dropped, expected at least 2",
+               m_short_dropped - cut_before);
+        errors++;
+      end
+      set_pop(100);
+      drain();
+      set_run(RUN_TRIGGERED, 128, 11'd2047);
+      begin_spill();
+      repeat (3) trigger();
+      drain();
+    end
 
     // Model self-check: every sent trigger appears in order, unless dropped
     $display("[%0d] final checks", edges);
