@@ -664,7 +664,7 @@ n   Name                  Counts
 17  TRUNCATED             events flagged ``truncated``
 18  STATUS_ERRORS         events flagged ``status_mismatch`` or ``fragment_error``
 19  FRAMES                frames ended, short, lost and dropped frames included
-20  SHORT_FRAMES          frames flagged ``short_frame``
+20  SHORT_FRAMES          frames cut short, dropped ones included
 21  IGNORED_TRIGGERS      trigger messages taken in streaming mode
 22  CALIB_SKIPS           edges skipped by a histogram
 23  CALIB_SWAPS           bank swaps, one per group that swaps
