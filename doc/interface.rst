@@ -243,9 +243,10 @@ with the ``lost`` flag and no hits, in its place in trigger order, with its own 
 run records the first event number, a count, the spill number and the event type. A
 trigger joins the newest open run when its number is the next one and its spill number and
 type and its request flags (``time_invalid``, ``resync_error``, ``no_spill``) match, and
-when the run has not closed; otherwise a new run opens. A run closes at a
-begin-of-spill, at a number jump, and as soon as the FIFO has room for the run's entry with
-no earlier run waiting. Later triggers then enter the FIFO behind it as usual. Closed runs
+when the run has not closed; otherwise a new run opens. A run holds at most 65,535
+triggers. A run closes at a begin-of-spill, at a number jump, when a trigger would be its
+65,536th (that trigger opens the next run), and as soon as the FIFO has room for the run's
+entry with no earlier run waiting. Later triggers then enter the FIFO behind it as usual. Closed runs
 wait in a queue of four and enter the FIFO in order. If that queue is full when a new run
 must open, the trigger is dropped: it is counted (``DROPPED_EVENTS``), sets the sticky bit
 ``event_dropped``, and produces no event. This is the only way an event can go missing.
@@ -327,7 +328,7 @@ A frame can end between two core edges. A message taken at the core edge one tic
 the end then counts for that frame, and a message whose trigger time is the frame end,
 such as the begin-of-spill or end-of-spill that cuts a short frame, counts only for later
 frames. A frame ended by a fast-domain reset counts the messages checked before the core
-saw the reset.
+saw the reset (see Resets for the core edges at which it does).
 
 A frame's header word 0 carries frame flag 1, event type 0, the frame number, the spill
 number of the begin-of-spill message that opened the spill, and the frame's length in
@@ -542,10 +543,13 @@ Data flags in detail:
   before the next request, whatever its number, and without waiting for it (see Lost
   triggers). When several requests in a row are read with double-bit errors, their events
   are numbered on in the same way as one row from ``P + 1``. The events owed after the first
-  of each request are counted modulo 2^17, so a row of ``r`` requests that stand for
-  ``r + 131,072`` events or more leaves 131,072 events fewer. Such a row holds more events
-  than two full runs. A lost run read with a double-bit error therefore still leaves every
-  one of its events, in order and with consecutive numbers. If no event has left since the core reset, the request leaves as a
+  of each request are counted modulo 2^17, so a row of ``r`` requests that stand for ``E``
+  events together leaves ``r + ((E - r) mod 131,072)`` events. A run stands for at most
+  65,535 events and owes at most 65,534, so one or two unreadable requests in a row owe at
+  most 131,068 and leave every one of their events, in order and with consecutive numbers.
+  Events go missing only from a row of three or more. Three consecutive unreadable full runs
+  owe 196,602 and leave 131,072 events fewer, and two full runs followed by an unreadable run
+  of 5 triggers or more already leave 131,072 fewer. If no event has left since the core reset, the request leaves as a
   single event with its header fields as read, so its number, type and spill number may be
   wrong, and the other events it stands for are missing.
 * ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
@@ -901,3 +905,12 @@ finish, flagged ``incomplete`` where hits may be missing. Every trigger taken wh
 invalid leaves as an event with the ``time_invalid`` flag and no hits. Time becomes valid at
 the next begin-of-spill. In streaming mode the open frame ends as Streaming operation
 describes and no frame starts before the next begin-of-spill. Histograms in progress stop.
+
+The core sees a fast-domain reset at the second or third core edge after ``rst_fast_ni``
+falls, depending on where the pin edge lies between the clock edges. A timing message taken
+at the first core edge after the pin falls, or earlier, is checked before the core sees the
+reset and counts for the frame that the reset ends. A message taken at the third core edge
+or later does not. For a message taken at the second the order is free. Likewise a trigger
+taken at the second core edge after the pin falls, or earlier, is not flagged
+``time_invalid`` by this reset, one taken at the fourth or later is, and for one taken at the
+third the order is free.

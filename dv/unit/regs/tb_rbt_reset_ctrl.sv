@@ -23,6 +23,8 @@ module tb_rbt_reset_ctrl;
   time fast_block_rose, core_block_rose;
   int unsigned fast_resets, core_resets;
   bit both_low_seen;
+  int unsigned core_edges, core_edges_at_fall;
+  int unsigned seen_at_edge[4];
 
   rbt_reset_ctrl dut (
       .clk_fast_i     (clk_fast),
@@ -56,9 +58,12 @@ module tb_rbt_reset_ctrl;
     $error("%0t: %s", $time, what);
   endfunction
 
+  always @(posedge clk_core) core_edges++;
+
   // Record pin and block edges
   always @(negedge rst_fast_n) begin
     fast_pin_fell = $time;
+    core_edges_at_fall = core_edges;
     if (!rst_core_n) both_low_seen = 1'b1;
   end
   always @(posedge rst_fast_n) fast_pin_rose = $time;
@@ -67,7 +72,19 @@ module tb_rbt_reset_ctrl;
     if (!rst_fast_n) both_low_seen = 1'b1;
   end
   always @(posedge rst_core_n) core_pin_rose = $time;
-  always @(posedge fast_in_reset) fast_block_rose = $time;
+  // The core sees a fast pin at the second or third core edge after it falls
+  always @(posedge fast_in_reset) begin
+    int unsigned edges;
+    fast_block_rose = $time;
+    edges = core_edges - core_edges_at_fall;
+    if (rst_core_n && rst_core && !rst_fast_n) begin
+      if (edges < 2 || edges > 3) begin
+        fail($sformatf("core saw the fast pin at core edge %0d after it fell", edges));
+      end else begin
+        seen_at_edge[edges]++;
+      end
+    end
+  end
   always @(posedge core_in_reset) core_block_rose = $time;
 
   // A reset alone starts at an edge of its own clock, after the other side has blocked
@@ -219,6 +236,9 @@ module tb_rbt_reset_ctrl;
       if (s % 50 == 49) $display("tb_rbt_reset_ctrl: %0d scenarios done", s + 1);
     end
 
+    $display("tb_rbt_reset_ctrl: fast pin seen at core edge 2 after it fell %0d times, 3 %0d times",
+             seen_at_edge[2], seen_at_edge[3]);
+    if (seen_at_edge[2] == 0 || seen_at_edge[3] == 0) fail("a core edge of the fast block not reached");
     if (errors != 0) $fatal(1, "tb_rbt_reset_ctrl: %0d errors", errors);
     $display("tb_rbt_reset_ctrl: PASS");
     $finish;
