@@ -224,6 +224,7 @@ module tb_trigger_unit;
   int unsigned  short_alone;
   int unsigned m_frames, m_short, m_ignored, m_frames_lost, m_frames_dropped;
   int unsigned m_short_dropped;
+  int unsigned m_full_runs;
   int unsigned seen_frames, seen_short, seen_ignored;
   int unsigned last_mark_edge;
   int unsigned hold_checks;
@@ -391,6 +392,9 @@ module tb_trigger_unit;
         && t.flags.no_spill == m_open.flags.no_spill && m_open.run_count != 16'hFFFF
         && t.flags.short_frame == m_open.flags.short_frame && !t.flags.short_frame;
     new_run = lost && !follows;
+    if (lost && stays && !m_open_sealed && m_open.run_count == 16'hFFFF
+        && t.event_num == m_open_next && !t.flags.number_jump)
+      m_full_runs++;
     // a lost short frame that would have joined the open run but for its flag
     if (lost && stays && !m_open_sealed && t.flags.short_frame && t.event_num == m_open_next
         && t.spill_num == m_open.spill_num && !m_open.flags.short_frame
@@ -1285,6 +1289,28 @@ module tb_trigger_unit;
       set_run(RUN_TRIGGERED, 128, 11'd2047);
       begin_spill();
       repeat (3) trigger();
+      drain();
+    end
+
+    // A run closes when it holds 65,535 triggers, and the next trigger opens a run of its own
+    $display("[%0d] phase 16: a lost run of 65,535 triggers closes", edges);
+    begin
+      logic [2:0] kinds[];
+      int unsigned full_before;
+      full_before = m_full_runs;
+      set_pop(0);
+      set_run(RUN_TRIGGERED, 128, 11'd2047);
+      begin_spill();
+      idle(5);
+      kinds = new[32 + 65_535 + 3];
+      foreach (kinds[i]) kinds[i] = MSG_TRIGGER;
+      send_burst(kinds);
+      idle(5);
+      if (m_full_runs - full_before != 1) begin
+        $error("phase 16: %0d full runs closed, expected 1", m_full_runs - full_before);
+        errors++;
+      end
+      set_pop(100);
       drain();
     end
 
