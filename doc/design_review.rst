@@ -167,3 +167,67 @@ Second review
        tags stay in step across event-number jumps. The builder finds fragment ends from them,
        discards stale hits and flags only the affected event.
      - ``event_builder`` (corrupt status entry with stale hits); ``top_status_error`` (double-bit errors injected into status FIFO entries under traffic at the top level); ``top_number_jumps`` (jumps of event numbers under traffic)
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 26 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - A stalled output lets 65,536 consecutive triggers of one spill become lost. Nothing
+       limited the triggers of a run or said when a full run closes, and the 2^17 wrap of
+       the builder's fill count was given in events alone, so a model could not tell when
+       events of unreadable runs go missing.
+     - specification gap
+     - Lost triggers states that a run holds at most 65,535 triggers and that the next
+       trigger opens a new run. The ``ecc_error`` text gives the events left by a row of
+       unreadable requests, and shows that one or two full runs leave all of theirs and
+       three consecutive full runs leave 131,072 fewer.
+     - ``trigger_unit`` (a run of 65,535 lost triggers closes and the next opens a run). No
+       test reaches the wrap of the fill count.
+   * - CR-5
+     - A begin-of-spill is taken at core edge n (T = 1,000), a shadow write of ``MODE`` meets
+       its copy, and ``CTRL.APPLY`` follows at edge n+3. The register block saw the open
+       spill only from edge n+4, so the APPLY changed the mode inside the spill, and the
+       first frame could be read as starting at the next begin-of-spill, at 1,000 or at
+       1,006. Streaming to triggered and a ``FRAME_LENGTH`` change had the same gap.
+     - undefined output in a spill
+     - The register block refuses APPLY from the second core edge after a begin-of-spill,
+       following the begin-of-spill pulse until the spill state arrives. An APPLY at the
+       edge of the copy has the copy's effect. ``MODE`` and ``FRAME_LENGTH`` never change
+       inside a spill, and Requests that meet gives the edges.
+     - ``regs``, ``regs_s2`` (APPLY 1 to 4 edges after a begin-of-spill, both mode
+       directions and a ``FRAME_LENGTH`` change; without the fix the APPLY at 2 and 3 edges
+       is taken)
+   * - CR-10
+     - A begin-of-spill switches from streaming to triggered after short frame 412, and the
+       first trigger request of the new spill is read with a double-bit error. Its
+       replacement event 413 took the frame bit from the unreadable entry. Separately, a
+       begin-of-spill cuts frame 412 while the run queue is full, and the counters of the
+       dropped frame were not specified.
+     - header bit from a corrupt entry, specification gap
+     - The builder takes the frame bit of the event before, as it does the type, spill
+       number and request flags, so 413 leaves as a lost frame with the ``short_frame``
+       flag. A dropped frame counts in ``FRAMES``, in ``SHORT_FRAMES`` when cut short, and in
+       ``DROPPED_EVENTS``, not in ``LOST_TRIGGERS``, as the specification now states.
+     - ``event_builder`` (an unreadable request after a short frame and after a trigger,
+       which fails without the fix); ``trigger_unit`` (frames cut at a full run queue)
+   * - CR-11
+     - A frame cut by a fast-domain reset counts the messages checked before the core saw
+       the reset, which it does within a few cycles. A model could not tell which messages
+       count for that frame or which triggers carry ``time_invalid``.
+     - specification gap
+     - Resets states that the core sees the reset at the second or third core edge after
+       ``rst_fast_ni`` falls. Messages taken at the first edge count for the frame and those
+       from the third do not. Triggers from the fourth edge carry ``time_invalid``, and
+       those up to the second do not.
+     - ``reset_ctrl``, ``reset_ctrl_s2`` (the core edge at which the fast block rises, both
+       cases reached). The message and trigger edges follow from the registers behind that
+       block and have no test of their own.
