@@ -453,7 +453,7 @@ Header word 0 (tag ``0xA``):
 Bits    Field        Meaning
 ======= ============ ===========================================================
 63:60   tag          ``0xA``
-59      frame        0 for a triggered event, 1 for a frame
+59      frame        0 for a triggered event, 1 for a frame (see ``ecc_error`` for unreadable requests)
 58:54   type         event type of the trigger (0 for a frame)
 53:30   number       event number of the trigger, or frame number
 29:14   spill        spill number of the trigger message
