@@ -243,9 +243,10 @@ with the ``lost`` flag and no hits, in its place in trigger order, with its own 
 run records the first event number, a count, the spill number and the event type. A
 trigger joins the newest open run when its number is the next one and its spill number and
 type and its request flags (``time_invalid``, ``resync_error``, ``no_spill``) match, and
-when the run has not closed; otherwise a new run opens. A run closes at a
-begin-of-spill, at a number jump, and as soon as the FIFO has room for the run's entry with
-no earlier run waiting. Later triggers then enter the FIFO behind it as usual. Closed runs
+when the run has not closed; otherwise a new run opens. A run holds at most 65,535
+triggers. A run closes at a begin-of-spill, at a number jump, when a trigger would be its
+65,536th (that trigger opens the next run), and as soon as the FIFO has room for the run's
+entry with no earlier run waiting. Later triggers then enter the FIFO behind it as usual. Closed runs
 wait in a queue of four and enter the FIFO in order. If that queue is full when a new run
 must open, the trigger is dropped: it is counted (``DROPPED_EVENTS``), sets the sticky bit
 ``event_dropped``, and produces no event. This is the only way an event can go missing.
@@ -336,13 +337,23 @@ frame ends there as a short frame. When it changes the mode from triggered to st
 frame 0 starts at that begin-of-spill. Events and lost runs already queued leave before the
 first frame, because requests of both kinds share the trigger FIFO in arrival order.
 
+``MODE`` and ``FRAME_LENGTH`` never change inside a spill, because ``CTRL.APPLY`` is refused
+from the second core edge after a begin-of-spill (see Requests that meet). Frame 0 of a
+streaming spill therefore starts at its begin-of-spill, every frame of the spill has the
+length that the begin-of-spill made active unless it is cut short as above, and a triggered
+spill sends no frame.
+
 In streaming mode a trigger message produces no event. It is counted in ``TRIGGERS`` and
 ``IGNORED_TRIGGERS`` and still takes part in the event-number and resync checks. A frame
 that finds the trigger FIFO full joins a lost run exactly as a trigger does (see Lost
 triggers), numbered with its frame number, and leaves as an empty frame with the ``lost``
 flag. A lost short frame never joins a run. It opens a run of its own, which no later frame
 joins, so it leaves as an empty frame with both the ``lost`` and the ``short_frame`` flag. Like
-any frame that opens a run, it is dropped when the run queue is full. ``LATENCY`` and
+any frame that opens a run, it is dropped when the run queue is full. A dropped frame still
+counts in ``FRAMES``, and in ``SHORT_FRAMES`` when it was cut short, and it counts in
+``DROPPED_EVENTS`` instead of ``LOST_TRIGGERS``. A frame that a begin-of-spill cuts while the
+trigger FIFO and the run queue are full therefore adds one to each of ``FRAMES``,
+``SHORT_FRAMES`` and ``DROPPED_EVENTS``. ``LATENCY`` and
 ``WINDOW`` have no effect on frames. A frame carries the hit limit that its begin-of-spill
 made active.
 
@@ -352,7 +363,7 @@ A frame can end between two core edges. A message taken at the core edge one tic
 the end then counts for that frame, and a message whose trigger time is the frame end,
 such as the begin-of-spill or end-of-spill that cuts a short frame, counts only for later
 frames. A frame ended by a fast-domain reset counts the messages checked before the core
-saw the reset.
+saw the reset (see Resets for the core edges at which it does).
 
 A frame's header word 0 carries frame flag 1, event type 0, the frame number, the spill
 number of the begin-of-spill message that opened the spill, and the frame's length in
@@ -477,7 +488,7 @@ Header word 0 (tag ``0xA``):
 Bits    Field        Meaning
 ======= ============ ===========================================================
 63:60   tag          ``0xA``
-59      frame        0 for a triggered event, 1 for a frame
+59      frame        0 for a triggered event, 1 for a frame (see ``ecc_error`` for unreadable requests)
 58:54   type         event type of the trigger (0 for a frame)
 53:30   number       event number of the trigger, or frame number
 29:14   spill        spill number of the trigger message
@@ -558,16 +569,23 @@ Data flags in detail:
   the event sent before it and ``n`` the number of triggers or frames that the request
   stands for (1 for a single trigger or frame, the run's count for a lost run). The request
   leaves as the ``n`` events ``P + 1`` to ``P + n`` (modulo 2^24), each with no hits, the
-  ``lost`` flag, window length and spill time 0, and the type, spill number and request
-  flags ``time_invalid``, ``resync_error`` and ``no_spill`` of event ``P``. All of them
+  ``lost`` flag, window length and spill time 0, and the frame bit, type, spill number and
+  request flags ``time_invalid``, ``resync_error``, ``no_spill`` and ``short_frame`` of
+  event ``P``. When ``P`` was a frame, for example short frame 412 sent before a
+  begin-of-spill that switched to triggered operation, an unreadable first trigger of the
+  new spill therefore leaves as event 413 with frame bit 1, type 0, the old spill number
+  and the ``lost`` and ``short_frame`` flags. All of them
   carry ``ecc_error``, and all but the first carry no other data flag. They all leave
   before the next request, whatever its number, and without waiting for it (see Lost
   triggers). When several requests in a row are read with double-bit errors, their events
   are numbered on in the same way as one row from ``P + 1``. The events owed after the first
-  of each request are counted modulo 2^17, so a row of ``r`` requests that stand for
-  ``r + 131,072`` events or more leaves 131,072 events fewer. Such a row holds more events
-  than two full runs. A lost run read with a double-bit error therefore still leaves every
-  one of its events, in order and with consecutive numbers. If no event has left since the core reset, the request leaves as a
+  of each request are counted modulo 2^17, so a row of ``r`` requests that stand for ``E``
+  events together leaves ``r + ((E - r) mod 131,072)`` events. A run stands for at most
+  65,535 events and owes at most 65,534, so one or two unreadable requests in a row owe at
+  most 131,068 and leave every one of their events, in order and with consecutive numbers.
+  Events go missing only from a row of three or more. Three consecutive unreadable full runs
+  owe 196,602 and leave 131,072 events fewer, and two full runs followed by an unreadable run
+  of 5 triggers or more already leave 131,072 fewer. If no event has left since the core reset, the request leaves as a
   single event with its header fields as read, so its number, type and spill number may be
   wrong, and the other events it stands for are missing.
 * ``status_mismatch`` and ``fragment_error``: internal bookkeeping between the matching
@@ -599,7 +617,7 @@ A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, an
 below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an unmapped
 address, on an address that is not word aligned, on a write to a read-only register, on a
 write of a value outside the range given below, and on a ``CTRL.APPLY`` while a spill is
-open. Reserved bits read as 0 and ignore writes. A read returns the register's value in the
+open, from the second core edge after its begin-of-spill (see Requests that meet). Reserved bits read as 0 and ignore writes. A read returns the register's value in the
 cycle of the setup phase.
 
 Configuration has a shadow copy, which software writes, and an active copy, which the
@@ -671,7 +689,7 @@ n   Name                  Counts
 2   NUMBER_JUMPS          triggers flagged ``number_jump``
 3   RESYNC_ERRORS         messages that failed the resync check
 4   LOST_TRIGGERS         triggers and frames that became part of a lost run
-5   DROPPED_EVENTS        triggers dropped because the run queue was full
+5   DROPPED_EVENTS        triggers and frames dropped because the run queue was full
 6   EXPIRED               requests that expired
 7   GLITCHES              pulses dropped by the glitch filter
 8   DEAD_TIME_DROPS       pulses dropped by dead time
@@ -685,8 +703,8 @@ n   Name                  Counts
 16  EVENTS                events completed by the event builder
 17  TRUNCATED             events flagged ``truncated``
 18  STATUS_ERRORS         events flagged ``status_mismatch`` or ``fragment_error``
-19  FRAMES                frames ended, short and lost frames included
-20  SHORT_FRAMES          frames flagged ``short_frame``
+19  FRAMES                frames ended, short, lost and dropped frames included
+20  SHORT_FRAMES          frames cut short, dropped ones included
 21  IGNORED_TRIGGERS      trigger messages taken in streaming mode
 22  CALIB_SKIPS           edges skipped by a histogram
 23  CALIB_SWAPS           bank swaps, one per group that swaps
@@ -725,9 +743,15 @@ Requests that meet
   active one at edge ``n + 1``. A shadow write taken at that same edge takes effect at the
   next copy, because the copy uses the shadow value before the write, and
   ``shadow_pending`` stays set. A write taken at an earlier edge is in the copy.
-* ``CTRL.APPLY`` taken within four core edges after the edge at which a begin-of-spill or
-  end-of-spill message is taken may find the spill as it was before the message, so it may
-  be taken or refused with ``pslverr``. The order is free.
+* ``CTRL.APPLY`` and a begin-of-spill message taken at core edge ``n``: an APPLY taken at
+  edge ``n`` or earlier is carried out before the spill opens, one taken at edge ``n + 1``
+  is carried out together with the begin-of-spill's copy and has the same effect, and one
+  taken at edge ``n + 2`` or later is refused with ``pslverr`` while the spill is open. A
+  shadow write that meets the copy at ``n + 1`` therefore stays pending until the next
+  begin-of-spill.
+* ``CTRL.APPLY`` and an end-of-spill message taken at core edge ``n``: an APPLY taken at
+  edges ``n + 1`` to ``n + 3`` is still refused, and one taken at ``n + 4`` or later is
+  carried out.
 * A trigger and a begin-of-spill never meet, because a message has one kind. A trigger on
   the core cycle right after a begin-of-spill uses the new active configuration.
 * A trigger taken just before a latency decrease reaches the trigger FIFO after the
@@ -922,3 +946,12 @@ finish, flagged ``incomplete`` where hits may be missing. Every trigger taken wh
 invalid leaves as an event with the ``time_invalid`` flag and no hits. Time becomes valid at
 the next begin-of-spill. In streaming mode the open frame ends as Streaming operation
 describes and no frame starts before the next begin-of-spill. Histograms in progress stop.
+
+The core sees a fast-domain reset at the second or third core edge after ``rst_fast_ni``
+falls, depending on where the pin edge lies between the clock edges. A timing message taken
+at the first core edge after the pin falls, or earlier, is checked before the core sees the
+reset and counts for the frame that the reset ends. A message taken at the third core edge
+or later does not. For a message taken at the second the order is free. Likewise a trigger
+taken at the second core edge after the pin falls, or earlier, is not flagged
+``time_invalid`` by this reset, one taken at the fourth or later is, and for one taken at the
+third the order is free.

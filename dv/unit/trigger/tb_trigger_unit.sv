@@ -234,6 +234,8 @@ module tb_trigger_unit;
   event_count_t m_events_committed;
   int unsigned  short_alone;
   int unsigned m_frames, m_short, m_ignored, m_frames_lost, m_frames_dropped;
+  int unsigned m_short_dropped;
+  int unsigned m_full_runs;
   int unsigned seen_frames, seen_short, seen_ignored;
   int unsigned last_mark_edge;
   int unsigned hold_checks;
@@ -433,6 +435,9 @@ module tb_trigger_unit;
         && t.flags.no_spill == m_open.flags.no_spill && m_open.run_count != 16'hFFFF
         && t.flags.short_frame == m_open.flags.short_frame && !t.flags.short_frame;
     new_run = lost && !follows;
+    if (lost && stays && !m_open_sealed && m_open.run_count == 16'hFFFF
+        && t.event_num == m_open_next && !t.flags.number_jump)
+      m_full_runs++;
     // a lost short frame that would have joined the open run but for its flag
     if (lost && stays && !m_open_sealed && t.flags.short_frame && t.event_num == m_open_next
         && t.spill_num == m_open.spill_num && !m_open.flags.short_frame
@@ -465,6 +470,7 @@ module tb_trigger_unit;
       m_open_sample = at_edge;
     end
     if (lost && t.frame) begin
+      if (drop && t.flags.short_frame) m_short_dropped++;
       if (drop) m_frames_dropped++;
       else m_frames_lost++;
     end
@@ -1396,6 +1402,66 @@ module tb_trigger_unit;
     begin_spill();
     repeat (3) trigger();
     drain();
+
+    // Begin-of-spill messages cut frames while the FIFO and the run queue are full. A cut frame
+    // that finds the queue full is dropped, and it still counts as a frame and a short frame.
+    $display("[%0d] phase 15: short frames dropped at a full run queue", edges);
+    begin
+      int unsigned frames_before, short_before, dropped_before, lost_before, cut_before;
+      int unsigned model_frames, model_short, model_dropped, model_lost;
+      set_pop(0);
+      set_run(RUN_STREAMING, 128, 11'd2047);
+      begin_spill();
+      idle(64 * 36 + 20);
+      frames_before = seen_frames;
+      short_before = seen_short;
+      dropped_before = seen_dropped;
+      lost_before = seen_lost;
+      cut_before = m_short_dropped;
+      model_frames = m_frames;
+      model_short = m_short;
+      model_dropped = m_dropped;
+      model_lost = m_lost;
+      send_burst('{MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS, MSG_BOS});
+      idle(20);
+      check_count("phase 15 frames", seen_frames - frames_before, m_frames - model_frames);
+      check_count("phase 15 short", seen_short - short_before, m_short - model_short);
+      check_count("phase 15 dropped", seen_dropped - dropped_before, m_dropped - model_dropped);
+      check_count("phase 15 lost", seen_lost - lost_before, m_lost - model_lost);
+      if (m_short_dropped - cut_before < 2) begin
+        $error("phase 15: %0d short frames dropped, expected at least 2",
+               m_short_dropped - cut_before);
+        errors++;
+      end
+      set_pop(100);
+      drain();
+      set_run(RUN_TRIGGERED, 128, 11'd2047);
+      begin_spill();
+      repeat (3) trigger();
+      drain();
+    end
+
+    // A run closes when it holds 65,535 triggers, and the next trigger opens a run of its own
+    $display("[%0d] phase 16: a lost run of 65,535 triggers closes", edges);
+    begin
+      logic [2:0] kinds[];
+      int unsigned full_before;
+      full_before = m_full_runs;
+      set_pop(0);
+      set_run(RUN_TRIGGERED, 128, 11'd2047);
+      begin_spill();
+      idle(5);
+      kinds = new[32 + 65_535 + 3];
+      foreach (kinds[i]) kinds[i] = MSG_TRIGGER;
+      send_burst(kinds);
+      idle(5);
+      if (m_full_runs - full_before != 1) begin
+        $error("phase 16: %0d full runs closed, expected 1", m_full_runs - full_before);
+        errors++;
+      end
+      set_pop(100);
+      drain();
+    end
 
     latency_steps();
 
