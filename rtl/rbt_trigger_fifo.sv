@@ -489,7 +489,9 @@ module rbt_trigger_fifo
   `RBT_COVER(PushedOutOfOrder, push_i && push_out_of_order, clk_i, rst_ni)
 
   // Every live entry an engine has not popped starts no earlier than its export. The slot
-  // being stored is checked from the next cycle, when its export has caught up.
+  // being stored is checked from the next cycle, when its export has caught up. An entry the
+  // sweep has marked expired is left out, because its start reads as recent again once the
+  // counter has turned.
   for (genvar g = 0; g < Engines; g++) begin : gen_export_check
     for (genvar k = 0; k < DEPTH; k++) begin : gen_slot
       logic [IndexW-1:0] offset;
@@ -498,7 +500,7 @@ module rbt_trigger_fifo
       assign offset = IndexW'(k) - pointers_q.read[g][IndexW-1:0];
       assign queued = {1'b0, offset} < pointer_t'(pointers_q.write - pointers_q.read[g])
           && !(store_q && store_index_q == IndexW'(k));
-      assign live = coarse_t'(now_i - order_start_q[k]) <= coarse_t'(EXPIRY_TICKS);
+      assign live = !expired_q[k] && coarse_t'(now_i - order_start_q[k]) <= coarse_t'(EXPIRY_TICKS);
       `RBT_ASSERT(QueuedStartExported, queued && live |-> oldest_valid_q[g] && !time_before(
                   order_start_q[k], oldest_start_q[g]), clk_i, rst_ni)
     end
