@@ -64,10 +64,13 @@ module rbt_calib_table
   localparam int unsigned CHANGES = 4;
   localparam int unsigned CHANGE_COUNT_W = $clog2(CHANGES + 1);
   localparam pos_t LAST_BIN = pos_t'(BINS - 1);
-  // A pending write-back stops new lookups. It can still wait behind the trail read of the
-  // last hit taken and one window access, or, in the inactive bank, behind two engine writes
-  // and one window access.
+  // Pending write-backs stop new lookups. One paired hit and the trail of the hit before it
+  // can find two errors before the first is written, so two are held. A write-back can still
+  // wait behind the trail read of the last hit taken and the other write-back, or, in the
+  // inactive bank, behind two engine writes.
+  localparam int unsigned WRITEBACKS = 2;
   localparam int unsigned WRITEBACK_WAIT = 4;
+  localparam int unsigned WINDOW_WAIT = 6;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [CODE_W-1:0] code_t;
@@ -146,8 +149,8 @@ module rbt_calib_table
   apb_pending_t                      apb_d;
   apb_pending_t                      apb_q;
   logic                              apb_mismatch;
-  writeback_t                        writeback_d;
-  writeback_t                        writeback_q;
+  writeback_t   [    WRITEBACKS-1:0] writeback_d;
+  writeback_t   [    WRITEBACKS-1:0] writeback_q;
   logic                              writeback_mismatch;
   window_t                           window_d;
   window_t                           window_q;
@@ -175,6 +178,8 @@ module rbt_calib_table
   logic         [               1:0] engine_write;
   logic         [               1:0] apb_port;
   logic         [               1:0] writeback_port;
+  logic         [    WRITEBACKS-1:0] writeback_go;
+  logic         [    WRITEBACKS-1:0] writeback_pending;
   logic                              apb_refused;
   logic                              apb_go;
   logic         [               1:0] ram_req;
@@ -197,9 +202,9 @@ module rbt_calib_table
   logic                              trail_uncorrectable;
   logic                              apb_corrected;
   logic                              apb_uncorrectable;
-  writeback_t                        candidate;
-  logic                              overwrite_pending;
-  logic                              overwrite_candidate;
+  writeback_t                        lookup_candidate;
+  writeback_t                        window_candidate;
+  logic                              lookup_dropped;
   logic                              fold;
 
   // State the newest change leaves, and whether a swap still waits for the hit stream
@@ -324,12 +329,12 @@ module rbt_calib_table
 
   assign calibrated = selected.enable && selected.valid[look_slice_i];
 
-  // Grant the bank ports to lookups, the engine, the window and write-backs, in that order
+  // Grant the bank ports to lookups, the engine, write-backs and the window, in that order
   assign trail_read_due = lead_q.valid && lead_q.calibrated && lead_q.paired;
   assign apb_refused = apb_q.valid && apb_q.write &&
       (apb_q.bank == newest.bank || in_flight || swap_now);
   assign apb_go = apb_q.valid && !apb_refused && !lookup_read[apb_q.bank] &&
-      !engine_write[apb_q.bank];
+      !engine_write[apb_q.bank] && !writeback_port[apb_q.bank];
 
   for (genvar b = 0; b < CALIB_BANKS; b++) begin : g_bank
     assign lead_read[b] = look_valid_i && calibrated && selected.bank == 1'(b);
@@ -337,8 +342,6 @@ module rbt_calib_table
     assign lookup_read[b] = lead_read[b] || trail_read[b];
     assign engine_write[b] = engine_wr_valid_i && !swap_now && !in_flight && newest.bank != 1'(b);
     assign apb_port[b] = apb_go && apb_q.bank == 1'(b);
-    assign writeback_port[b] = writeback_q.valid && writeback_q.bank == 1'(b) &&
-        !lookup_read[b] && !engine_write[b] && !apb_port[b];
 
     assign ram_req[b] = lookup_read[b] || engine_write[b] || apb_port[b] || writeback_port[b];
     assign ram_we[b] = engine_write[b] || (apb_port[b] && apb_q.write) || writeback_port[b];
@@ -353,7 +356,10 @@ module rbt_calib_table
       end else if (apb_port[b]) begin
         ram_addr[b] = {apb_q.slice, apb_q.bin};
       end else begin
-        ram_addr[b] = writeback_q.addr;
+        ram_addr[b] = writeback_q[0].addr;
+        for (int i = WRITEBACKS - 1; i >= 0; i--) begin
+          if (writeback_go[i] && writeback_q[i].bank == 1'(b)) ram_addr[b] = writeback_q[i].addr;
+        end
       end
 
       if (engine_write[b]) begin
@@ -361,7 +367,10 @@ module rbt_calib_table
       end else if (apb_port[b]) begin
         ram_data[b] = apb_q.wdata;
       end else begin
-        ram_data[b] = writeback_q.data;
+        ram_data[b] = writeback_q[0].data;
+        for (int i = WRITEBACKS - 1; i >= 0; i--) begin
+          if (writeback_go[i] && writeback_q[i].bank == 1'(b)) ram_data[b] = writeback_q[i].data;
+        end
       end
     end
 
@@ -451,7 +460,7 @@ module rbt_calib_table
   assign lead_fine_o  = out_lead_q;
   assign trail_fine_o = out_trail_q;
   // A pending write-back holds the next hit, so continuous lookups cannot starve it
-  assign busy_o       = trail_read_due || apb_q.valid || writeback_q.valid;
+  assign busy_o       = trail_read_due || apb_q.valid || (|writeback_pending);
 
   // Hold one window access until its bank is free
   always_comb begin
@@ -511,25 +520,27 @@ module rbt_calib_table
   assign apb_uncorrectable = window_q.read && window_q.checked &&
       decoded_uncorrectable[window_q.bank];
 
-  // Write back one corrected entry when its port is free, unless a newer write gets there first
+  // Corrected entries to write back, a lookup's ahead of a window read's
   always_comb begin
-    candidate = '0;
+    lookup_candidate = '0;
+    window_candidate = '0;
     if (lead_corrected) begin
-      candidate = '{
+      lookup_candidate = '{
           valid: 1'b1,
           bank: lead_q.bank,
           addr: {lead_q.slice, lead_q.lead_pos},
           data: decoded[lead_q.bank]
       };
     end else if (trail_corrected) begin
-      candidate = '{
+      lookup_candidate = '{
           valid: 1'b1,
           bank: trail_q.bank,
           addr: {trail_q.slice, trail_q.trail_pos},
           data: decoded[trail_q.bank]
       };
-    end else if (apb_corrected) begin
-      candidate = '{
+    end
+    if (apb_corrected) begin
+      window_candidate = '{
           valid: 1'b1,
           bank: window_q.bank,
           addr: window_q.addr,
@@ -538,26 +549,79 @@ module rbt_calib_table
     end
   end
 
-  // A write this cycle to the pending entry, or to the new candidate
-  assign overwrite_pending =
-      (engine_write[writeback_q.bank] && {engine_slice_i, engine_wr_bin_i} == writeback_q.addr) ||
-      (apb_port[writeback_q.bank] && apb_q.write && {apb_q.slice, apb_q.bin} == writeback_q.addr);
-  assign overwrite_candidate =
-      (engine_write[candidate.bank] && {engine_slice_i, engine_wr_bin_i} == candidate.addr) ||
-      (apb_port[candidate.bank] && apb_q.write && {apb_q.slice, apb_q.bin} == candidate.addr);
-
+  // Write each held entry when its bank port is free, one per bank
   always_comb begin
-    writeback_d = writeback_q;
-    if (writeback_port[writeback_q.bank] || overwrite_pending) begin
-      writeback_d.valid = 1'b0;
+    for (int i = 0; i < WRITEBACKS; i++) begin
+      writeback_pending[i] = writeback_q[i].valid;
+      writeback_go[i] = writeback_q[i].valid && !lookup_read[writeback_q[i].bank] &&
+          !engine_write[writeback_q[i].bank];
+      for (int k = 0; k < i; k++) begin
+        if (writeback_go[k] && writeback_q[k].bank == writeback_q[i].bank) writeback_go[i] = 1'b0;
+      end
     end
-    if (!writeback_d.valid && candidate.valid && !overwrite_candidate) begin
-      writeback_d = candidate;
+    for (int b = 0; b < CALIB_BANKS; b++) begin
+      writeback_port[b] = 1'b0;
+      for (int i = 0; i < WRITEBACKS; i++) begin
+        if (writeback_go[i] && writeback_q[i].bank == 1'(b)) writeback_port[b] = 1'b1;
+      end
+    end
+  end
+
+  // Drop an entry that the engine or the window writes this cycle, so the newer value stays
+  function automatic logic overwritten(logic bank, addr_t addr);
+    return (engine_write[bank] && {engine_slice_i, engine_wr_bin_i} == addr) ||
+        (apb_port[bank] && apb_q.write && {apb_q.slice, apb_q.bin} == addr);
+  endfunction
+
+  // An entry already held has the same corrected value
+  function automatic logic held(logic bank, addr_t addr);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < WRITEBACKS; i++) begin
+      if (writeback_q[i].valid && writeback_q[i].bank == bank && writeback_q[i].addr == addr) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Free the written entries, then hold a lookup's candidate in the first free place. A window
+  // read's candidate is held only in an otherwise empty queue, to keep a place for the lookups
+  // still under way, and is dropped otherwise.
+  always_comb begin
+    logic placed;
+    logic empty;
+    writeback_d = writeback_q;
+    for (int i = 0; i < WRITEBACKS; i++) begin
+      if (writeback_go[i] || overwritten(writeback_q[i].bank, writeback_q[i].addr)) begin
+        writeback_d[i].valid = 1'b0;
+      end
+    end
+
+    placed = !lookup_candidate.valid ||
+        overwritten(lookup_candidate.bank, lookup_candidate.addr) ||
+        held(lookup_candidate.bank, lookup_candidate.addr);
+    for (int i = 0; i < WRITEBACKS; i++) begin
+      if (!placed && !writeback_d[i].valid) begin
+        writeback_d[i] = lookup_candidate;
+        placed = 1'b1;
+      end
+    end
+    lookup_dropped = !placed;
+
+    empty = 1'b1;
+    for (int i = 0; i < WRITEBACKS; i++) begin
+      if (writeback_d[i].valid) empty = 1'b0;
+    end
+    if (empty && window_candidate.valid &&
+        !overwritten(window_candidate.bank, window_candidate.addr) &&
+        !held(window_candidate.bank, window_candidate.addr)) begin
+      writeback_d[0] = window_candidate;
     end
   end
 
   rbt_tmr_reg #(
-      .WIDTH($bits(writeback_t))
+      .WIDTH($bits(writeback_d))
   ) u_writeback (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -600,12 +664,16 @@ module rbt_calib_table
   `RBT_ASSERT(ChangeCountInRange, control_q.count <= change_count_t'(CHANGES), clk_i, rst_ni)
   `RBT_ASSERT(NoEngineInFlight, engine_wr_valid_i |-> !in_flight, clk_i, rst_ni)
   `RBT_ASSERT(OneLookupEdge, !(lead_corrected && trail_corrected), clk_i, rst_ni)
-  `RBT_ASSERT(WindowAnsweredSoon, apb_q.valid |-> ##[0:4] !apb_q.valid, clk_i, rst_ni)
-  `RBT_ASSERT(WriteBackSoon, writeback_q.valid |-> ##[0:WRITEBACK_WAIT] !writeback_q.valid, clk_i,
-              rst_ni)
+  `RBT_ASSERT(WindowAnsweredSoon, apb_q.valid |-> ##[0:WINDOW_WAIT] !apb_q.valid, clk_i, rst_ni)
+  `RBT_ASSERT(WriteBackSoon, writeback_q[0].valid |-> ##[0:WRITEBACK_WAIT] !writeback_q[0].valid,
+              clk_i, rst_ni)
+  `RBT_ASSERT(SecondWriteBackSoon,
+              writeback_q[1].valid |-> ##[0:WRITEBACK_WAIT] !writeback_q[1].valid, clk_i, rst_ni)
+  `RBT_ASSERT(LookupErrorHeld, !lookup_dropped, clk_i, rst_ni)
   `RBT_COVER(SwapTaken, swap_now, clk_i, rst_ni)
   `RBT_COVER(ChangesFolded, fold, clk_i, rst_ni)
-  `RBT_COVER(WriteBackWaits, writeback_q.valid && !(|writeback_port), clk_i, rst_ni)
+  `RBT_COVER(WriteBackWaits, (|writeback_pending) && !(|writeback_port), clk_i, rst_ni)
+  `RBT_COVER(TwoWriteBacksHeld, &writeback_pending, clk_i, rst_ni)
   `RBT_COVER(HitUsesPendingState,
              look_valid_i && control_q.count != '0 && selected != control_q.current, clk_i, rst_ni)
   `RBT_COVER(WriteBackDone, |writeback_port, clk_i, rst_ni)
