@@ -1614,6 +1614,171 @@ module tb_rbt_calib;
     end
   endtask
 
+  // load one slice's table into the inactive bank, increasing from a random start
+  task automatic load_slice(int s);
+    bit error;
+    int value;
+    int fine;
+    fine = $urandom_range(20);
+    for (int i = 0; i < CODES; i++) begin
+      window(1, 0, 1 - active_bank, s, i, fine, error, value);
+      if (error) fail($sformatf("load of slice %0d entry %0d refused", s, i));
+      fine += $urandom_range(4, 14);
+      if (fine > CENTER_MAX) fine = CENTER_MAX;
+    end
+  endtask
+
+  // read a table entry back: it must hold the model's value and count no error
+  task automatic check_entry(string where, int bank, int s, int bin);
+    longint count_before;
+    bit error;
+    int value;
+    count_before = corrected_seen;
+    window(0, 0, bank, s, bin, 0, error, value);
+    wait_cycles(4);
+    check(!error && value == tables[bank][s][bin] && corrected_seen == count_before,
+          $sformatf("%s: bank %0d slice %0d entry %0d reads %0d (expected %0d) with %0d corrections",
+                    where, bank, s, bin, value, tables[bank][s][bin],
+                    corrected_seen - count_before));
+  endtask
+
+  // Two table errors found by lookups of back-to-back hits, the second before the first is
+  // written back: both are written back and each is counted once
+  task automatic run_writeback_pair();
+    int table_ram;
+    int first;
+    int second;
+    int other;
+    longint key;
+    longint count_before;
+    chan_enable = 16'h0008;
+    copy_enable(1'b1);
+    load_tables(16'h0008);
+    table_ram = find_ram(0, active_bank);
+    check(table_ram >= 0, "active table RAM found");
+    if (table_ram < 0) return;
+    for (int r = 0; r < 24; r++) begin
+      first = $urandom_range(CODES - 1);
+      do second = $urandom_range(CODES - 1); while (second == first);
+      do other = $urandom_range(CODES - 1); while (other == first || other == second);
+      upset_ram_word(table_ram, 3 * CODES + first, $urandom);
+      upset_ram_word(table_ram, 3 * CODES + second, $urandom);
+      count_before = corrected_seen;
+      key = now_tick - LAG_MIN;
+
+      // one paired hit over both entries, or the first entry as the trail of one hit and the
+      // second as the lead of the next
+      if (r % 2 == 0) begin
+        $display("[cycle %0d] round %0d: one paired hit reads entry %0d, then entry %0d", cycle,
+                 r, first, second);
+        push_hit(3, KIND_PAIRED, first, 1 + $urandom_range(4), second, key);
+      end else begin
+        $display("[cycle %0d] round %0d: entry %0d as a trail, entry %0d as the next lead", cycle,
+                 r, first, second);
+        push_hit(3, KIND_PAIRED, other, 1 + $urandom_range(4), first, key);
+        push_hit(3, KIND_PAIRED, second, 1 + $urandom_range(4), other, key);
+      end
+      drain();
+      check(corrected_seen - count_before == 2,
+            $sformatf("round %0d: %0d corrections for two entries read once each", r,
+                      corrected_seen - count_before));
+      check_entry($sformatf("round %0d, first entry", r), active_bank, 3, first);
+      check_entry($sformatf("round %0d, second entry", r), active_bank, 3, second);
+    end
+  endtask
+
+  // A table error found by the last hit before a swap, then a write of the same entry as soon
+  // as the old active bank takes it: the write's value stays
+  task automatic run_writeback_swap();
+    int table_ram;
+    int old_bank;
+    int tries;
+    int wdata;
+    longint swap_time;
+    longint took;
+    bit error;
+    int value;
+    chan_enable = 16'h0008;
+    copy_enable(1'b1);
+    load_tables(16'h0008);
+    for (int r = 0; r < 18; r++) begin
+      load_slice(3);
+      old_bank = active_bank;
+      table_ram = find_ram(0, old_bank);
+      check(table_ram >= 0, "active table RAM found");
+      if (table_ram < 0) return;
+      upset_ram_word(table_ram, 3 * CODES + 5, $urandom);
+      begin_spill();
+      swap_time = unwrap_past(bos_time);
+      check(active_bank != old_bank, $sformatf("round %0d: the group swaps", r));
+
+      // The hit keyed T-1 is the last one before the watermark passes T, and is taken two
+      // cycles after it is queued. The first try of the write starts zero to five cycles after
+      // that, so that over the rounds a write meets every cycle of the write-back.
+      while (now_tick - LAG_MAX - 8 < swap_time - 3) @(posedge clk);
+      wdata = $urandom_range(CENTER_MAX);
+      took = cycle + 2;
+      $display("[cycle %0d] round %0d: hit keyed T-1 reads entry 5 of bank %0d", cycle, r,
+               old_bank);
+      push_hit(3, KIND_LEADING, 5, 0, 0, swap_time - 1);
+      wait_cycles(r % 6);
+      tries = 0;
+      do begin
+        window(1, 0, old_bank, 3, 5, wdata, error, value);
+        tries++;
+      end while (error && tries < 100);
+      check(!error, $sformatf("round %0d: write of entry 5 taken after %0d tries, answered %0d cycles after the lookup",
+                              r, tries, cycle - took));
+      drain();
+      check(last_take_cycle == took, $sformatf("round %0d: hit taken in cycle %0d, expected %0d", r,
+                                               last_take_cycle, took));
+      check_entry($sformatf("round %0d", r), old_bank, 3, 5);
+    end
+  endtask
+
+  // Two begin-of-spill messages two core cycles apart with every channel done: the first
+  // swaps and clears CALIB_DONE at once, so the second keeps the banks
+  task automatic run_swap_twice();
+    longint first_time;
+    chan_enable = '1;
+    copy_enable(1'b1);
+    for (int round = 0; round < 2; round++) begin
+      $display("[cycle %0d] round %0d: load all 16 slices into bank %0d", cycle, round,
+               1 - active_bank);
+      for (int s = 0; s < CHANNELS; s++) load_slice(s);
+      check_state("after the loads");
+      traffic('1, 40, 2, KIND_PAIRED);
+      drain();
+
+      @(negedge clk);
+      bos = 1'b1;
+      bos_time = coarse_t'(now_tick + 2);
+      first_time = now_tick + 2;
+      @(negedge clk);
+      bos = 1'b0;
+      check(state.done == '0, $sformatf("CALIB_DONE %04h in the cycle after the first begin-of-spill",
+                                        state.done));
+      @(negedge clk);
+      bos = 1'b1;
+      bos_time = coarse_t'(now_tick + 2);
+      $display("[cycle %0d] second begin-of-spill %0d ticks after the first", cycle,
+               now_tick + 2 - first_time);
+      @(negedge clk);
+      bos = 1'b0;
+      check(state.done == '0 && state.swap_pending === 1'b1,
+            $sformatf("CALIB_DONE %04h, swap in progress %0d after the second begin-of-spill",
+                      state.done, state.swap_pending));
+
+      // hits keyed on both sides of both times, checked against one swap
+      traffic('1, 300, 1, KIND_PAIRED);
+      drain();
+      wait_cycles(SWAP_LIMIT);
+      check(swaps_seen == round + 1 && swaps_model == round + 1,
+            $sformatf("round %0d: %0d swap pulses, %0d expected", round, swaps_seen, swaps_model));
+      check_state($sformatf("after round %0d", round));
+    end
+  endtask
+
   // copies closer than the watermark's lag: the fifth and later fold and are flagged
   task automatic run_fold();
     longint first;
@@ -2018,6 +2183,9 @@ module tb_rbt_calib;
       "stale": run_stale();
       "ecc_carry": run_ecc_carry();
       "writeback": run_writeback();
+      "writeback_pair": run_writeback_pair();
+      "writeback_swap": run_writeback_swap();
+      "swap_twice": run_swap_twice();
       "fold": run_fold();
       "window_tmr": run_window_tmr();
       default: $fatal(1, "unknown scenario %s", scenario);
