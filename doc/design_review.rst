@@ -167,3 +167,63 @@ Second review
        tags stay in step across event-number jumps. The builder finds fragment ends from them,
        discards stale hits and flags only the affected event.
      - ``event_builder`` (corrupt status entry with stale hits); ``top_status_error`` (double-bit errors injected into status FIFO entries under traffic at the top level); ``top_number_jumps`` (jumps of event numbers under traffic)
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 26 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-6
+     - Group 0, channel 3, entries 5 and 20 each have one flipped bit. A paired hit reads
+       entry 5, then entry 20 while the write-back of entry 5 waits, so entry 20 is not
+       written back. If the channel stays quiet, a second upset makes it a double-bit error,
+       and its next read counts 1 + 1 + 2 corrections. The unit held one write-back, so the
+       same happened when the trailing edge of one hit and the leading edge of the next found
+       two errors, and there the port was always busy at the second error.
+     - data corruption after a second upset
+     - Each group holds two write-backs and writes each when its bank port is free, ahead of
+       window accesses. An entry already held is not held twice. An error found by a
+       ``CALIB_DATA`` read is written back only into an empty queue.
+     - ``calib_writeback_pair`` (fails on the former design in the trail-then-lead rounds);
+       ``calib_writeback``, ``calib_writeback_2``
+   * - CR-7
+     - The last hit keyed before a swapping begin-of-spill at ``T`` finds a single-bit error in
+       the active bank, and its write-back waits. Once the swap takes effect, the bin-center
+       engine or a retried ``CALIB_DATA`` write stores a new value in the same entry, and the
+       write-back lands after it and restores the old value.
+     - silent data corruption
+     - None needed. The design already cancelled a waiting write-back when the engine or the
+       window wrote its entry in the same cycle, and the write-back cannot wait past such a
+       write. The new queue keeps that rule for both held write-backs and now writes ahead of
+       window accesses, so a window write of the entry comes after the write-back.
+     - ``calib_writeback_swap``, which reads the entry back after a window write whose first
+       try starts zero to five cycles behind the lookup. It passes on the former design and
+       fails when the cancel is removed. The engine's write of the entry is not run.
+   * - CR-8
+     - The fold text promised that copies at least 276 ticks apart never fold, from a wait of
+       at most 1,100 ticks. An open leading edge kept for a 1,023-tick orphan timeout, with 30
+       hits of other channels queued behind it, holds the stream past ``T`` + 1,140, so five
+       copies 276 ticks apart fold.
+     - documentation error
+     - The interface specification gives the wait as at least 32 ticks, longer behind an open
+       leading edge and a queued backlog, and drops the promise. Every fold is counted and
+       flagged, as before.
+     - ``calib_fold`` (folds counted and flagged). The long-wait case itself is not run.
+   * - CR-9
+     - Every channel done, begin-of-spill messages at ``T`` and ``T`` + 4. The specification
+       did not say whether ``CALIB_DONE`` clears at the first message or when the swap takes
+       effect. In the second case the group swaps back, hits keyed after ``T`` + 4 use the old
+       tables and ``CALIB_SWAPS`` goes up by 2.
+     - documentation gap
+     - The design clears ``CALIB_DONE`` at the edge that takes the swapping begin-of-spill and
+       takes no swap while one is in progress, so the second message keeps the banks. The
+       interface specification now states this.
+     - ``calib_swap_twice`` (messages two core cycles apart, ``CALIB_DONE`` clear in the next
+       cycle, one swap)

@@ -363,8 +363,11 @@ at least one channel of the group has its ``CALIB_DONE`` bit set and every chann
 group that is enabled (``CHAN_CFG.enable`` of the configuration in force before the
 begin-of-spill) has it set. Otherwise the group keeps its banks. A swap is counted in
 ``CALIB_SWAPS``. After a swap, a channel uses the new active bank if its ``CALIB_DONE`` bit
-was set at the swap, and the uncalibrated value otherwise, and every ``CALIB_DONE`` bit of
-the group is cleared, because the new inactive bank holds the old tables.
+was set at the swap, and the uncalibrated value otherwise. Every ``CALIB_DONE`` bit of the
+group is cleared at the core edge at which the swapping begin-of-spill is taken, because the
+new inactive bank holds the old tables, so a ``CALIB_DONE`` read from the next core cycle on
+shows them clear. A later begin-of-spill therefore keeps the banks until a channel is done
+again, and one that comes while the swap is still in progress always keeps them.
 
 The swap applies to hits by key, so it splits them exactly: with ``T`` the trigger time of
 the begin-of-spill, a hit whose key is before ``T`` uses the tables in force before the
@@ -373,15 +376,20 @@ swap, and a hit whose key is at or after ``T`` uses the new ones. The active val
 the ``C`` at which the command is taken. Both edges of a hit use the same table.
 
 Each copy of the configuration, at begin-of-spill or by ``CTRL.APPLY``, waits in its group
-until the group's hit stream passes its ``T``, which takes at least 32 and at most 1,100
-ticks. A group holds up to four waiting copies. Because begin-of-spill messages can come on
-consecutive core cycles, a fifth copy can arrive while four wait. It is then folded into the
-newest waiting copy: that copy takes effect at the fifth copy's ``T`` instead of its own,
-together with the fifth, so hits keyed between the two use the configuration in force before
-the folded copy, its bank swap included. Every fold is counted in ``CALIB_FOLDS``, once per
-group, and sets the sticky bit ``calib_fold``. The fifth of five copies within 32 ticks
-therefore always folds, and copies that come at least 276 ticks apart never fold. A
-fast-domain reset applies every waiting copy at once.
+until the group's hit stream passes its ``T``. This takes at least 32 ticks. It takes longer
+while an open leading edge holds the stream, for up to the orphan timeout, and while hits
+keyed before ``T`` are still queued in the group, because each of them takes one or two core
+cycles through the lookup, more while a table error is written back. A group holds up to
+four waiting copies. Because begin-of-spill messages can come on consecutive core cycles, a
+fifth copy can arrive while four wait. It is then folded into the newest waiting copy: that copy takes effect at the
+fifth copy's ``T`` instead of its own, together with the fifth, so hits keyed between the two
+use the configuration in force before the folded copy, its bank swap included. Every fold is
+counted in ``CALIB_FOLDS``, once per group, and sets the sticky bit ``calib_fold``. The fifth
+of five copies within 32 ticks therefore always folds. Copies further apart can fold as well
+when the stream is held, for example five copies 276 ticks apart behind a leading edge that
+stays open for a 1,023-tick orphan timeout with 30 hits queued behind it. Check
+``calib_fold`` after copies that come close together. A fast-domain reset applies every
+waiting copy at once.
 
 Lookup. The fine value of an edge is the entry of its position in its channel's active table
 when ``CALIB_ENABLE`` is set and the channel's active table is valid, and
@@ -410,9 +418,14 @@ hit stream passes ``T``).
 Protection. Histograms and tables are RAMs with SECDED. A single-bit error is corrected and
 counted (``ECC_CORRECTED``), and a corrected table entry is written back. The write-back of
 an entry that a lookup found in error takes place within eight core cycles of that lookup.
-To make room for it, the lookup holds the group's hit stream for one or two cycles, and no
-hit is lost or reordered. Lookups that read the entry before its write-back correct and
-count it again, so an entry with one bit in error counts at most three times in lookups.
+This holds for every entry found, also when one paired hit, or the trailing edge of one hit
+and the leading edge of the next, finds two entries in error, because each group holds two
+write-backs. To make room for them, the lookup holds the group's hit stream for one or two
+cycles per entry in error, and no hit is lost or reordered. Lookups that read the entry
+before its write-back correct and count it again, so an entry with one bit in error counts
+at most three times in lookups. An entry that a ``CALIB_DATA`` read finds in error is
+written back only when no other write-back waits, and is otherwise corrected and counted
+again at its next read.
 
 A double-bit error in a table entry is counted (``ECC_UNCORRECTABLE``), and that edge gets
 the uncalibrated value. A double-bit error in a histogram bin is counted, stops the channel's
@@ -716,9 +729,14 @@ Requests that meet
 * ``CALIB_START`` in the cycle of a begin-of-spill: the start is taken first, so the
   channel's ``CALIB_DONE`` bit is clear for that swap.
 * The write-back of a corrected table entry and another use of the same bank: a lookup
-  under way, the bin-center engine and a ``CALIB_DATA`` access go first, and the write-back
-  holds new lookups until it is done. A table error found while another write-back waits is
-  not written back then, and the entry's next read corrects and counts it again.
+  under way and the bin-center engine go first, then the write-back, then a ``CALIB_DATA``
+  access. The write-back holds new lookups until it is done. A write of the same entry by
+  the engine or over ``CALIB_DATA`` that comes before the write-back, or in its cycle, cancels
+  it, so the newer value stays. This covers an entry that the last lookup before a swap found
+  in error and that is written in the first cycles after the swap takes effect.
+* Two begin-of-spill messages close together with every channel done: the first swaps and
+  clears ``CALIB_DONE`` at once, so the second keeps the banks and hits keyed after it use
+  the new tables. ``CALIB_SWAPS`` goes up by one.
 
 Errors
 ------
