@@ -2,8 +2,9 @@ Design review
 =============
 
 The architecture plan was reviewed before design work by reviewers who had no part in it
-and saw only the requirements and the plan. A second review of the plan followed later.
-Each finding below gives the failing case, its severity, the fix now in the design and the
+and saw only the requirements and the plan. A second review of the plan followed later. A
+third review took the later changes to lost runs, streaming flags, age-out and calibration
+from the specification alone, with no look at the RTL or the testbench. Each finding below gives the failing case, its severity, the fix now in the design and the
 test or run that covers it. Every test named passes in ``make test`` unless the row says
 otherwise. A finding whose covering test is not yet in the suite says so.
 
