@@ -193,6 +193,27 @@ Third review
        three consecutive full runs leave 131,072 fewer.
      - ``trigger_unit`` (a run of 65,535 lost triggers closes and the next opens a run). No
        test reaches the wrap of the fill count.
+   * - CR-2
+     - Streaming with ``FRAME_LENGTH`` 1,991 and ``LATENCY`` 16, and a begin-of-spill at
+       T = 1,000 opens frame 0 over [1,000, 2,991). At C = 1,200 no request is pending, so
+       the age-out bound as written reached 1,168 and the buckets of ticks 960 to 1,151 could
+       be freed before the frame was read.
+     - specification gap (most hits of every frame lost under a literal reading)
+     - Hit retention names the start of the open frame as one of the pending starts from
+       the begin-of-spill that opens it until the frame ends. The framer already held
+       age-out there (finding DR-5).
+     - ``top_stream_tiling_*`` (every hit in exactly one frame at latency 16);
+       ``rbt_stream_framer_fv`` (the open frame holds age-out, by induction)
+   * - CR-3
+     - ``LATENCY`` goes from 1,000 to 16 at a begin-of-spill at A and back to 1,000 at a
+       second begin-of-spill at A + 40, and a trigger at A + 50 opens a window at A - 950.
+       The bound as written reached A + 8 and the request should have been flagged
+       ``incomplete``, while the block keeps the larger latency for 32 core edges after a
+       decrease and sends the event complete.
+     - specification ambiguity
+     - Hit retention states that after a decrease the bound keeps the earlier, larger latency
+       until the active latency has stood unchanged for 32 core edges.
+     - ``l1_latency_steps``, ``l1_latency_steps_2``, ``trigger_unit_latency``
    * - CR-5
      - A begin-of-spill is taken at core edge n (T = 1,000), a shadow write of ``MODE`` meets
        its copy, and ``CTRL.APPLY`` follows at edge n+3. The register block saw the open
