@@ -228,31 +228,6 @@ Third review
      - ``regs``, ``regs_s2`` (APPLY 1 to 4 edges after a begin-of-spill, both mode
        directions and a ``FRAME_LENGTH`` change; without the fix the APPLY at 2 and 3 edges
        is taken)
-   * - CR-10
-     - A begin-of-spill switches from streaming to triggered after short frame 412, and the
-       first trigger request of the new spill is read with a double-bit error. Its
-       replacement event 413 took the frame bit from the unreadable entry. Separately, a
-       begin-of-spill cuts frame 412 while the run queue is full, and the counters of the
-       dropped frame were not specified.
-     - header bit from a corrupt entry, specification gap
-     - The builder takes the frame bit of the event before, as it does the type, spill
-       number and request flags, so 413 leaves as a lost frame with the ``short_frame``
-       flag. A dropped frame counts in ``FRAMES``, in ``SHORT_FRAMES`` when cut short, and in
-       ``DROPPED_EVENTS``, not in ``LOST_TRIGGERS``, as the specification now states.
-     - ``event_builder`` (an unreadable request after a short frame and after a trigger,
-       which fails without the fix); ``trigger_unit`` (frames cut at a full run queue)
-   * - CR-11
-     - A frame cut by a fast-domain reset counts the messages checked before the core saw
-       the reset, which it does within a few cycles. A model could not tell which messages
-       count for that frame or which triggers carry ``time_invalid``.
-     - specification gap
-     - Resets states that the core sees the reset at the second or third core edge after
-       ``rst_fast_ni`` falls. Messages taken at the first edge count for the frame and those
-       from the third do not. Triggers from the fourth edge carry ``time_invalid``, and
-       those up to the second do not.
-     - ``reset_ctrl``, ``reset_ctrl_s2`` (the core edge at which the fast block rises, both
-       cases reached). The message and trigger edges follow from the registers behind that
-       block and have no test of their own.
    * - CR-6
      - Group 0, channel 3, entries 5 and 20 each have one flipped bit. A paired hit reads
        entry 5, then entry 20 while the write-back of entry 5 waits, so entry 20 is not
@@ -300,3 +275,28 @@ Third review
        interface specification now states this.
      - ``calib_swap_twice`` (messages two core cycles apart, ``CALIB_DONE`` clear in the next
        cycle, one swap)
+   * - CR-10
+     - A begin-of-spill switches from streaming to triggered after short frame 412, and the
+       first trigger request of the new spill is read with a double-bit error. Its
+       replacement event 413 took the frame bit from the unreadable entry. Separately, a
+       begin-of-spill cuts frame 412 while the run queue is full, and the counters of the
+       dropped frame were not specified.
+     - header bit from a corrupt entry, specification gap
+     - The builder takes the frame bit of the event before, as it does the type, spill
+       number and request flags, so 413 leaves as a lost frame with the ``short_frame``
+       flag. A dropped frame counts in ``FRAMES``, in ``SHORT_FRAMES`` when cut short, and in
+       ``DROPPED_EVENTS``, not in ``LOST_TRIGGERS``, as the specification now states.
+     - ``event_builder`` (an unreadable request after a short frame and after a trigger,
+       which fails without the fix); ``trigger_unit`` (frames cut at a full run queue)
+   * - CR-11
+     - A frame cut by a fast-domain reset counts the messages checked before the core saw
+       the reset, which it does within a few cycles. A model could not tell which messages
+       count for that frame or which triggers carry ``time_invalid``.
+     - specification gap
+     - Resets states that the core sees the reset at the second or third core edge after
+       ``rst_fast_ni`` falls. Messages taken at the first edge count for the frame and those
+       from the third do not. Triggers from the fourth edge carry ``time_invalid``, and
+       those up to the second do not.
+     - ``reset_ctrl``, ``reset_ctrl_s2`` (the core edge at which the fast block rises, both
+       cases reached). The message and trigger edges follow from the registers behind that
+       block and have no test of their own.
