@@ -941,9 +941,11 @@ reset. No port accepts a transfer while the logic behind it is in reset: ``pread
 ``m_axis_tvalid_o`` are low during a core reset, ``timing_valid_i`` is ignored during a core
 reset, and ``tap_valid_i`` is ignored during a fast reset.
 
-``pready_o`` is high whenever the core domain is out of reset, so it shows when a core reset
-ends: the core domain takes APB transfers and timing messages from the first core edge at
-which ``pready_o`` is high. Likewise the fast domain takes snapshots again from the first
+``pready_o`` is high whenever the core domain is out of reset, except in the wait states of a
+``CALIB_DATA`` access, so it shows when a core reset ends: the core domain takes APB
+transfers and timing messages from the first core edge at which ``pready_o`` is high. From
+then on a timing message is taken at every core edge, also while a ``CALIB_DATA`` access
+holds ``pready_o`` low. Likewise the fast domain takes snapshots again from the first
 fast cycle in which ``coarse_tag_o`` advances after a fast reset; ``C`` is 0 in the period
 before that advance. The core domain stops blocking the fast domain a few core cycles after
 that advance, at most 16. A begin-of-spill taken before then does not make time valid, and

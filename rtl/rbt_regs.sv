@@ -17,6 +17,7 @@ module rbt_regs
     output apb_data_t                                          prdata_o,
     output logic                                               pready_o,
     output logic                                               pslverr_o,
+    output logic                                               core_ready_o,
     // spill and time state
     input  logic                                               bos_i,
     input  logic                                               spill_open_i,
@@ -632,6 +633,7 @@ module rbt_regs
   // Window answers come from their own flops, after the wait states
   assign prdata_o = calib_answer_valid ? calib_answer_rdata : rdata_q;
   assign pready_o = ready_q && calib_ready;
+  assign core_ready_o = ready_q;
   assign pslverr_o = access && error;
   assign global_cfg_o = active_q;
   assign chan_cfg_o = chan_active_q;

@@ -73,10 +73,12 @@ module rbt_top
   assign timing_msg = timing_msg_t'(timing_msg_i);
 
   // Take timing messages from the first edge at which pready_o is high, as APB transfers,
-  // so both core-side ports leave reset together.
+  // so both core-side ports leave reset together. The wait states of a CALIB_DATA access
+  // also hold pready_o low, so the gate takes the register block's reset state instead.
+  logic core_ready;
   logic timing_valid;
 
-  assign timing_valid = timing_valid_i && pready_o;
+  assign timing_valid = timing_valid_i && core_ready;
 
   rbt_time_base u_time_base (
       .clk_fast_i        (clk_fast_i),
@@ -363,6 +365,7 @@ module rbt_top
       .prdata_o          (prdata_o),
       .pready_o          (pready_o),
       .pslverr_o         (pslverr_o),
+      .core_ready_o      (core_ready),
       .bos_i             (bos),
       .spill_open_i      (spill_open),
       .time_valid_i      (time_valid),
