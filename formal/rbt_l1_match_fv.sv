@@ -215,6 +215,7 @@ module rbt_l1_match_fv
       .req_valid_i      (req_valid_q),
       .req_i            (req_q),
       .req_pop_o        (req_pop),
+      .req_stale_i      (1'b0),
       .hold_valid_o     (hold_valid),
       .hold_start_o     (hold_start),
       .ring_rd_req_o    (ring_rd_req),

@@ -45,6 +45,7 @@ module rbt_group
     input  logic                               req_valid_i,
     input  request_t                           req_i,
     output logic                               req_pop_o,
+    input  logic                               req_stale_i,
     input  logic                               oldest_valid_i,
     input  coarse_t                            oldest_start_i,
     // status and fragments to the event builder
@@ -283,6 +284,7 @@ module rbt_group
       .req_valid_i           (req_valid_i),
       .req_i                 (req_i),
       .req_pop_o             (req_pop_o),
+      .req_stale_i           (req_stale_i),
       .hold_valid_o          (hold_valid),
       .hold_start_o          (hold_start),
       .ring_rd_req_o         (ring_rd_req),

@@ -17,6 +17,8 @@ module rbt_match_engine
     input  request_t                  req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      req_pop_o,
+    // request queued before the last fast-domain reset
+    input  logic                      req_stale_i,
     // age-out hold to the level-1 buffer
     output logic                      hold_valid_o,
     output coarse_t                   hold_start_o,
@@ -250,10 +252,12 @@ module rbt_match_engine
           ctrl_d.ecc_error  = req_i.uncorrectable;
           ctrl_d.normal     = 1'b0;
           ctrl_d.state      = ENG_STATUS;
-          // run entries, requests taken without time and unreadable requests read nothing
+          // Run entries, requests taken without time and unreadable requests read nothing. A
+          // request queued before a fast-domain reset reads nothing either, because its window
+          // names the old time base.
           if (req_i.flags.time_invalid && !req_i.uncorrectable) ctrl_d.stale = flush_i;
           if (!req_i.is_run && !req_i.flags.time_invalid && !req_i.uncorrectable) begin
-            if (ctrl_q.stale) begin
+            if (ctrl_q.stale || req_stale_i) begin
               ctrl_d.incomplete = 1'b1;
             end else if (req_i.expired) begin
               ctrl_d.expired = 1'b1;
@@ -340,6 +344,9 @@ module rbt_match_engine
 
       default: ctrl_d.state = ENG_IDLE;
     endcase
+
+    // drop the hold, whose start is from the old time base
+    if (flush_i) ctrl_d.armed = 1'b0;
 
     // expiry or flush ends a request at once
     if (abort) begin
@@ -599,7 +606,8 @@ module rbt_match_engine
   logic head_reads;
 
   assign head_reads = (ctrl_q.state == ENG_IDLE) && req_valid_i && !req_i.is_run &&
-                      !req_i.expired && !req_i.flags.time_invalid && !req_i.uncorrectable;
+                      !req_i.expired && !req_i.flags.time_invalid && !req_i.uncorrectable &&
+                      !req_stale_i && !ctrl_q.stale;
   assign hold_valid_o = head_reads || ctrl_q.armed;
   assign hold_start_o = head_reads ? req_i.window_start : ctrl_q.hold_start;
 

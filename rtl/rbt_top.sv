@@ -124,6 +124,7 @@ module rbt_top
   fill_t trigger_fill;
   request_tag_t commit_tag;
   event_count_t commit_count;
+  logic [NUM_GROUPS-1:0] req_stale;
   logic [NUM_GROUPS-1:0] oldest_valid;
   coarse_t oldest_start[NUM_GROUPS];
   logic count_trigger, count_malformed, count_number_jump, count_resync_error;
@@ -140,6 +141,7 @@ module rbt_top
       .now_i                    (now),
       .spill_time_i             (spill_time),
       .time_valid_i             (time_valid),
+      .restart_i                (fast_in_reset),
       .cfg_i                    (global_cfg),
       .run_cfg_i                (run_cfg),
       .frame_mark_i             (frame_mark),
@@ -148,6 +150,7 @@ module rbt_top
       .req_valid_o              (req_valid),
       .req_o                    (req),
       .req_pop_i                (req_pop),
+      .req_stale_o              (req_stale),
       .oldest_valid_o           (oldest_valid),
       .oldest_start_o           (oldest_start),
       .fill_o                   (trigger_fill),
@@ -221,6 +224,7 @@ module rbt_top
         .req_valid_i              (req_valid[g]),
         .req_i                    (req[g]),
         .req_pop_o                (req_pop[g]),
+        .req_stale_i              (req_stale[g]),
         .oldest_valid_i           (oldest_valid[g]),
         .oldest_start_i           (oldest_start[g]),
         .status_valid_o           (status_valid[g]),

@@ -16,6 +16,7 @@ module rbt_trigger_fifo
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  coarse_t                  now_i,
+    input  logic                     restart_i,
     input  logic                     push_i,
     input  request_t                 push_entry_i,
     output logic                     full_o,
@@ -23,6 +24,7 @@ module rbt_trigger_fifo
     output logic     [CONSUMERS-1:0] req_valid_o,
     output request_t                 req_o                    [CONSUMERS],
     input  logic     [CONSUMERS-1:0] req_pop_i,
+    output logic     [  Engines-1:0] req_stale_o,
     output logic     [  Engines-1:0] oldest_valid_o,
     output coarse_t                  oldest_start_o           [  Engines],
     output logic                     count_expired_o,
@@ -73,6 +75,13 @@ module rbt_trigger_fifo
     behind_t [Engines-1:0] engine;
   } order_t;
 
+  // Entries pushed up to the last fast-domain reset, per engine: stale until its read
+  // position reaches stop
+  typedef struct packed {
+    logic     valid;
+    pointer_t stop;
+  } restart_t;
+
   pointers_t                 pointers_d;
   pointers_t                 pointers_q;
   logic                      pointers_tmr_error;
@@ -95,6 +104,10 @@ module rbt_trigger_fifo
   order_t                    order_d;
   order_t                    order_q;
   logic                      order_tmr_error;
+  restart_t  [  Engines-1:0] restart_d;
+  restart_t  [  Engines-1:0] restart_q;
+  logic                      restart_tmr_error;
+  logic      [  Engines-1:0] stale;
   logic      [  Engines-1:0] oldest_valid_q;
   coarse_t                   oldest_start_q     [  Engines];
   logic      [    DEPTH-1:0] expired_q;
@@ -364,6 +377,7 @@ module rbt_trigger_fifo
         order_d.engine[g].stop = pointers_q.write + 1'b1;
         if (!keep) order_d.engine[g].start = push_entry_i.window_start;
       end
+      if (restart_i) order_d.engine[g].valid = 1'b0;
     end
   end
 
@@ -378,18 +392,47 @@ module rbt_trigger_fifo
       .mismatch_o(order_tmr_error)
   );
 
+  // Mark every entry pushed while the fast domain is blocked, or before, as stale for each
+  // engine. Their windows belong to the old time base.
+  always_comb begin
+    for (int unsigned g = 0; g < Engines; g++) begin
+      restart_d[g] = restart_q[g];
+      if (pointers_q.read[g] == restart_q[g].stop) restart_d[g].valid = 1'b0;
+      if (restart_i) begin
+        restart_d[g].valid = 1'b1;
+        restart_d[g].stop  = pointers_d.write;
+      end
+      stale[g] = restart_q[g].valid && pointers_q.read[g] != restart_q[g].stop;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(restart_t) * Engines),
+      .RESET_VALUE('0)
+  ) u_restart (
+      .clk_i,
+      .rst_ni,
+      .d_i(restart_d),
+      .q_o(restart_q),
+      .mismatch_o(restart_tmr_error)
+  );
+
+  assign req_stale_o = stale;
+
   // Export, per engine, the older of the start at its read position and its earliest
   // out-of-order start, from the cycle after the entry is stored. Expired entries are
   // exported too, as an expired start lies behind the expiry floor of age-out and holds
-  // nothing more. The slot being stored is taken from the store register, as its flop copy
-  // is written at the end of that cycle.
+  // nothing more. Stale entries are not exported, and while an engine reads them the export
+  // is taken from the first entry pushed after the reset. The slot being stored is taken
+  // from the store register, as its flop copy is written at the end of that cycle.
   always_comb begin
     for (int unsigned g = 0; g < Engines; g++) begin
       logic [IndexW-1:0] slot;
-      slot = pointers_q.read[g][IndexW-1:0];
+      slot = stale[g] ? restart_q[g].stop[IndexW-1:0] : pointers_q.read[g][IndexW-1:0];
       head_start[g] = store_q && slot == store_index_q ? store_order_start_q :
           order_start_q[slot];
-      oldest_valid_d[g] = pointers_q.read[g] != pointers_q.write;
+      oldest_valid_d[g] = stale[g] ? restart_q[g].stop != pointers_q.write :
+          pointers_q.read[g] != pointers_q.write;
       oldest_start_d[g] = order_q.engine[g].valid
           && time_before(order_q.engine[g].start, head_start[g]) ?
           order_q.engine[g].start : head_start[g];
@@ -455,7 +498,7 @@ module rbt_trigger_fifo
   end
 
   assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || heads_tmr_error
-      || order_tmr_error;
+      || order_tmr_error || restart_tmr_error;
 
   // assertions
   `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
@@ -488,8 +531,17 @@ module rbt_trigger_fifo
   end
   `RBT_COVER(PushedOutOfOrder, push_i && push_out_of_order, clk_i, rst_ni)
 
-  // Every live entry an engine has not popped starts no earlier than its export. The slot
-  // being stored is checked from the next cycle, when its export has caught up.
+  // a stale run ends at an entry the engine has not passed
+  for (genvar g = 0; g < Engines; g++) begin : gen_restart_check
+    `RBT_ASSERT(StaleEndInsideQueue,
+                restart_q[g].valid |-> pointer_t'(restart_q[g].stop - pointers_q.read[g])
+                <= pointer_t'(pointers_q.write - pointers_q.read[g]), clk_i, rst_ni)
+  end
+  `RBT_COVER(StaleEntryShown, |(stale & head_valid_q[Engines-1:0]), clk_i, rst_ni)
+
+  // Every live entry an engine has not popped starts no earlier than its export, stale
+  // entries aside. The slot being stored is checked from the next cycle, when its export
+  // has caught up.
   for (genvar g = 0; g < Engines; g++) begin : gen_export_check
     for (genvar k = 0; k < DEPTH; k++) begin : gen_slot
       logic [IndexW-1:0] offset;
@@ -497,7 +549,9 @@ module rbt_trigger_fifo
       logic              live;
       assign offset = IndexW'(k) - pointers_q.read[g][IndexW-1:0];
       assign queued = {1'b0, offset} < pointer_t'(pointers_q.write - pointers_q.read[g])
-          && !(store_q && store_index_q == IndexW'(k));
+          && !(store_q && store_index_q == IndexW'(k))
+          && !(stale[g]
+          && {1'b0, offset} < pointer_t'(restart_q[g].stop - pointers_q.read[g]));
       assign live = coarse_t'(now_i - order_start_q[k]) <= coarse_t'(EXPIRY_TICKS);
       `RBT_ASSERT(QueuedStartExported, queued && live |-> oldest_valid_q[g] && !time_before(
                   order_start_q[k], oldest_start_q[g]), clk_i, rst_ni)

@@ -15,6 +15,7 @@ module rbt_trigger_unit
     input  coarse_t                      now_i,
     input  spill_time_t                  spill_time_i,
     input  logic                         time_valid_i,
+    input  logic                         restart_i,
     // Only latency, window, hit limit and resync offset are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  global_cfg_t                  cfg_i,
@@ -29,6 +30,7 @@ module rbt_trigger_unit
     output logic        [ Consumers-1:0] req_valid_o,
     output request_t                     req_o                    [ Consumers],
     input  logic        [ Consumers-1:0] req_pop_i,
+    output logic        [NUM_GROUPS-1:0] req_stale_o,
     output logic        [NUM_GROUPS-1:0] oldest_valid_o,
     output coarse_t                      oldest_start_o           [NUM_GROUPS],
     output fill_t                        fill_o,
@@ -166,6 +168,7 @@ module rbt_trigger_unit
       .clk_i,
       .rst_ni,
       .now_i,
+      .restart_i,
       .push_i(push),
       .push_entry_i(push_entry),
       .full_o(fifo_full),
@@ -173,6 +176,7 @@ module rbt_trigger_unit
       .req_valid_o,
       .req_o,
       .req_pop_i,
+      .req_stale_o,
       .oldest_valid_o(fifo_oldest_valid),
       .oldest_start_o(fifo_oldest_start),
       .count_expired_o(counts_d.expired),

@@ -37,6 +37,7 @@ module tb_rbt_match_engine;
   logic req_valid;
   request_t req;
   logic req_pop;
+  logic req_stale;
   logic hold_valid;
   coarse_t hold_start;
   logic oldest_valid;
@@ -124,6 +125,7 @@ module tb_rbt_match_engine;
       .req_valid_i      (req_valid),
       .req_i            (req),
       .req_pop_o        (req_pop),
+      .req_stale_i      (req_stale),
       .hold_valid_o     (hold_valid),
       .hold_start_o     (hold_start),
       .ring_rd_req_o    (ring_rd_req),

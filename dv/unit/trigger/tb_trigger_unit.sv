@@ -35,6 +35,8 @@ module tb_trigger_unit;
   logic        [ Consumers-1:0] req_valid;
   request_t                     req                     [ Consumers];
   logic        [ Consumers-1:0] req_pop;
+  logic                         restart;
+  logic        [NUM_GROUPS-1:0] req_stale;
   logic        [NUM_GROUPS-1:0] oldest_valid;
   coarse_t                      oldest_start            [NUM_GROUPS];
   fill_t                        fill;
@@ -68,6 +70,7 @@ module tb_trigger_unit;
       .now_i                    (now),
       .spill_time_i             (spill_time),
       .time_valid_i             (time_valid),
+      .restart_i                (restart),
       .cfg_i                    (cfg),
       .run_cfg_i                (run_cfg),
       .frame_mark_i             (frame_mark),
@@ -76,6 +79,7 @@ module tb_trigger_unit;
       .req_valid_o              (req_valid),
       .req_o                    (req),
       .req_pop_i                (req_pop),
+      .req_stale_o              (req_stale),
       .oldest_valid_o           (oldest_valid),
       .oldest_start_o           (oldest_start),
       .fill_o                   (fill),
@@ -97,6 +101,8 @@ module tb_trigger_unit;
       .count_ignored_o          (count_ignored),
       .tmr_error_o              (tmr_error)
   );
+
+  assign restart = 1'b0;
 
   // Clock and time base model
   initial begin
@@ -712,6 +718,11 @@ module tb_trigger_unit;
         errors++;
       end
       seen_tmr += int'(tmr_error);
+      // no fast-domain reset here, so no entry is stale
+      if (req_stale !== '0) begin
+        $error("edge %0d: stale entries %b with no reset", at_edge, req_stale);
+        errors++;
+      end
 
       model_edge(at_edge, pops);
 
