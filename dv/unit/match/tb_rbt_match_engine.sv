@@ -26,6 +26,8 @@ module tb_rbt_match_engine;
     coarse_t      made_at;
     bit           must_be_incomplete;
     bit           may_be_incomplete;
+    bit           before_reset;
+    bit           after_reset;
   } pending_t;
 
   logic clk = 1'b0;
@@ -216,6 +218,11 @@ module tb_rbt_match_engine;
   int unsigned jumps_made;
   bit stale_valid;
   coarse_t stale_before;
+  // hits sent before the last fast-domain reset, and the hold check that follows it
+  bit reset_done;
+  int unsigned reset_sent;
+  bit restart_hold_check;
+  int unsigned restart_hold_cycles;
 
   function automatic bucket_t bucket_of(coarse_t t);
     return t[COARSE_W-1:BUCKET_SHIFT];
@@ -282,9 +289,18 @@ module tb_rbt_match_engine;
   end
 
   // Export of the request at the engine's read position, as the trigger FIFO presents it
+  // Entries queued across a reset are stale and are passed over.
   always @(posedge clk) begin
-    export_valid <= {export_valid[EXPORT_DELAY-2:0], fifo.size() > 0};
-    export_start[0] <= fifo.size() > 0 ? fifo[0].req.window_start : '0;
+    int unsigned first;
+    first = fifo.size();
+    for (int unsigned i = 0; i < fifo.size(); i++) begin
+      if (!fifo[i].before_reset) begin
+        first = i;
+        break;
+      end
+    end
+    export_valid <= {export_valid[EXPORT_DELAY-2:0], first < fifo.size()};
+    export_start[0] <= first < fifo.size() ? fifo[first].req.window_start : '0;
     for (int i = 1; i < EXPORT_DELAY; i++) export_start[i] <= export_start[i-1];
   end
 
@@ -303,6 +319,7 @@ module tb_rbt_match_engine;
   always @(negedge clk) begin
     req_valid = fifo.size() > 0 && refill_wait == 0;
     req = req_valid ? fifo[0].req : '0;
+    req_stale = req_valid && fifo[0].before_reset;
     frag_pop = frag_valid && !frag_hold && $urandom_range(0, 999) < frag_pop_permille;
   end
 
@@ -373,6 +390,8 @@ module tb_rbt_match_engine;
     if (!run && !time_invalid && is_before(p.req.window_start, last_end)) overlaps++;
     if (!run && !time_invalid) last_end = p.req.window_start + coarse_t'(len);
     p.must_be_incomplete = must_be_incomplete;
+    p.before_reset = 1'b0;
+    p.after_reset = reset_done;
     // only windows that start before the first hit or after a latency step may miss hits
     p.may_be_incomplete = must_be_incomplete || latency_stepped ||
                           cycle < int'(latency) / 2 + 2 * BUCKET_TICKS;
@@ -446,8 +465,10 @@ module tb_rbt_match_engine;
       return;
     end
 
-    // window arithmetic on the list of hits sent
+    // window arithmetic on the list of hits sent in the request's own time base
     foreach (sent[i]) begin
+      if (p.before_reset && sent_index[i] >= reset_sent) continue;
+      if (p.after_reset && sent_index[i] < reset_sent) continue;
       if (in_window(sent[i].key.coarse, p.req.window_start, p.req.window_len)) begin
         expected.push_back(sent[i]);
       end
@@ -588,6 +609,29 @@ module tb_rbt_match_engine;
     latency = value;
   endtask
 
+  // Fast-domain reset: the hit path is flushed and time restarts at 0. Every queued request
+  // is stale, and all but the one the engine may be reading must leave incomplete.
+  task automatic fast_reset();
+    @(negedge clk);
+    stream.hit_valid = 1'b0;
+    stream.loss_valid = 1'b0;
+    flush = 1'b1;
+    reset_done = 1'b1;
+    reset_sent = sent_count;
+    foreach (fifo[i]) begin
+      fifo[i].before_reset = 1'b1;
+      fifo[i].may_be_incomplete = 1'b1;
+      if (i > 0) fifo[i].must_be_incomplete = 1'b1;
+    end
+    repeat (8) @(negedge clk);
+    now = '0;
+    gen_wm = now - coarse_t'(CAPTURE_BOUND);
+    last_key_coarse = gen_wm;
+    // the first beat after the flush already carries the restarted watermark
+    stream.watermark = gen_wm;
+    flush = 1'b0;
+  endtask
+
   task automatic drain();
     int unsigned c = 0;
     // An event still being checked waits for its fragment words, so wait for it too
@@ -617,6 +661,10 @@ module tb_rbt_match_engine;
     status_uncorrectable_seen = 0;
     stale_valid = 1'b0;
     stale_before = '0;
+    reset_done = 1'b0;
+    reset_sent = 0;
+    restart_hold_check = 1'b0;
+    restart_hold_cycles = 0;
     events_checked = 0;
     hits_checked = 0;
     truncated_seen = 0;
@@ -812,21 +860,7 @@ module tb_rbt_match_engine;
         latency = 14'd400;
         run(3_000, 30, 600, 2047);
         for (int i = 0; i < 4; i++) trigger(window_t'(300), '1, 1'b0, 1'b0, 1'b0);
-        @(negedge clk);
-        stream.hit_valid = 1'b0;
-        stream.loss_valid = 1'b0;
-        flush = 1'b1;
-        foreach (fifo[i]) begin
-          fifo[i].may_be_incomplete = 1'b1;
-          if (i > 0) fifo[i].must_be_incomplete = 1'b1;
-        end
-        repeat (8) @(negedge clk);
-        now = '0;
-        gen_wm = now - coarse_t'(CAPTURE_BOUND);
-        last_key_coarse = gen_wm;
-        // the first beat after the flush already carries the restarted watermark
-        stream.watermark = gen_wm;
-        flush = 1'b0;
+        fast_reset();
         // triggers while time is invalid carry their flag and read nothing
         for (int i = 0; i < 200; i++) begin
           beat();
@@ -839,6 +873,41 @@ module tb_rbt_match_engine;
         run(4_000, 30, 400, 2047);
         drain();
         report("after flush");
+      end
+
+      // Requests pending across a fast-domain reset, with window ends ahead of the restarted
+      // count and the head refilled some cycles after each pop, as the trigger FIFO does.
+      // Hits keyed inside their windows arrive after the reset and must not be sent.
+      "restart": begin
+        $display("[match] requests pending across a fast-domain reset");
+        refill_max = 4;
+        latency = 14'(LATENCY_MIN);
+        run(2_000, 30, 300, 2047);
+        drain();
+        report("before reset");
+        while (now != coarse_t'(300)) beat();
+        // the first window is [284, 2275)
+        for (int i = 0; i < 4; i++) begin
+          trigger(window_t'(1991), '1, 1'b0, 1'b0, 1'b0);
+          beat();
+        end
+        while (now != coarse_t'(310)) beat();
+        fast_reset();
+        @(negedge clk);
+        restart_hold_check = 1'b1;
+        // time stays invalid until begin-of-spill, so only time-invalid triggers come
+        for (int i = 0; i < 3_000; i++) begin
+          beat();
+          if (i % 500 == 0) trigger(window_t'(50), '1, 1'b0, 1'b1, 1'b0);
+        end
+        drain();
+        restart_hold_check = 1'b0;
+        report("restart");
+        if (incomplete_seen < 4) fail("requests pending across the reset not flagged");
+        if (restart_hold_cycles < 1_000) fail("too few cycles of the hold checked after the reset");
+        run(4_000, 30, 400, 2047);
+        drain();
+        report("after restart");
       end
 
       // A double-bit error in a ring entry drops that hit and flags its event
@@ -1039,6 +1108,17 @@ module tb_rbt_match_engine;
       popped_start <= req.window_start;
     end else if (req_valid) begin
       popped_reads <= 1'b0;
+    end
+  end
+
+  // Hold after a fast-domain reset: no request left that reads hits, so no hold
+  always @(negedge clk) begin
+    if (restart_hold_check) begin
+      restart_hold_cycles++;
+      if (hold_valid !== 1'b0) begin
+        fail($sformatf("hold at %0d after the reset, with no request that reads hits",
+                       hold_start));
+      end
     end
   end
 
