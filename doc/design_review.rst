@@ -2,7 +2,8 @@ Design review
 =============
 
 The architecture plan was reviewed before design work by reviewers who had no part in it
-and saw only the requirements and the plan. A second review of the plan followed later.
+and saw only the requirements and the plan. A second review of the plan followed later,
+and then a third review.
 Each finding below gives the failing case, its severity, the fix now in the design and the
 test or run that covers it. Every test named passes in ``make test`` unless the row says
 otherwise. A finding whose covering test is not yet in the suite says so.
@@ -167,3 +168,32 @@ Second review
        tags stay in step across event-number jumps. The builder finds fragment ends from them,
        discards stale hits and flags only the affected event.
      - ``event_builder`` (corrupt status entry with stale hits); ``top_status_error`` (double-bit errors injected into status FIFO entries under traffic at the top level); ``top_number_jumps`` (jumps of event numbers under traffic)
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 26 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-4
+     - Latency 16, window 1,991, trigger at ``C`` = 300, so the window is [284, 2,275). A
+       fast-domain reset comes at ``C`` = 310 and ``C`` restarts at 0. An engine took the
+       requests queued behind the aborted one as stale only until it saw no request at its
+       head, which the trigger FIFO's refill after each pop already shows. The next queued
+       request was then read in full once the new count passed 2,275, with hits keyed after
+       the reset and no flag. The trigger FIFO also exported the old starts to age-out, and
+       an engine kept its hold on the aborted request.
+     - silent data corruption
+     - The trigger FIFO marks, for each engine, every entry pushed up to the end of the
+       fast-domain block as stale. An engine reads no hit for a stale request and sends it
+       with the ``incomplete`` flag, as it does for a request taken during the flush. Stale
+       entries are left out of the export to age-out, and the flush drops the engine's own
+       hold.
+     - ``match_restart``, ``match_restart_2`` (fail on the previous design with 231 hits
+       keyed after the reset sent in one event)

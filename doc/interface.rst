@@ -275,7 +275,9 @@ the requests pending in the group at that edge, taken in the time order above. A
 pending in a group from its trigger's arrival until the group has read its window. It is
 still pending while ``C`` has not passed its window end, and while an earlier request is
 pending in the group, because a group reads requests in trigger order. Lost triggers and
-triggers taken while time is invalid read no hits and are never pending. A group frees a
+triggers taken while time is invalid read no hits and are never pending. A fast-domain reset
+ends every pending request at once. Such a request reads no hit keyed after the reset, its
+window start no longer counts in ``B``, and it leaves as Resets describes. A group frees a
 bucket only when ``B`` has passed it at some earlier core edge, and it never takes a freed
 bucket back.
 
@@ -289,8 +291,9 @@ an increase can open a window that reaches into buckets already freed, unless a 
 request still holds them. Such a request leaves with the ``incomplete`` flag and the hits
 that were still held.
 
-In a reference model you can take as pending at ``t`` every request taken by ``t`` whose
-window end, or the window end of an earlier request, lies after ``t``. That is never more
+In a reference model you can take as pending at ``t`` every request taken by ``t``, and
+after the last fast-domain reset, whose window end, or the window end of an earlier request,
+lies after ``t``. That is never more
 than a group holds, so the model may allow an ``incomplete`` flag that the block never sets,
 but it never asks for a hit that the block has freed.
 
@@ -912,8 +915,12 @@ and calibration state is cleared as Calibration describes.
 
 Fast-domain reset alone. The coarse counter and the tracked levels restart at zero, and
 ``coarse_tag_o`` shows 0 during the reset. The core marks time as invalid and sets the
-sticky bit ``time_invalid``. The rings are emptied. Events whose requests were already taken
-finish, flagged ``incomplete`` where hits may be missing. Every trigger taken while time is
-invalid leaves as an event with the ``time_invalid`` flag and no hits. Time becomes valid at
+sticky bit ``time_invalid``. The rings are emptied, and the reset ends every request taken
+before it. A request whose window was read in full before the reset leaves unchanged. Every
+other one leaves with the ``incomplete`` flag and with the hits read before the reset, which
+are usually none. It never holds a hit keyed after the reset, even when its window end lies
+ahead of the restarted count. Its ``expired`` flag can be set as well, because the age of a
+window start from before the reset is taken against the restarted count. Every trigger taken
+while time is invalid leaves as an event with the ``time_invalid`` flag and no hits. Time becomes valid at
 the next begin-of-spill. In streaming mode the open frame ends as Streaming operation
 describes and no frame starts before the next begin-of-spill. Histograms in progress stop.
