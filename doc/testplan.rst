@@ -212,3 +212,5 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
      - ``time_base``, ``top_upset_coarse``
    * - SR-5
      - ``event_builder``, ``top_status_error``, ``top_number_jumps``
+   * - CR-4
+     - ``match_restart``, ``match_restart_2`` (unit level only)
