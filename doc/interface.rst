@@ -293,9 +293,9 @@ that were still held.
 
 In a reference model you can take as pending at ``t`` every request taken by ``t``, and
 after the last fast-domain reset, whose window end, or the window end of an earlier request,
-lies after ``t``. That is never more
-than a group holds, so the model may allow an ``incomplete`` flag that the block never sets,
-but it never asks for a hit that the block has freed.
+lies after ``t``. That is never more than a group holds, so the model may allow an
+``incomplete`` flag that the block never sets, but it never asks for a hit that the block
+has freed.
 
 Streaming operation
 -------------------
@@ -921,6 +921,7 @@ other one leaves with the ``incomplete`` flag and with the hits read before the 
 are usually none. It never holds a hit keyed after the reset, even when its window end lies
 ahead of the restarted count. Its ``expired`` flag can be set as well, because the age of a
 window start from before the reset is taken against the restarted count. Every trigger taken
-while time is invalid leaves as an event with the ``time_invalid`` flag and no hits. Time becomes valid at
-the next begin-of-spill. In streaming mode the open frame ends as Streaming operation
-describes and no frame starts before the next begin-of-spill. Histograms in progress stop.
+while time is invalid leaves as an event with the ``time_invalid`` flag and no hits. Time
+becomes valid at the next begin-of-spill. In streaming mode the open frame ends as Streaming
+operation describes and no frame starts before the next begin-of-spill. Histograms in
+progress stop.
