@@ -4,9 +4,10 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. A second review of the plan followed later. A
 third review took the later changes to lost runs, streaming flags, age-out and calibration
-from the specification alone, with no look at the RTL or the testbench. Each finding below gives the failing case, its severity, the fix now in the design and the
-test or run that covers it. Every test named passes in ``make test`` unless the row says
-otherwise. A finding whose covering test is not yet in the suite says so.
+from the specification alone, with no look at the RTL or the testbench. Each finding below
+gives the failing case, its severity, the fix now in the design and the test or run that
+covers it. Every test named passes in ``make test`` unless the row says otherwise. A finding
+whose covering test is not yet in the suite says so.
 
 First review
 ------------
@@ -214,6 +215,22 @@ Third review
      - Hit retention states that after a decrease the bound keeps the earlier, larger latency
        until the active latency has stood unchanged for 32 core edges.
      - ``l1_latency_steps``, ``l1_latency_steps_2``, ``trigger_unit_latency``
+   * - CR-4
+     - Latency 16, window 1,991, trigger at ``C`` = 300, so the window is [284, 2,275). A
+       fast-domain reset comes at ``C`` = 310 and ``C`` restarts at 0. An engine took the
+       requests queued behind the aborted one as stale only until it saw no request at its
+       head, which the trigger FIFO's refill after each pop already shows. The next queued
+       request was then read in full once the new count passed 2,275, with hits keyed after
+       the reset and no flag. The trigger FIFO also exported the old starts to age-out, and
+       an engine kept its hold on the aborted request.
+     - silent data corruption
+     - The trigger FIFO marks, for each engine, every entry pushed up to the end of the
+       fast-domain block as stale. An engine reads no hit for a stale request and sends it
+       with the ``incomplete`` flag, as it does for a request taken during the flush. Stale
+       entries are left out of the export to age-out, and the flush drops the engine's own
+       hold.
+     - ``match_restart``, ``match_restart_2`` (fail on the previous design with 231 hits
+       keyed after the reset sent in one event)
    * - CR-5
      - A begin-of-spill is taken at core edge n (T = 1,000), a shadow write of ``MODE`` meets
        its copy, and ``CTRL.APPLY`` follows at edge n+3. The register block saw the open
