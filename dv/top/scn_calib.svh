@@ -21,6 +21,7 @@
   } calib_pulse_t;
 
   bit          calib_collect;
+  bit          calib_triggers_stop;
   event_num_t  calib_number;
   calib_hit_t  calib_hits       [$];
   calib_pulse_t calib_pulses    [longint];
@@ -390,7 +391,6 @@
     longint start;
     longint key;
     longint slot;
-    bit stop_triggers;
 
     if (!$value$plusargs("calib_pulses=%d", per_fraction)) per_fraction = 200;
     channels = 0;
@@ -411,11 +411,13 @@
     $display("[%0.0f ns] resolution, %s: %0d pulses for each of %0d fractions on %0d channels",
              $realtime / 1000.0, label, per_fraction, Fractions, channels);
 
-    // windows of 1,990 ticks tile time at one trigger every 995 core cycles
-    stop_triggers = 1'b0;
+    // Tile time with windows of 1,990 ticks, one trigger every 995 core cycles. The stop flag
+    // is a module variable because Verilator gives a forked process its own copy of the
+    // task's automatic variables, so the loop would never see a local flag change.
+    calib_triggers_stop = 1'b0;
     fork
       begin
-        while (!stop_triggers) begin
+        while (!calib_triggers_stop) begin
           u_timing.trigger();
           wait_core(995);
         end
@@ -435,7 +437,7 @@
       end
     end
     wait_ns(8000.0);
-    stop_triggers = 1'b1;
+    calib_triggers_stop = 1'b1;
     wait_ns(12_000.0);
 
     // match each collected hit to its pulse by channel and key tick
@@ -453,6 +455,9 @@
       else if (calib_pulses.exists(slot - 1)) pulse = calib_pulses[slot - 1];
       else begin
         unmatched++;
+        if (debug_hits && unmatched <= 20)
+          $display("unmatched hit: event %0d channel %0d tick %0d fine %0d tot %0d",
+                   calib_hits[h].number, c, key, calib_hits[h].fine, calib_hits[h].tot);
         continue;
       end
       f_index = pulse.f_index;

@@ -1176,8 +1176,12 @@
     $display("[%0.0f ns] core reset asserted", $realtime / 1000.0);
     wait_core(20);
     u_timing.source(0.0, 0);
+    // Give the forked write module-level outputs. Verilator copies the automatic variables a
+    // forked process names, so a result written to them would never be seen here.
+    first_read_error = 1'b1;
     fork
-      u_apb.transfer(1'b1, ADDR_WINDOW, 32'd1234, 4'b1111, rdata, error, 1'b1);
+      u_apb.transfer(1'b1, ADDR_WINDOW, 32'd1234, 4'b1111, first_read_value, first_read_error,
+                     1'b1);
     join_none
     @(posedge clk_core_i);
     @(negedge clk_fast_i);
@@ -1186,7 +1190,8 @@
     events_at_reset = u_sink.events.size();
     wait_core(4);
     while (u_apb.busy) wait_core(1);
-    check(!error && u_apb.last_waits == 0, "WINDOW write in the first cycle after the core reset taken");
+    check(!first_read_error && u_apb.last_waits == 0,
+          "WINDOW write in the first cycle after the core reset taken");
     spec_regs.reset();
     regs_mirror(ADDR_WINDOW, 32'd1234);
 
