@@ -27,6 +27,10 @@ package rbt_ref_calib_pkg;
   localparam longint SWAP_SETTLE = 1100 + 64;
   // Ticks a register write needs to show in the calibration status words
   localparam longint STATE_SETTLE = 32;
+  // Ticks a configuration copy waits in its group, at least and at most
+  localparam longint COPY_WAIT_MIN = 32;
+  localparam longint COPY_WAIT_MAX = 1100;
+  localparam int COPY_SLOTS = 4;
 
   // Bin center in 1/16 bin, integer form with a shift
   function automatic int center_integer(longint below, longint count, int log2_hits);
@@ -81,6 +85,15 @@ package rbt_ref_calib_pkg;
     longint enable_from  [$];
     bit     enable_value [$];
 
+    // copies that may still wait, folds, and the keys a possible fold leaves in doubt
+    longint copy_ticks   [$];
+    longint folds_sure;
+    longint folds_maybe;
+    longint doubt_from   [$];
+    longint doubt_to     [$];
+    longint refold_from;
+    longint refold_to;
+
     // registers
     bit     enable_shadow;
     int     hits_shadow;
@@ -102,6 +115,8 @@ package rbt_ref_calib_pkg;
       errors = 0;
       errors_taken = 0;
       swaps = 0;
+      folds_sure = 0;
+      folds_maybe = 0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         for (int b = 0; b < CALIB_BANKS; b++) begin
           for (int s = 0; s < GROUP_CHANNELS; s++) begin
@@ -149,6 +164,9 @@ package rbt_ref_calib_pkg;
       end
       enable_from.delete();
       enable_value.delete();
+      copy_ticks.delete();
+      doubt_from.delete();
+      doubt_to.delete();
       enable_from.push_back(-NEVER);
       enable_value.push_back(1'b0);
       enable_shadow = 1'b0;
@@ -166,10 +184,37 @@ package rbt_ref_calib_pkg;
 
     // Shadow copy at begin-of-spill or APPLY; a core reset sends reset_values
     function void copy(bit reset_values, longint now);
+      int surely_waiting;
+      int maybe_waiting;
       if (reset_values) begin
         reset_core(now);
         return;
       end
+
+      // A fifth copy while four wait folds into the newest one, which then takes effect
+      // here. Copies newer than the least wait surely wait, older than the most never do.
+      while (copy_ticks.size() > 0 && copy_ticks[0] <= now - COPY_WAIT_MAX)
+        void'(copy_ticks.pop_front());
+      surely_waiting = 0;
+      foreach (copy_ticks[i]) if (copy_ticks[i] > now - COPY_WAIT_MIN) surely_waiting++;
+      maybe_waiting = copy_ticks.size();
+      if (maybe_waiting >= COPY_SLOTS) begin
+        refold_from = copy_ticks[$];
+        refold_to   = now;
+        if (surely_waiting >= COPY_SLOTS) begin
+          folds_sure += NUM_GROUPS;
+          if (enable_from.size() > 1 && enable_from[$] == copy_ticks[$]) enable_from[$] = now;
+          void'(copy_ticks.pop_back());
+        end else begin
+          folds_maybe += NUM_GROUPS;
+          doubt_from.push_back(copy_ticks[$]);
+          doubt_to.push_back(now);
+        end
+        for (int g = 0; g < NUM_GROUPS; g++)
+          if (swap_tick[g] > now - COPY_WAIT_MAX && group_certain[g]) set_unsure(g, now);
+      end
+      copy_ticks.push_back(now);
+
       if (enable_shadow != enable_value[$]) begin
         enable_from.push_back(now);
         enable_value.push_back(enable_shadow);
@@ -274,6 +319,7 @@ package rbt_ref_calib_pkg;
       rbt_calib_epoch epoch;
       int s;
       s = c % GROUP_CHANNELS;
+      foreach (doubt_from[i]) if (key >= doubt_from[i] && key < doubt_to[i]) certain = 1'b0;
       if (!enable_at(key)) return pos * 16 + 8;
       epoch = epoch_at(c / GROUP_CHANNELS, key);
       if (!epoch.certain || (epoch.valid[s] && !epoch.known[s])) begin
@@ -288,18 +334,26 @@ package rbt_ref_calib_pkg;
     // Count a hit's edges and give it its fine value and ToT; false when the model cannot tell
     function bit take(ref ref_hit_t hit, input longint now);
       int c;
-      bit certain;
-      int trail_fine;
       c = hit.channel;
       if (running[c] && hit.key >= start_tick[c]) begin
         count_edge(c, hit.pos, now);
         if (hit.kind == KIND_PAIRED && running[c]) count_edge(c, hit.trail_pos, now);
       end
+      return refine(hit);
+    endfunction
+
+    // Fine value and ToT by the configuration in force at the hit's key
+    function bit refine(ref ref_hit_t hit);
+      bit certain;
+      int trail_fine;
+      int c;
+      c = hit.channel;
       certain = 1'b1;
       hit.fine = fine_of(c, hit.key, hit.pos, certain);
       if (hit.kind == KIND_PAIRED) begin
         trail_fine = fine_of(c, hit.key, hit.trail_pos, certain);
         hit.tot = int'((hit.trail_key - hit.key) * FINE_PER_TICK) + trail_fine - hit.fine;
+        if (hit.tot < 0) hit.tot = 0;
       end
       if (!certain) hits_uncertain++;
       return certain;
@@ -545,6 +599,9 @@ package rbt_ref_calib_pkg;
     function void report();
       $display("checker: calibration: %0d swaps, %0d centers computed, %0d hits calibrated, %0d uncertain, %0d window reads and status reads checked, %0d entries loaded",
                swaps, centers_checked, hits_calibrated, hits_uncertain, reads_checked, loads);
+      if (folds_sure + folds_maybe > 0)
+        $display("checker: calibration: %0d configuration copies folded, %0d more may have",
+                 folds_sure, folds_maybe);
     endfunction
   endclass
 

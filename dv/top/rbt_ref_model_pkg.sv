@@ -33,6 +33,12 @@ package rbt_ref_model_pkg;
   localparam longint LATENCY_REACH = LATENCY_MAX + WINDOW_MAX + 4 * BUCKET_TICKS;
   localparam longint EXPIRY = EXPIRY_TICKS;
   localparam real FAST_PERIOD_NS = 1.6075;
+  // Words that can sit between a matching engine and the port: one fragment FIFO, the
+  // readout FIFO and a few pipeline stages
+  localparam longint HOLD_WORDS = FRAG_FIFO_DEPTH + READOUT_FIFO_DEPTH + 32;
+  // Ticks by which a request can enter the trigger FIFO, or a latency take effect, after
+  // the model takes it
+  localparam longint HOLD_SLACK = 64;
   localparam real LATENCY_TARGET_NS = 1000.0;
 
   typedef enum int {
@@ -104,6 +110,13 @@ package rbt_ref_model_pkg;
     bit                 frame;
     bit                 optional;
     bit                 doubtful;
+
+    // age-out: what the request holds, and how far age-out may have reached at its arrival
+    bit                 resolved;
+    bit                 holds;
+    longint             words_before;
+    longint             group0_hits;
+    longint             held_floor = FOREVER;
   endclass
 
   // One event as seen on AXI4-Stream
@@ -233,6 +246,20 @@ package rbt_ref_model_pkg;
     longint                latency_count;
     longint                latency_over;
 
+    // age-out bound: output words by tick, arrivals, latency changes
+    longint                word_ticks            [           $];
+    longint                words_pruned;
+    longint                words_out;
+    longint                event_words_before;
+    rbt_ref_trigger        arrivals              [           $];
+    rbt_ref_trigger        holders               [           $];
+    longint                latency_ticks         [           $];
+    longint                latency_values        [           $];
+    int                    latency_points;
+    longint                freed_bound;
+    longint                reset_floor;
+    longint                held_checked;
+
     function new();
       regs            = new();
       regs_recent     = new();
@@ -260,6 +287,8 @@ package rbt_ref_model_pkg;
       no_spill          = 1'b1;
       number_first      = 1'b1;
       incomplete_floor  = 0;
+      reset_floor       = 0;
+      freed_bound       = -FOREVER;
       time_invalid_at   = FOREVER;
       copy_cycle        = -FOREVER;
       counters_cleared  = -FOREVER;
@@ -333,6 +362,7 @@ package rbt_ref_model_pkg;
       fast_started    = 1'b1;
       fast_fall_tick  = tick;
       incomplete_floor = FOREVER;
+      reset_floor     = FOREVER;
       foreach (channels[c]) begin
         if (channels[c].in_pulse)
           channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, FOREVER);
@@ -365,6 +395,7 @@ package rbt_ref_model_pkg;
       fast_release_tick  = tick;
       fast_release_cycle = cycle;
       incomplete_floor   = tick + FLOOR_MARGIN;
+      reset_floor        = tick + FLOOR_MARGIN;
       foreach (channels[c]) channels[c].end_zone(tick + SOFT_ZONE);
       note("fast reset released");
     endfunction
@@ -532,6 +563,12 @@ package rbt_ref_model_pkg;
       if (core_started) note($sformatf("core reset drops %0d pending events", pending.size()));
       pending.delete();
       foreach (store[g]) store[g].delete();
+      arrivals.delete();
+      holders.delete();
+      word_ticks.delete();
+      words_pruned = 0;
+      words_out    = 0;
+      freed_bound  = -FOREVER;
       apply_copy(1'b1);
     endfunction
 
@@ -540,6 +577,7 @@ package rbt_ref_model_pkg;
       core_started  = 1'b1;
       core_release_cycle = cycle;
       if (tick + FLOOR_MARGIN > incomplete_floor) incomplete_floor = tick + FLOOR_MARGIN;
+      if (tick + FLOOR_MARGIN > reset_floor) reset_floor = tick + FLOOR_MARGIN;
       foreach (channels[c]) begin
         channels[c].end_zone(tick + SOFT_ZONE);
         channels[c].add_soft(core_fall_tick - SOFT_MARGIN, tick + SOFT_ZONE);
@@ -601,6 +639,20 @@ package rbt_ref_model_pkg;
       else regs.copy();
       calib.copy(reset_values, tick);
       copy_cycle = cycle;
+
+      // a fold moves a copy's key, so hits already taken between the two copies change
+      if (calib.refold_to > calib.refold_from) begin
+        foreach (store[g]) begin
+          for (int i = 0; i < store[g].size(); i++) begin
+            ref_hit_t hit;
+            if (store[g][i].key < calib.refold_from || store[g][i].key >= calib.refold_to) continue;
+            hit = store[g][i];
+            if (!calib.refine(hit)) channels[hit.channel].add_soft(hit.key, hit.key + 1);
+            store[g][i] = hit;
+          end
+        end
+        calib.refold_from = calib.refold_to;
+      end
       foreach (channels[c]) begin
         if (previous_cfg[c] != regs.chan_active[c]) begin
           if (channels[c].in_pulse && channels[c].rise_tick < tick)
@@ -614,6 +666,10 @@ package rbt_ref_model_pkg;
       end
       if (regs.active.latency > old.latency && tick - longint'(old.latency) + FLOOR_MARGIN > incomplete_floor)
         incomplete_floor = tick - longint'(old.latency) + FLOOR_MARGIN;
+      if (latency_values.size() == 0 || regs.active.latency != latency_values[$]) begin
+        latency_ticks.push_back(tick);
+        latency_values.push_back(regs.active.latency);
+      end
     endfunction
 
     function void mark_sticky(int bit_index, longint cause);
@@ -698,7 +754,7 @@ package rbt_ref_model_pkg;
       end
 
       if (msg.kind == MSG_EOS) begin
-        stream_end_spill();
+        stream_end_spill(resync_before);
         regs.spill_open     = 1'b0;
         status_change_cycle = cycle;
         message_boundary    = 1'b1;
@@ -756,6 +812,7 @@ package rbt_ref_model_pkg;
         return;
       end
       pending.push_back(trigger);
+      arrivals.push_back(trigger);
     endfunction
 
     function void resync_result(bit pass);
@@ -1074,7 +1131,10 @@ package rbt_ref_model_pkg;
       logic [3:0] tag;
       tag = data[63:60];
 
+      word_ticks.push_back(tick);
+      words_out++;
       if (tag == TAG_HEADER0) begin
+        event_words_before = words_out - 1;
         if (current != null) begin
           fail($sformatf(
                "event %0d cut by a new header without its trailer", current.words[0][53:30]));
@@ -1157,12 +1217,23 @@ package rbt_ref_model_pkg;
       trigger = match(header0, header1.flags[FLAG_LOST], header1.flags);
       if (trigger == null) return;
       seen.trigger = trigger;
+
+      // what the request held, then how far age-out may have reached when it arrived
+      trigger.resolved     = 1'b1;
+      trigger.holds        = !header1.flags[FLAG_LOST] && !header1.flags[FLAG_TIME_INVALID];
+      trigger.words_before = event_words_before;
+      trigger.group0_hits  = 0;
+      for (int i = 2; i < size - 1; i++) begin
+        hit_word_t hit;
+        hit = hit_word_t'(seen.words[i]);
+        if (hit.channel < GROUP_CHANNELS) trigger.group0_hits++;
+      end
+      age_out_until(trigger.time_tick);
       after_clear  = trigger.cycle > counters_cleared + READ_SETTLE;
       if (after_clear) events_since_clear++;
 
       // header against the trigger; a lost run only takes triggers whose flags match its own
       for (int b = FLAG_NUMBER_JUMP; b <= FLAG_SHORT_FRAME; b++) begin
-        if (b == FLAG_SHORT_FRAME && trigger.frame && header1.flags[FLAG_LOST]) continue;
         if (!trigger.flags_either[b] && header1.flags[b] != trigger.flags[b])
           fail($sformatf(
                "event %0d%s: request flag %0d expected %0d, seen %0d",
@@ -1266,6 +1337,7 @@ package rbt_ref_model_pkg;
       target = pending[found];
       for (int i = 0; i < found; i++) begin
         trigger = pending.pop_front();
+        trigger.resolved = 1'b1;
         if (trigger.doubtful && target.frame && target.spill == trigger.spill)
           fail($sformatf("frame %0d of spill %0d missing before frame %0d", trigger.number,
                          trigger.spill, target.number));
@@ -1325,6 +1397,18 @@ package rbt_ref_model_pkg;
              trigger.time_tick,
              incomplete_floor - FLOOR_MARGIN
              ));
+      if (trailer.flags[DATA_INCOMPLETE] && !header1.flags[FLAG_LOST] &&
+          trigger.start >= trigger.held_floor && trigger.start >= reset_floor)
+        fail($sformatf(
+             "event %0d: incomplete, but its window start tick %0d (trigger %0d) was held when the trigger arrived; age-out could have reached tick %0d at most",
+             number,
+             trigger.start,
+             trigger.time_tick,
+             trigger.held_floor
+             ));
+      if (!header1.flags[FLAG_LOST] && trigger.start >= trigger.held_floor &&
+          trigger.start >= reset_floor)
+        held_checked++;
       if (trailer.flags[DATA_EXPIRED] && seen.end_tick - trigger.start <= EXPIRY)
         fail($sformatf(
              "event %0d: expired %0d ticks after its window start",
@@ -1502,6 +1586,78 @@ package rbt_ref_model_pkg;
     endfunction
 
     // ------------------------------------------------------------------
+    // Age-out
+
+    // Every request that waits or is being read holds age-out at its window start; otherwise
+    // age-out may reach now minus the active latency, and always now minus EXPIRY. The bound
+    // only falls when a request arrives or the latency rises, so its largest value so far is
+    // taken just before each such point. A request is held while the design cannot have
+    // finished reading it: before its window ends, or while fewer words have left than its
+    // group-0 words need with every buffer between engine and port full.
+
+    function longint latency_at(longint at);
+      for (int i = latency_values.size() - 1; i >= 0; i--)
+        if (latency_ticks[i] <= at) return latency_values[i];
+      return LATENCY_RESET;
+    endfunction
+
+    function longint words_by(longint at);
+      int lo;
+      int hi;
+      lo = 0;
+      hi = word_ticks.size();
+      while (lo < hi) begin
+        int mid = (lo + hi) / 2;
+        if (word_ticks[mid] <= at) lo = mid + 1;
+        else hi = mid;
+      end
+      return words_pruned + lo;
+    endfunction
+
+    function bit still_held(rbt_ref_trigger request, longint at);
+      if (at + HOLD_SLACK < request.start + request.window) return 1'b1;
+      return words_by(at + HOLD_SLACK) < request.words_before + 2 + request.group0_hits - HOLD_WORDS;
+    endfunction
+
+    function void age_out_point(longint at);
+      longint bound;
+      longint latency;
+      rbt_ref_trigger kept[$];
+      latency = latency_at(at);
+      if (latency_at(at - HOLD_SLACK) < latency) latency = latency_at(at - HOLD_SLACK);
+      bound = at - latency;
+      foreach (holders[i]) begin
+        if (!still_held(holders[i], at)) continue;
+        kept.push_back(holders[i]);
+        if (holders[i].start < bound) bound = holders[i].start;
+      end
+      holders = kept;
+      if (bound < at - EXPIRY) bound = at - EXPIRY;
+      if (bound > freed_bound) freed_bound = bound;
+    endfunction
+
+    // Take every arrival and latency rise up to a tick, in order
+    function void age_out_until(longint limit);
+      longint at;
+      while (arrivals.size() > 0 && arrivals[0].resolved && arrivals[0].time_tick <= limit) begin
+        while (latency_points < latency_ticks.size() &&
+               latency_ticks[latency_points] + HOLD_SLACK - 1 < arrivals[0].time_tick) begin
+          age_out_point(latency_ticks[latency_points] + HOLD_SLACK - 1);
+          latency_points++;
+        end
+        at = arrivals[0].time_tick;
+        age_out_point(at);
+        arrivals[0].held_floor = freed_bound;
+        if (arrivals[0].holds) holders.push_back(arrivals[0]);
+        void'(arrivals.pop_front());
+        while (word_ticks.size() > 0 && word_ticks[0] <= at) begin
+          void'(word_ticks.pop_front());
+          words_pruned++;
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
     // Streaming
 
     real                   frame_latency_worst;
@@ -1516,7 +1672,7 @@ package rbt_ref_model_pkg;
     endfunction
 
     // Queue issued frames behind the requests already taken
-    function void take_frames();
+    function void take_frames(resync_state_e frame_resync = resync_state);
       frame_request_t request;
       rbt_ref_trigger frame;
 
@@ -1544,12 +1700,18 @@ package rbt_ref_model_pkg;
         frame.flags[FLAG_SHORT_FRAME]  = request.short_frame;
         if (request.time_doubt) frame.flags_either[FLAG_TIME_INVALID] = 1'b1;
 
-        // the resync flag is specified for triggers only, so a frame may carry it while it is set
-        if (resync_state != RESYNC_OK) frame.flags_either[FLAG_RESYNC] = 1'b1;
+        // the last message checked before the frame end decides its resync flag, as it
+        // would for a trigger with the frame end as its trigger time
+        case (frame_resync)
+          RESYNC_BAD: frame.flags[FLAG_RESYNC] = 1'b1;
+          RESYNC_EITHER: frame.flags_either[FLAG_RESYNC] = 1'b1;
+          default: ;
+        endcase
         note($sformatf("frame %0d of spill %0d issued, start %0d, length %0d%s", frame.number,
                        frame.spill, frame.start, frame.window,
                        request.short_frame ? ", short" : ""));
         pending.push_back(frame);
+        arrivals.push_back(frame);
       end
     endfunction
 
@@ -1562,9 +1724,9 @@ package rbt_ref_model_pkg;
       take_frames();
     endfunction
 
-    function void stream_end_spill();
+    function void stream_end_spill(resync_state_e state_before);
       framer.end_spill(tick, cycle);
-      take_frames();
+      take_frames(state_before);
     endfunction
 
     function void stream_fast_reset();
@@ -1696,6 +1858,7 @@ package rbt_ref_model_pkg;
             latency_count,
             latency_over
         );
+      $display("checker: events whose window was held at arrival %0d", held_checked);
       $display("checker: pulses glitch %0d, dead time %0d, unpaired %0d, orphan %0d",
                glitches.total, dead_drops.total, unpaired.total, orphans.total);
       calib.report();
