@@ -1319,6 +1319,7 @@ module tb_top;
   `include "scn_corners.svh"
   `include "scn_calib.svh"
   `include "scn_stream.svh"
+  `include "scn_review.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1379,6 +1380,7 @@ module tb_top;
         if (!found) dispatch_corners(scenario, found);
         if (!found) dispatch_calib(scenario, found);
         if (!found) dispatch_stream(scenario, found);
+        if (!found) dispatch_review(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
