@@ -49,7 +49,6 @@
     return -1;
   endfunction
 
-
   // load every entry of a channel's table in a bank through the window
   task automatic review_load_table(int channel, int bank, int entries[CalibCodes]);
     calib_addr_reg_t address;
