@@ -20,6 +20,10 @@ if [ "$total" -eq 0 ]; then
   echo "no test matches '$pattern'"
   exit 1
 fi
+
+# Start the top-level tests first, because they take far longer than the unit tests
+mapfile -t lines < <(printf '%s\n' "${lines[@]}" |
+  awk '{ print ($2 == "dv/top/top.f" ? 0 : 1), NR, $0 }' | sort -k1,1n -k2,2n | cut -d' ' -f3-)
 echo "running $total tests, $jobs at a time"
 
 # Run one line and record its verdict
