@@ -1,12 +1,14 @@
-# Coverage builds in Verilator
+# Coverage builds and runs in Verilator
 #
-# Each build folder holds its top module in `top` and its file list in `filelist`. The
-# build is verilated there, then its C++ is compiled one file per job, so one make -j
-# keeps every core busy across all builds. TOP_BUILDS names the builds of the whole core.
+# run_coverage.sh writes each build's top module and file list into its folder, each run's
+# test line into its own, and runs.mk, which ties every run to its build. A test starts as
+# soon as its model is built, and ready runs start in the order of RUNS.
 
 VERILATOR ?= verilator
 COVERAGE_DIR ?= build/coverage
 BUILDS ?=
+RUNS ?=
+TEST_TIMEOUT ?= 1200
 
 # The generated C++ is large, so the fast path gets -O1 and the rest -O0. The default -Os
 # took several times longer to build.
@@ -15,25 +17,32 @@ OPT_SLOW ?= -O0
 OPT_GLOBAL ?= -O1
 LARGE_MB ?= 8
 
+# The control file must come ahead of the sources to apply to them
 VERILATOR_FLAGS := --cc --exe --main --timing --assert \
   --coverage-line --coverage-user \
   --x-assign unique --x-initial unique \
   --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
-  --output-groups 0 -o sim
+  --output-groups 0 -o sim \
+  $(CURDIR)/dv/coverage/testbench.vlt
 
 COMPILE = $(MAKE) -C $(1) -f V$$(cat $(1)/top).mk OBJCACHE= \
   OPT_FAST='$(OPT_FAST)' OPT_SLOW='$(OPT_SLOW)' OPT_GLOBAL='$(OPT_GLOBAL)'
 
 RUNTIME := $(COVERAGE_DIR)/runtime
-DONOR := $(COVERAGE_DIR)/obj/$(lastword $(BUILDS))
-UNIT_BUILDS := $(filter-out $(TOP_BUILDS) $(lastword $(BUILDS)),$(BUILDS))
+DONOR := $(COVERAGE_DIR)/obj/$(or $(word 2,$(BUILDS)),$(BUILDS))
 
-.PHONY: all FORCE
+.PHONY: all models
 .SECONDARY:
-all: $(foreach build,$(BUILDS),$(COVERAGE_DIR)/obj/$(build)/sim)
+all: $(COVERAGE_DIR)/obj/$(firstword $(BUILDS))/verilated $(RUNTIME)/stamp \
+  $(foreach run,$(RUNS),$(COVERAGE_DIR)/run/$(run)/verdict)
+models: $(foreach build,$(BUILDS),$(COVERAGE_DIR)/obj/$(build)/sim)
 
-# Verilate every time; Verilator skips the run when no source changed
-$(COVERAGE_DIR)/obj/%/verilated: FORCE
+-include $(COVERAGE_DIR)/runs.mk
+
+# Verilate every build. run_coverage.sh removes each stamp and model first, and Verilator
+# skips a build whose sources did not change. Note that with a FORCE prerequisite instead,
+# make started the top-level verilation late.
+$(COVERAGE_DIR)/obj/%/verilated:
 	@rm -f $@ $(@D)/sim $(@D)/compiled
 	@start=$$(date +%s); \
 	if $(VERILATOR) $(VERILATOR_FLAGS) --top-module $$(cat $(@D)/top) \
@@ -45,12 +54,9 @@ $(COVERAGE_DIR)/obj/%/verilated: FORCE
 	  exit 1; \
 	fi
 
-# Verilate the top-level builds ahead of the units, so their long compiles start first
-$(foreach build,$(UNIT_BUILDS),$(COVERAGE_DIR)/obj/$(build)/verilated): | \
-  $(foreach build,$(TOP_BUILDS),$(COVERAGE_DIR)/obj/$(build)/verilated)
-
-# Compile Verilator's runtime once, in the last build, and share it. Every build uses the
-# same flags, so the objects are the same.
+# Compile Verilator's runtime once, in the second build, and share it. Every build uses
+# the same flags, so the objects are the same. The first build holds the longest runs and
+# takes minutes to verilate, and the second is verilated beside it.
 $(RUNTIME)/stamp: $(DONOR)/verilated
 	+@if $(call COMPILE,$(DONOR)) -f $(CURDIR)/dv/coverage/model.mk runtime \
 	  >$(DONOR)/runtime.log 2>&1; then \
@@ -78,3 +84,20 @@ $(COVERAGE_DIR)/obj/%/sim: $(COVERAGE_DIR)/obj/%/verilated $(RUNTIME)/stamp
 	  echo "  COMPILE FAILED $*: $$(grep -m1 -E 'error|Error' $(@D)/compile.log)"; \
 	  exit 1; \
 	fi
+
+# Run one test from a random start state with its seed and plusargs. A failed test still
+# leaves its verdict, so that make goes on with the others.
+$(COVERAGE_DIR)/run/%/verdict:
+	@read -r name filelist top seed dut plusargs <$(@D)/test; \
+	start=$$(date +%s); \
+	if timeout $(TEST_TIMEOUT) $^ +verilator+rand+reset+2 "+verilator+seed+$$seed" \
+	  "+verilator+coverage+file+$(@D)/coverage.dat" $$plusargs >$(@D)/log 2>&1 && \
+	  grep -q 'Verilog \$$finish' $(@D)/log && ! grep -q '%Error' $(@D)/log && \
+	  [ -s $(@D)/coverage.dat ]; then \
+	  verdict=pass; \
+	else \
+	  verdict=fail; \
+	fi; \
+	echo "$$(( $$(date +%s) - start ))" >$(@D)/seconds; \
+	echo $$verdict >$@; \
+	echo "  $$verdict $* ($$(cat $(@D)/seconds) s)"

@@ -14,6 +14,7 @@ target=90
 exclusions=dv/coverage/exclusions.txt
 known_list=dv/known_issues.list
 shortened=dv/coverage/shortened.txt
+durations=dv/coverage/durations.txt
 started=$SECONDS
 
 fail() {
@@ -22,10 +23,11 @@ fail() {
 }
 
 # Check the tools and inputs
-for tool in verilator verilator_coverage make c++ timeout xargs awk; do
+for tool in verilator verilator_coverage make c++ timeout awk; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
-for file in "$exclusions" "$known_list" "$shortened" dv/coverage/build.mk; do
+for file in "$exclusions" "$known_list" "$shortened" "$durations" dv/coverage/build.mk \
+  dv/coverage/testbench.vlt; do
   [ -f "$file" ] || fail "$file not found"
 done
 known=$(grep -vE '^\s*(#|$)' "$known_list" | awk '{print $1}')
@@ -47,72 +49,58 @@ done < <(grep -vE '^\s*(#|$)' "$shortened")
 rm -rf "$out/run" "$out/annotated" "$out/summary.txt" "$out/folded.dat" "$out/merged.dat"
 mkdir -p "$out/obj" "$out/run"
 
-# Name one build per top module and file list, top-level builds first
+# Order the runs longest first by their seconds in durations.txt. A top-level test that is
+# not listed there counts a tenth of its watchdog in microseconds (100 s by default), and
+# a unit test 0.
+mapfile -t tests < <(printf '%s\n' "${tests[@]}" | awk -v list="$durations" '
+  BEGIN { while ((getline entry <list) > 0) if (entry !~ /^#/) { split(entry, field); took[field[1]] = field[2] } }
+  {
+    guess = 0
+    if ($2 == "dv/top/top.f") guess = match($0, /\+watchdog_us=[0-9.]+/) ? substr($0, RSTART + 13, RLENGTH - 13) / 10 : 100
+    print ($1 in took ? took[$1] : guess), NR, $0
+  }' | sort -k1,1gr -k2,2n | cut -d' ' -f3-)
+
+# Name one build per top module and file list, and tie each run to its build
 build_key() {
   local filelist=${1%.f}
   echo "${2}__${filelist//\//_}"
 }
-export -f build_key
 
 builds=()
-top_builds=()
 declare -A seen
+: >"$out/runs.mk"
 for line in "${tests[@]}"; do
-  read -r _ filelist top _ <<<"$line"
+  read -r name filelist top _ <<<"$line"
   key=$(build_key "$filelist" "$top")
+  mkdir -p "$out/run/$name"
+  echo "$line" >"$out/run/$name/test"
+  echo "\$(COVERAGE_DIR)/run/$name/verdict: \$(COVERAGE_DIR)/obj/$key/sim" >>"$out/runs.mk"
   [ -n "${seen[$key]:-}" ] && continue
   seen[$key]=1
+  builds+=("$key")
   mkdir -p "$out/obj/$key"
+  rm -f "$out/obj/$key/verilated" "$out/obj/$key/sim"
   echo "$top" >"$out/obj/$key/top"
   echo "$filelist" >"$out/obj/$key/filelist"
-  if grep -q rbt_top "$filelist"; then
-    builds=("$key" "${builds[@]}")
-    top_builds+=("$key")
-  else
-    builds+=("$key")
-  fi
 done
 echo "coverage: ${#tests[@]} tests in ${#builds[@]} builds, $jobs jobs"
 
-# Build every model under one job server
-echo "building"
+# Build every model and run every test under one job server
 TIMEFORMAT='%0R %0U %0S'
 {
   time env -u MAKEFLAGS -u MFLAGS make -k -j "$jobs" --no-print-directory \
     -f dv/coverage/build.mk COVERAGE_DIR="$out" BUILDS="${builds[*]}" \
-    TOP_BUILDS="${top_builds[*]}" 2>&1
-} 2>"$out/build.time"
-read -r build_time build_user build_system <"$out/build.time"
-echo "built in $build_time s"
+    RUNS="${tests[*]%% *}" TEST_TIMEOUT="${TEST_TIMEOUT:-1200}" 2>&1
+} 2>"$out/make.time"
+read -r make_time make_user make_system <"$out/make.time"
 
-# Run one test with its seed, a random start state and its plusargs
-run_one() {
-  local name filelist top seed dut plusargs key dir start=$SECONDS
-  read -r name filelist top seed dut plusargs <<<"$1"
-  key=$(build_key "$filelist" "$top")
-  dir=$out/run/$name
-  mkdir -p "$dir"
-  if [ ! -x "$out/obj/$key/sim" ]; then
-    echo "no model: $out/obj/$key" >"$dir/log"
-    echo fail >"$dir/verdict"
-  elif timeout "${TEST_TIMEOUT:-1200}" "$out/obj/$key/sim" \
-    +verilator+rand+reset+2 "+verilator+seed+$seed" \
-    "+verilator+coverage+file+$dir/coverage.dat" $plusargs >"$dir/log" 2>&1 &&
-    grep -q 'Verilog \$finish' "$dir/log" && ! grep -q '%Error' "$dir/log" &&
-    [ -s "$dir/coverage.dat" ]; then
-    echo pass >"$dir/verdict"
-  else
-    echo fail >"$dir/verdict"
-  fi
-  echo "  $(cat "$dir/verdict") $name ($((SECONDS - start)) s)"
-}
-export -f run_one
-export out
-
-echo "running"
-run_start=$SECONDS
-printf '%s\n' "${tests[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
-run_time=$((SECONDS - run_start))
+# Keep the seconds of each run, with those of the tests not run this time, for durations.txt
+for line in "${tests[@]}"; do
+  name=${line%% *}
+  [ -f "$out/run/$name/seconds" ] && echo "$name $(cat "$out/run/$name/seconds")"
+done | sort -k2,2nr >"$out/run/durations.txt"
+grep -vh '^#' "$out/run/durations.txt" "$durations" | awk '!seen[$1]++' | sort -k2,2nr \
+  >"$out/durations.txt"
 
 # Tally the runs against the known-issue list, where a test that fails in Verilator alone
 # is listed as coverage:NAME
@@ -121,12 +109,16 @@ unexpected=0
 passed_data=()
 for line in "${tests[@]}"; do
   name=${line%% *}
-  if [ "$(cat "$out/run/$name/verdict")" = pass ]; then
+  if [ "$(cat "$out/run/$name/verdict" 2>/dev/null)" = pass ]; then
     passed_data+=("$out/run/$name/coverage.dat")
     continue
   fi
   failed=$((failed + 1))
-  reason=$(grep -m1 -E '%Error|FAIL|no model' "$out/run/$name/log")
+  if [ -f "$out/run/$name/log" ]; then
+    reason=$(grep -m1 -E '%Error|FAIL' "$out/run/$name/log")
+  else
+    reason="no model"
+  fi
   if grep -qxE "(coverage:)?$name" <<<"$known"; then
     echo "known issue: $name: $reason"
   else
@@ -268,11 +260,11 @@ verilator_coverage --report summary "$out/merged.dat" >>"$report" 2>&1
 # Report the build and run times
 top_key=$(build_key dv/top/top.f tb_top)
 echo "times:"
-echo "  every build, $jobs jobs: $build_time s, $((build_user + build_system)) s of CPU time"
 if [ -f "$out/obj/$top_key/compiled" ]; then
   echo "  top-level testbench: verilation $(cat "$out/obj/$top_key/verilated") s, C++ $(cat "$out/obj/$top_key/compiled") s"
 fi
-echo "  runs: $run_time s"
+echo "  longest runs: $(head -n 3 "$out/run/durations.txt" | awk '{ printf "%s%s %s s", sep, $1, $2; sep = ", " }')"
+echo "  builds and runs, $jobs jobs: $make_time s, $((make_user + make_system)) s of CPU time"
 echo "  total: $((SECONDS - started)) s"
 echo "annotated sources in $out/annotated, summary in $report"
 
