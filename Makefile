@@ -40,7 +40,7 @@ gate-check:
 
 # Run the SymbiYosys proofs of formal/ at their small sizes
 formal:
-	BUILD_DIR=$(BUILD_DIR) formal/run.sh
+	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) formal/run.sh
 
 # Measure RTL line and branch coverage of the listed tests in Verilator
 coverage:
