@@ -62,7 +62,7 @@ netlist-test:
 
 # Run the SymbiYosys proofs of formal/ at their small sizes
 formal:
-	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) formal/run.sh
+	FORMAL_JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) formal/run.sh
 
 # Measure RTL line and branch coverage of the listed tests in Verilator
 coverage:
