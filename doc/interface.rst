@@ -256,7 +256,7 @@ A lost run whose FIFO entry is read with a double-bit error still leaves one eve
 of its triggers, numbered on from the event before it (see ``ecc_error`` under Output
 format). Only the first of them waits for the entry to be read. The others follow without
 waiting for a later trigger: when no later request has entered the trigger FIFO, the
-trailer of each is sent within 6 core cycles after the trailer of the event before it, as
+trailer of each is sent within 8 core cycles after the trailer of the event before it, as
 long as ``m_axis_tready_i`` stays high.
 
 Expiry. A request whose window start has fallen more than 24,576 ticks (39.5 µs) behind

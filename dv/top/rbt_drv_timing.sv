@@ -173,6 +173,9 @@ module rbt_drv_timing
     timing_msg_o = '0;
   end
 
+  // core domain seen out of reset since its last reset
+  bit core_up;
+
   // record the message the core samples at this edge, then drive the next one
   always @(posedge clk_core_i) begin
     timing_msg_t message;
@@ -181,8 +184,10 @@ module rbt_drv_timing
     bit          repeat_message;
     cycle++;
 
-    // the core takes a message at an edge where pready_o shows it out of reset
-    taken = rst_core_ni && ready_i;
+    // the core takes a message from the first edge at which pready_o shows it out of reset,
+    // and from then on also in the wait states of a window access
+    taken = rst_core_ni && (ready_i || core_up);
+    core_up = rst_core_ni && (ready_i || core_up);
     repeat_message = timing_valid_o && hold_until_ready && !taken;
     if (timing_valid_o && !repeat_message) begin
       hold_until_ready = 0;

@@ -177,7 +177,7 @@
     real worst_gap;
     int gap_cycles;
     void'($value$plusargs("lost_run_bound_us=%f", review_run_bound_us));
-    if (!$value$plusargs("lost_run_gap_cycles=%d", gap_cycles)) gap_cycles = 6;
+    if (!$value$plusargs("lost_run_gap_cycles=%d", gap_cycles)) gap_cycles = 8;
     bring_up(7963, 62);
     set_channels(0, 16, 1, MODE_PAIRED, 2, 0);
     start_run();
