@@ -49,39 +49,56 @@ Features
    * - Orphan timeout
      - ``derand_*``; ``top_orphan``
      - ``OrphanAtTimer``
+   * - Fine time of both edges and the ToT clamp
+     - ``derand_fine_time``, ``derand_fine_time_2``, ``calib_negative_tot``;
+       ``top_review_calib_negative_tot``
+     - ``NegativeTotClamped``
    * - Sixteen-way time-ordered merge with in-band watermark
      - ``derand_random*``, ``derand_burst``, ``derand_dr1``; ``top_dr1_short_latency``,
        ``top_target_rated``
      - ``MergeAtFullRate``, ``OutputHeld``, ``QueueOverflow``, ``MarkWaitsForRoom``,
        ``LongLossRun``, ``TwoLossesOneCycle``
    * - Calibration histograms stopped at 2^12 to 2^20 edges
-     - ``calib_basic*``, ``calib_limits_*``; ``top_calib_code_density``,
-       ``top_calib_target``
+     - ``calib_basic*``, ``calib_limits_*``, ``calib_stale``; ``top_calib_code_density``,
+       ``top_calib_target``, ``top_review_calib_stale``
      - ``HistogramComplete``, ``EdgeSkipped``, ``QueueDropsStale``
    * - Bin centers from a cumulative sum and a shift
      - ``calib_*``; ``top_calib_target``, ``top_calib_resolution``
      - ``CenterClamped``, ``EngineRestarted``
    * - Double-buffered correction tables, swap at begin-of-spill, lookup of both edges
-     - ``calib_*``; ``top_calib_rated``, ``top_calib_dr1``, ``top_calib_window``
-     - ``SwapTaken``, ``HitUsesPendingState``, ``ChangesFolded``, ``WriteBackDone``,
-       ``LookupWaits``, ``EccCarried``, ``NegativeTotClamped``
+     - ``calib_*``, ``calib_swap_twice``; ``rbt_calib_table_fv``, ``calib_swap_props``;
+       ``top_calib_rated``, ``top_calib_dr1``, ``top_calib_window``
+     - ``SwapTaken``, ``HitUsesPendingState``, ``LookupWaits``
+   * - Folded configuration copies, counted and flagged
+     - ``calib_fold``; ``top_review_calib_folds``
+     - ``ChangesFolded``
+   * - Table write-back within eight core cycles, two held at once
+     - ``calib_writeback``, ``calib_writeback_2``, ``calib_writeback_pair``,
+       ``calib_writeback_swap``, ``calib_ecc_carry``; ``top_review_calib_ecc``
+     - ``WriteBackDone``, ``WriteBackWaits``, ``TwoWriteBacksHeld``, ``EccCarried``
    * - Level-1 ring of 2,048 hits with SECDED and overflow marking
      - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_ecc_single``
      - ``HitEntersRing``, ``RingFullDrop``, ``WriteWaitsRead``, ``LossSpanCrossesBucket``
-   * - Age-out that never frees a hit a pending request can reach
-     - ``l1_buffer*``, ``l1_dr4_orphan_hold``; ``rbt_l1_ageout_fv``; every top-level
-       scenario through the checker
-     - ``ApplyDropped``
+   * - Age-out that never frees a hit a pending request can reach, across latency changes
+     - ``l1_buffer*``, ``l1_dr4_orphan_hold``, ``l1_index_error_ageout``,
+       ``l1_latency_steps*``, ``trigger_unit_latency*``; ``rbt_l1_ageout_fv``,
+       ``l1_latency_steps_props``; ``top_review_ageout`` and every top-level scenario
+       through the checker
+     - ``ApplyDropped``, ``PushedOutOfOrder``
+   * - Requests taken before a fast-domain reset end at the reset
+     - ``match_restart``, ``match_restart_2``; ``top_reset_fast``
+     - ``StaleEntryShown``
    * - Trigger FIFO, window arithmetic modulo the counter, expiry sweep
      - ``trigger_unit*``, ``match_*``; ``rbt_trigger_fifo_fv``; ``top_rollover``,
        ``top_long_stall``
      - ``FifoFull``, ``EntryExpired``, ``ReadWaitsForWrite``
    * - Lost-trigger runs that keep every event numbered
-     - ``trigger_unit*``; ``top_trigger_overflow``, ``top_lost_run_close``,
-       ``top_lost_run_error``
-     - ``RunJoined``, ``RunDropped``
+     - ``trigger_unit*``, ``event_builder*``; ``top_trigger_overflow``,
+       ``top_lost_run_close``, ``top_lost_run_error``, ``top_review_lost_run_tail``
+     - ``RunJoined``, ``RunDropped``, ``UnreadableRunDrained``
    * - Matching with overlap duplication and bounded time per request
-     - ``match_*``; ``rbt_l1_match_fv``; ``top_overlap``, ``top_target_rated``
+     - ``match_*``, ``match_hold_gap``, ``l1_index_port``; ``rbt_l1_match_fv``;
+       ``top_overlap``, ``top_target_rated``
      - ``ReadsAtBound``
    * - Event builder: group order, header, trailer, word count, flags, hit limit, CRC-32
      - ``event_builder``, ``prim_crc32``; every top-level scenario, ``top_corner_*_mix``
@@ -89,21 +106,26 @@ Features
      - ``EmptyGroupsSkipped``, ``HitDiscarded``, ``UnreadableRequest``,
        ``UnreadableRunFilled``
    * - Streaming frames that tile time, short frames at spill boundaries
-     - ``trigger_unit*``, ``time_base``; ``top_stream_*``
-     - ``MarksBackToBack``, ``FifoOlderThanFrame``, ``FrameCutByBos``
+     - ``trigger_unit*``, ``time_base``; ``rbt_stream_framer_fv``, ``framer_props``,
+       ``time_base_props``; ``top_stream_*``, ``top_review_stream_flags``
+     - ``MarksBackToBack``, ``FifoOlderThanFrame``, ``FrameCutByBos``,
+       ``ShortFrameOpensRun``
    * - Readout FIFO, AXI4-Stream, busy with hysteresis
      - ``prim_fifo``; ``top_long_stall``, ``top_stream_rated_backpressure``,
        ``top_trigger_overflow``
      - ``AxisStall``, ``AxisEventEnds``, ``BusyRaised``, ``BankConflict``
    * - APB4 registers, shadow configuration applied at begin-of-spill and by APPLY
-     - ``regs``, ``regs_s2``; ``top_regs_*``, ``top_bos_config``
-     - ``ApbError``, ``ApbBackToBack``, ``ApplyRefused``, ``WriteMeetsCopy``,
+     - ``regs``, ``regs_s2``; ``top_regs_*``, ``top_bos_config``,
+       ``top_review_trigger_apb_wait``
+     - ``ApbError``, ``ApbBackToBack``, ``ApplyRefused``, ``ApplyRefusedOpening``,
+       ``WriteMeetsCopy``,
        ``PartialWrite``, ``RefusedWrite``, ``IrqRaised``
    * - Counters and per-channel rate and loss monitors
      - ``top_regs_counters``, ``top_regs_chan_hits``, ``top_regs_chan_losses``
      - ``GateEnds``
    * - Triplicated control state and SECDED on RAMs and FIFOs
-     - ``prim_tmr_reg``, ``prim_secded``; ``top_upset_tmr``, ``top_upset_coarse``,
+     - ``prim_tmr_reg``, ``prim_secded``, ``calib_window_tmr``; ``top_upset_tmr``,
+       ``top_upset_tmr_window``, ``top_upset_tmr_window_regs``, ``top_upset_coarse``,
        ``top_ecc_single``, ``top_frag_error``, ``top_status_error``; ``make gate-check``
      - ``EccCarried``
    * - Reset of each clock domain alone, in traffic, and an access in the first cycle after
@@ -166,9 +188,10 @@ Targets and invariants
    * - Events leave in trigger order with consecutive numbers
      - the checker of every top-level scenario; ``rbt_trigger_fifo_fv``
    * - Age-out never frees a hit that a pending trigger could match
-     - ``rbt_l1_ageout_fv``, ``l1_buffer_props``, ``l1_dr4_props``
+     - ``rbt_l1_ageout_fv``, ``l1_buffer_props``, ``l1_dr4_props``,
+       ``l1_latency_steps_props``, ``top_review_ageout``
    * - Streaming frames tile time with no gap and no overlap
-     - ``top_stream_tiling_*``
+     - ``top_stream_tiling_*``; ``rbt_stream_framer_fv``, ``framer_props``
 
 Design-review findings
 ----------------------
@@ -214,3 +237,25 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
      - ``event_builder``, ``top_status_error``, ``top_number_jumps``
    * - CR-4
      - ``match_restart``, ``match_restart_2`` (unit level only)
+   * - CR-1
+     - ``trigger_unit``
+   * - CR-2
+     - ``top_stream_tiling_*``, ``rbt_stream_framer_fv``
+   * - CR-3
+     - ``l1_latency_steps``, ``l1_latency_steps_2``, ``trigger_unit_latency``
+   * - CR-4
+     - ``match_restart``, ``match_restart_2``
+   * - CR-5
+     - ``regs``, ``regs_s2``
+   * - CR-6
+     - ``calib_writeback_pair``
+   * - CR-7
+     - ``calib_writeback_swap``
+   * - CR-8
+     - ``calib_fold``
+   * - CR-9
+     - ``calib_swap_twice``
+   * - CR-10
+     - ``event_builder``, ``trigger_unit``
+   * - CR-11
+     - ``reset_ctrl``, ``reset_ctrl_s2``
