@@ -272,10 +272,12 @@ core edge the group's age-out bound is
 ``B = max(min(C - latency - 16, S_1, ..., S_n), C - 24,648)``
 
 with ``C`` and the latency of that edge and ``S_1`` to ``S_n`` the window starts of the
-requests pending in the group at that edge, taken in the time order above. The latency of an
-edge is the active ``LATENCY``, except that after a decrease the bound keeps the earlier,
-larger value until the active latency has stood unchanged for 32 core edges, to cover
-triggers still on their way to the trigger FIFO. In streaming mode the start of the open
+requests pending in the group at that edge, taken in the time order above. An ``S_i`` more
+than 24,648 ticks behind ``C`` is taken as ``C - 24,648``, also when its request has waited
+longer than a turn of the counter (65,536 ticks). The latency of an edge is the active
+``LATENCY``, except that after a decrease the bound keeps the earlier, larger value until the
+active latency has stood unchanged for 32 core edges, to cover triggers still on their way to
+the trigger FIFO. In streaming mode the start of the open
 frame is one of the ``S_i`` from the begin-of-spill that opens it until the frame ends, so a
 frame keeps every hit of its span whatever ``LATENCY`` holds. A request is
 pending in a group from its trigger's arrival until the group has read its window. It is

@@ -51,6 +51,11 @@ module rbt_trigger_fifo
   localparam int unsigned EXPORT_CYCLES = 2;
   localparam int unsigned DECODE_TICKS = TRIGGER_MARGIN - 2 * EXPORT_CYCLES;
 
+  // Age past which an exported start is moved up to now - STALE_TICKS. It matches the expiry
+  // floor of age-out, which holds nothing older, and a start this old would read as recent
+  // again once the counter turns.
+  localparam int unsigned STALE_TICKS = EXPIRY_TICKS + 2 * DEPTH + 8;
+
   function automatic logic reads_hits(logic is_run, logic time_invalid);
     return !is_run && !time_invalid;
   endfunction
@@ -102,6 +107,12 @@ module rbt_trigger_fifo
   logic                      sweep_set;
   logic      [   IndexW-1:0] sweep_set_index;
   logic                      sweep_tmr_error;
+  coarse_t                   stale_start;
+  logic      [    DEPTH-1:0] stale_q;
+  logic      [   IndexW-1:0] stale_index;
+  logic                      stale_set;
+  logic      [   IndexW-1:0] stale_set_index;
+  logic                      stale_tmr_error;
 
   heads_t                    heads_d;
   heads_t                    heads_q;
@@ -347,6 +358,10 @@ module rbt_trigger_fifo
   assign push_out_of_order = push_reads
       && time_before(push_entry_i.window_start, order_q.last_start);
 
+  // An engine's out-of-order start is moved up to now - STALE_TICKS in the same way, because
+  // a stalled engine can keep it for longer than the counter takes to turn.
+  assign stale_start = now_i - coarse_t'(STALE_TICKS);
+
   always_comb begin
     order_d = order_q;
     order_d.last_start = push_i ? push_order_start : last_start;
@@ -354,6 +369,9 @@ module rbt_trigger_fifo
       logic    reached;
       logic    queued;
       logic    keep;
+      if (coarse_t'(now_i - order_q.engine[g].start) > coarse_t'(STALE_TICKS)) begin
+        order_d.engine[g].start = stale_start;
+      end
       reached = order_q.engine[g].valid && pointers_q.read[g] == order_q.engine[g].stop;
       queued = pointers_q.read[g] != pointers_q.write;
       keep = order_q.engine[g].valid && !reached
@@ -379,16 +397,24 @@ module rbt_trigger_fifo
   );
 
   // Export, per engine, the older of the start at its read position and its earliest
-  // out-of-order start, from the cycle after the entry is stored. Expired entries are
-  // exported too, as an expired start lies behind the expiry floor of age-out and holds
-  // nothing more. The slot being stored is taken from the store register, as its flop copy
-  // is written at the end of that cycle.
+  // out-of-order start, from the cycle after the entry is stored. The slot being stored is
+  // taken from the store register, as its flop copy is written at the end of that cycle.
+  //
+  // An entry can wait at the read position of a stalled engine for longer than the counter
+  // takes to turn, and its start then reads as recent. A start the stale sweep has marked is
+  // therefore exported as now - STALE_TICKS, which holds every entry behind it that can still
+  // be read, as the expiry sweep marks the others first.
   always_comb begin
     for (int unsigned g = 0; g < Engines; g++) begin
       logic [IndexW-1:0] slot;
       slot = pointers_q.read[g][IndexW-1:0];
-      head_start[g] = store_q && slot == store_index_q ? store_order_start_q :
-          order_start_q[slot];
+      if (store_q && slot == store_index_q) begin
+        head_start[g] = store_order_start_q;
+      end else if (stale_q[slot]) begin
+        head_start[g] = stale_start;
+      end else begin
+        head_start[g] = order_start_q[slot];
+      end
       oldest_valid_d[g] = pointers_q.read[g] != pointers_q.write;
       oldest_start_d[g] = order_q.engine[g].valid
           && time_before(order_q.engine[g].start, head_start[g]) ?
@@ -445,6 +471,40 @@ module rbt_trigger_fifo
       .tmr_error_o(sweep_tmr_error)
   );
 
+  // Mark the slots whose start is older than STALE_TICKS, sticky until the slot is written.
+  // Lost runs are marked too, as they also take part in the export.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else begin
+      if (stale_set) begin
+        stale_q[stale_set_index] <= 1'b1;
+      end
+      if (store_q) begin
+        stale_q[store_index_q] <= 1'b0;
+      end
+    end
+  end
+
+  rbt_trigger_sweep #(
+      .DEPTH(DEPTH),
+      .EXPIRY(STALE_TICKS)
+  ) u_stale_sweep (
+      .clk_i,
+      .rst_ni,
+      .now_i,
+      .read_index_o(stale_index),
+      .read_window_start_i(order_start_q[stale_index]),
+      .read_is_run_i(1'b0),
+      .write_i(store_q),
+      .write_index_i(store_index_q),
+      .tail_index_i(pointers_q.tail[IndexW-1:0]),
+      .fill_i(fill),
+      .set_o(stale_set),
+      .set_index_o(stale_set_index),
+      .tmr_error_o(stale_tmr_error)
+  );
+
   // present each consumer's entry with its live expired bit
   always_comb begin
     for (int unsigned c = 0; c < CONSUMERS; c++) begin
@@ -454,8 +514,8 @@ module rbt_trigger_fifo
     end
   end
 
-  assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || heads_tmr_error
-      || order_tmr_error;
+  assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || stale_tmr_error
+      || heads_tmr_error || order_tmr_error;
 
   // assertions
   `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
@@ -478,6 +538,7 @@ module rbt_trigger_fifo
   end
 
   `RBT_ASSERT_INIT(ReachInRange, START_REACH < (1 << (COARSE_W - 1)))
+  `RBT_ASSERT_INIT(StaleInRange, STALE_TICKS + 2 * DEPTH + 8 < (1 << (COARSE_W - 1)))
 
   // an out-of-order start ends at an entry the engine has not passed
   for (genvar g = 0; g < Engines; g++) begin : gen_order_check

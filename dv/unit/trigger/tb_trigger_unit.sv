@@ -23,6 +23,9 @@ module tb_trigger_unit;
   // The sweep visits every entry within Depth cycles, plus its own pipeline.
   localparam int unsigned SweepLagTicks = 2 * (Depth + 4);
 
+  // An export start older than this is moved up to now minus it, the expiry floor of age-out.
+  localparam int unsigned StaleTicks = EXPIRY_TICKS + 2 * Depth + 8;
+
   logic                         clk;
   logic                         rst_n;
   logic                         timing_valid;
@@ -152,6 +155,7 @@ module tb_trigger_unit;
     int unsigned start_age;
     int unsigned push_edge;
     coarse_t     order;
+    int unsigned order_age;
     bit          out_of_order;
   } slot_t;
 
@@ -354,11 +358,8 @@ module tb_trigger_unit;
     s.start_age = start_age;
     s.push_edge = at_edge;
     reads = !e.is_run && !e.flags.time_invalid;
-    // no window starts more than the largest latency and the margin behind now
-    if (coarse_t'(now - m_last_order) > coarse_t'(LATENCY_MAX + TRIGGER_MARGIN)) begin
-      m_last_order = now - coarse_t'(LATENCY_MAX + TRIGGER_MARGIN);
-    end
     s.order = reads ? e.window_start : m_last_order;
+    s.order_age = int'(coarse_t'(now - s.order));
     s.out_of_order = reads && earlier(e.window_start, m_last_order);
     m_last_order = s.order;
     // count the windows that start before one queued for engine 0
@@ -385,6 +386,12 @@ module tb_trigger_unit;
     t = '0;
     t_sample = 0;
     t_age = 0;
+    // Move the last order start up every edge, since no window starts more than the largest
+    // latency and the margin behind now. Moving it only at a push would let it turn stale
+    // while the FIFO stays full across a turn of the counter.
+    if (coarse_t'(now - m_last_order) > coarse_t'(LATENCY_MAX + TRIGGER_MARGIN)) begin
+      m_last_order = now - coarse_t'(LATENCY_MAX + TRIGGER_MARGIN);
+    end
     // frames are decided sooner after their mark than triggers after their message
     for (int i = 0; i < m_pending.size(); i++) begin
       if (m_pending[i].due == at_edge) begin
@@ -660,12 +667,29 @@ module tb_trigger_unit;
         // Settled: the older of the engine's entry and the open frame, or nothing
         if (export_age[c] >= ExportLag && in_order &&
             (last_mark_edge == 0 || at_edge > last_mark_edge + 5)) begin
-          bit      want_valid;
-          coarse_t want_start;
+          bit          want_valid;
+          coarse_t     want_start;
+          coarse_t     entry_start;
+          coarse_t     stale_start;
+          int unsigned order_age;
+          bit          sweep_pending;
           want_valid = key >= 0 || frame_open;
-          if (key >= 0 && (!frame_open || earlier(m_fifo[key].order, frame_open_start)))
-            want_start = m_fifo[key].order;
+          // An entry start older than StaleTicks shows as moved up once the sweep finds it.
+          // The export is registered, so it was moved up from now at the edge before.
+          sweep_pending = 0;
+          entry_start = '0;
+          stale_start = now - coarse_t'(StaleTicks + 2);
+          if (key >= 0) begin
+            entry_start = m_fifo[key].order;
+            order_age = m_fifo[key].order_age + 2 * (at_edge - m_fifo[key].push_edge);
+            if (order_age > StaleTicks + SweepLagTicks + 4) entry_start = stale_start;
+            else if (order_age > StaleTicks) sweep_pending = 1;
+          end
+          if (key >= 0 && (!frame_open || earlier(entry_start, frame_open_start)))
+            want_start = entry_start;
           else want_start = frame_open_start;
+          if (sweep_pending && want_start == entry_start && oldest_start[c] === stale_start)
+            want_start = stale_start;
           if (oldest_valid[c] !== want_valid || (want_valid && oldest_start[c] !== want_start))
           begin
             $error("edge %0d engine %0d: export %b/%0d, model %b/%0d (entry %0d, open %b from %0d)",
