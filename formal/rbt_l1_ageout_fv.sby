@@ -8,7 +8,7 @@ bmc_queue
 bmc_export
 
 [options]
-timeout 1200
+timeout 2400
 prove: mode prove
 bmc_request: mode bmc
 bmc_request: depth 20

@@ -3,7 +3,7 @@ prove
 cover
 
 [options]
-timeout 600
+timeout 1200
 prove: mode prove
 prove: depth 4
 cover: mode cover

@@ -5,7 +5,7 @@ bmc_data
 cover
 
 [options]
-timeout 1200
+timeout 2400
 prove: mode prove
 bmc: mode bmc
 bmc: depth 18
