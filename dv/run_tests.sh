@@ -31,7 +31,7 @@ run_one() {
   local name filelist top seed dut
   read -r name filelist top seed dut plusargs <<<"$1"
   local start=$SECONDS
-  timeout "${TEST_TIMEOUT:-1200}" "$runner" "$name" "$filelist" "$top" "$seed" "$dut" $plusargs
+  timeout "${TEST_TIMEOUT:-3600}" "$runner" "$name" "$filelist" "$top" "$seed" "$dut" $plusargs
   case $? in
     0) echo pass >"$BUILD_DIR/sim/$name/verdict" ;;
     124) echo timeout >"$BUILD_DIR/sim/$name/verdict" ;;

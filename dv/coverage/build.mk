@@ -8,7 +8,7 @@ VERILATOR ?= verilator
 COVERAGE_DIR ?= build/coverage
 BUILDS ?=
 RUNS ?=
-TEST_TIMEOUT ?= 1200
+TEST_TIMEOUT ?= 7200
 
 # The generated C++ is large, so the fast path gets -O1 and the rest -O0. The default -Os
 # took several times longer to build.

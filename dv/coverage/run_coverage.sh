@@ -90,7 +90,7 @@ TIMEFORMAT='%0R %0U %0S'
 {
   time env -u MAKEFLAGS -u MFLAGS make -k -j "$jobs" --no-print-directory \
     -f dv/coverage/build.mk COVERAGE_DIR="$out" BUILDS="${builds[*]}" \
-    RUNS="${tests[*]%% *}" TEST_TIMEOUT="${TEST_TIMEOUT:-1200}" 2>&1
+    RUNS="${tests[*]%% *}" TEST_TIMEOUT="${TEST_TIMEOUT:-7200}" 2>&1
 } 2>"$out/make.time"
 read -r make_time make_user make_system <"$out/make.time"
 

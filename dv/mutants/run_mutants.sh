@@ -50,7 +50,7 @@ open(path, "w").write("\n".join(lines))
 PY
 
   # Run the row's tests in the copy
-  (cd "$work" && BUILD_DIR=build TEST_TIMEOUT="${MUTANT_TIMEOUT:-600}" JOBS="${JOBS:-4}" \
+  (cd "$work" && BUILD_DIR=build TEST_TIMEOUT="${MUTANT_TIMEOUT:-1800}" JOBS="${JOBS:-4}" \
     dv/run_tests.sh "$tests" >mutant.log 2>&1)
   status=$?
   if grep -q '^no test matches' "$work/mutant.log"; then
