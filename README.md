@@ -198,14 +198,15 @@ specification is built and runs in a top-level test, and no hang is known, but t
 issues below still hold data corruption under an upset (a single upset of a channel's
 dead-time reference, a double upset of an engine's read position), and layout, equivalence
 and the gate check of routed netlists last ran before the final fixes of the trigger FIFO,
-builder, register block, calibration table and matching engine (see Layout). The release
-needs those rerun on the final RTL and the two upset cases fixed.
+builder, register block, calibration table and matching engine (see Layout), as did
+`make synth` of the whole design. The release needs those rerun on the final RTL and the two
+upset cases fixed.
 
 What the candidate contains: every unit of the specification, in triggered and streaming
 mode, with calibration, triplication and SECDED, tested at the top level against one
 reference model; the proofs of `make formal`; layout of every unit at both corners; the
-equivalence proofs, netlist test and gate check of the first layout run. What it does not
-contain: the later work of the requirements (time-walk correction, time-stamp compression,
+equivalence proofs, netlist test and gate check of the earlier layout run. What it does not
+contain: the planned later work (time-walk correction, time-stamp compression,
 a redundant output lane, a coincidence trigger primitive, buffer scrubbing), a layout of the
 whole design as one block, and a netlist test of the whole design.
 
