@@ -152,7 +152,7 @@ Second review
      - upsets uncorrected
      - The copies carry keep attributes, synthesis is told to preserve them, and the
        synthesized netlist is checked for three copies.
-     - ``make synth`` counts the copies of every triplicated register in the synthesized netlist and fails on a merged one. The upset check in the routed netlist is not done, because layout is not run yet.
+     - ``make synth`` counts the copies of every triplicated register in the synthesized netlist and fails on a merged one. ``make gate-check`` counts the copies in the routed netlist of every unit and forces an upset into each copy of every triplicated register there, each corrected and flagged.
    * - SR-4
      - The coarse counters were outside the triplicated set. An upset in bit 12 stamps every
        later hit 4,096 ticks wrong until a reset.
