@@ -94,8 +94,11 @@ simulator stage had finished 45 tests with no unlisted failure and two coverage 
 had then. The limits are now 3,600 s for a test in the simulator and 7,200 s for a coverage
 run, and the testbench's cycle watchdog still stops a hang. No run has been timed on an
 otherwise idle machine since the stages went side by side, so the aim of half an hour is not
-shown met. The parts measured add up to 25 to 31 minutes on 8 idle cores. Before the stages
-ran side by side, a run took 40 minutes, 32 of them in coverage.
+shown met. The processor time measured for the stages (about 4,500 s of tests, 6,400 s of
+coverage, 3,100 s of proofs, 1,000 s of mutants and 500 s of lint and elab) adds up to about
+32 minutes of 8 cores' work, so the run cannot finish within half an hour as it stands, and
+32 minutes is the best figure. Before the stages ran side by side, a run took 40 minutes, 32
+of them in coverage.
 
 | command | what it does |
 |---|---|
