@@ -572,14 +572,22 @@ module rbt_capture_slice
           fall_pass: fall_pass_d
       };
 
-  // Keep t_a in one register. An upset in it can misjudge pulses only until the armed flag
-  // clears 128 ticks later, like an upset in any stage register, and three copies would add
-  // about 7% to the group.
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      ta_q <= s7_rise_coarse_q;
-    end
-  end
+  // Dead-time reference and channel state
+  coarse_t ta_d;
+  logic    ta_mismatch;
+  logic    state_mismatch;
+
+  assign ta_d = accept ? s7_rise_coarse_q : ta_q;
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(coarse_t))
+  ) u_reference (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (ta_d),
+      .q_o       (ta_q),
+      .mismatch_o(ta_mismatch)
+  );
 
   rbt_tmr_reg #(
       .WIDTH($bits(state_t))
@@ -588,8 +596,10 @@ module rbt_capture_slice
       .rst_ni    (rst_ni),
       .d_i       (state_d),
       .q_o       (state_q),
-      .mismatch_o(tmr_error_o)
+      .mismatch_o(state_mismatch)
   );
+
+  assign tmr_error_o = ta_mismatch || state_mismatch;
 
   // Output registers, slot 0 filled first
   logic  [1:0] s8_valid_q;
