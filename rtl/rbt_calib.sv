@@ -314,9 +314,14 @@ module rbt_calib
       ecc_total_t'(hist_uncorrectable) + ecc_total_t'(table_uncorrectable);
 
   function automatic ecc_carry_t carry_of(ecc_total_t total);
-    if (total == '0) return '0;
-    if (total > ecc_total_t'(ECC_CARRY_MAX) + ecc_total_t'(1)) return ecc_carry_t'(ECC_CARRY_MAX);
-    return ecc_carry_t'(total - ecc_total_t'(1));
+    ecc_carry_t carry;
+    carry = '0;
+    if (total > ecc_total_t'(ECC_CARRY_MAX) + ecc_total_t'(1)) begin
+      carry = ecc_carry_t'(ECC_CARRY_MAX);
+    end else if (total != '0) begin
+      carry = ecc_carry_t'(total - ecc_total_t'(1));
+    end
+    return carry;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
