@@ -31,7 +31,7 @@ run_one() {
   local name filelist top seed dut
   read -r name filelist top seed dut plusargs <<<"$1"
   local start=$SECONDS
-  timeout "${TEST_TIMEOUT:-3600}" "$runner" "$name" "$filelist" "$top" "$seed" "$dut" $plusargs
+  "$root/dv/slot.sh" timeout "${TEST_TIMEOUT:-3600}" "$runner" "$name" "$filelist" "$top" "$seed" "$dut" $plusargs
   case $? in
     0) echo pass >"$BUILD_DIR/sim/$name/verdict" ;;
     124) echo timeout >"$BUILD_DIR/sim/$name/verdict" ;;
@@ -40,7 +40,7 @@ run_one() {
   echo "  $(cat "$BUILD_DIR/sim/$name/verdict") $name ($((SECONDS - start)) s)"
 }
 export -f run_one
-export runner
+export runner root
 
 printf '%s\n' "${lines[@]}" | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 

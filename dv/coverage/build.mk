@@ -9,6 +9,7 @@ COVERAGE_DIR ?= build/coverage
 BUILDS ?=
 RUNS ?=
 TEST_TIMEOUT ?= 7200
+SLOT ?= $(CURDIR)/dv/slot.sh
 
 # The generated C++ is large, so the fast path gets -O1 and the rest -O0. The default -Os
 # took several times longer to build.
@@ -45,7 +46,7 @@ models: $(foreach build,$(BUILDS),$(COVERAGE_DIR)/obj/$(build)/sim)
 $(COVERAGE_DIR)/obj/%/verilated:
 	@rm -f $@ $(@D)/sim $(@D)/compiled
 	@start=$$(date +%s); \
-	if $(VERILATOR) $(VERILATOR_FLAGS) --top-module $$(cat $(@D)/top) \
+	if $(SLOT) $(VERILATOR) $(VERILATOR_FLAGS) --top-module $$(cat $(@D)/top) \
 	  -F $$(cat $(@D)/filelist) -Mdir $(@D) >$(@D)/verilate.log 2>&1; then \
 	  echo "$$(( $$(date +%s) - start ))" >$@; \
 	  echo "  verilated $* ($$(cat $@) s)"; \
@@ -58,7 +59,7 @@ $(COVERAGE_DIR)/obj/%/verilated:
 # the same flags, so the objects are the same. The first build holds the longest runs and
 # takes minutes to verilate, and the second is verilated beside it.
 $(RUNTIME)/stamp: $(DONOR)/verilated
-	+@if $(call COMPILE,$(DONOR)) -f $(CURDIR)/dv/coverage/model.mk runtime \
+	+@if $(SLOT) $(call COMPILE,$(DONOR)) -f $(CURDIR)/dv/coverage/model.mk runtime \
 	  >$(DONOR)/runtime.log 2>&1; then \
 	  mkdir -p $(@D); \
 	  cp $(DONOR)/verilated*.o $(@D)/; \
@@ -76,7 +77,7 @@ $(COVERAGE_DIR)/obj/%/sim: $(COVERAGE_DIR)/obj/%/verilated $(RUNTIME)/stamp
 	+@start=$$(date +%s); \
 	large=$$(find $(@D) -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +$(LARGE_MB)M \
 	  -printf '%f ' | sed 's/\.cpp /.o /g'); \
-	if $(call COMPILE,$(@D)) -f $(CURDIR)/dv/coverage/model.mk LARGE_OBJS="$$large" \
+	if $(SLOT) $(call COMPILE,$(@D)) -f $(CURDIR)/dv/coverage/model.mk LARGE_OBJS="$$large" \
 	  >$(@D)/compile.log 2>&1 && [ -x $@ ]; then \
 	  echo "$$(( $$(date +%s) - start ))" >$(@D)/compiled; \
 	  echo "  compiled $* ($$(cat $(@D)/compiled) s)"; \
@@ -90,7 +91,7 @@ $(COVERAGE_DIR)/obj/%/sim: $(COVERAGE_DIR)/obj/%/verilated $(RUNTIME)/stamp
 $(COVERAGE_DIR)/run/%/verdict:
 	@read -r name filelist top seed dut plusargs <$(@D)/test; \
 	start=$$(date +%s); \
-	if timeout $(TEST_TIMEOUT) $^ +verilator+rand+reset+2 "+verilator+seed+$$seed" \
+	if $(SLOT) timeout $(TEST_TIMEOUT) $^ +verilator+rand+reset+2 "+verilator+seed+$$seed" \
 	  "+verilator+coverage+file+$(@D)/coverage.dat" $$plusargs >$(@D)/log 2>&1 && \
 	  grep -q 'Verilog \$$finish' $(@D)/log && ! grep -q '%Error' $(@D)/log && \
 	  [ -s $(@D)/coverage.dat ]; then \
