@@ -3,7 +3,7 @@ prove
 cover
 
 [options]
-timeout 1200
+timeout 7200
 prove: mode prove
 prove: depth 3
 cover: mode cover

@@ -8,7 +8,7 @@ bmc_queue
 bmc_export
 
 [options]
-timeout 2400
+timeout 7200
 prove: mode prove
 bmc_request: mode bmc
 bmc_request: depth 20

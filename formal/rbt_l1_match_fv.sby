@@ -6,7 +6,7 @@ bmc_error
 cover
 
 [options]
-timeout 2400
+timeout 7200
 prove: mode prove
 prove: depth 4
 bmc_once: mode bmc

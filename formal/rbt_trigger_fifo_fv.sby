@@ -5,7 +5,7 @@ bmc_data
 cover
 
 [options]
-timeout 2400
+timeout 7200
 prove: mode prove
 bmc: mode bmc
 bmc: depth 18

@@ -7,9 +7,10 @@ set -u
 cd "$(dirname "$0")/.."
 build_dir="${BUILD_DIR:-build}/formal"
 jobs="${FORMAL_JOBS:-$(nproc)}"
+cpu_limit="${FORMAL_CPU_LIMIT:-2400}"
 pattern="${1:-.}"
 mkdir -p "$build_dir"
-export build_dir
+export build_dir cpu_limit
 
 # Print the value of a section entry for one task: a line tagged with the task wins
 task_option() {
@@ -46,9 +47,12 @@ run_task() {
   start=$SECONDS
   echo "[formal] ${name}: running"
 
-  # sby stops the task at its own time-out; the outer limit catches a hang around it
+  # Limit each process of the task to its processor time, so that a loaded machine cannot
+  # fail a proof. sby stops the task at its own wall-clock time-out, and the outer limit
+  # catches a hang around it.
   limit=$(task_option "$sby_file" options "$task" timeout)
-  timeout $((${limit:-1200} + 120)) /usr/bin/time -o "${build_dir}/${name}.cpu" -f '%U %S' \
+  dv/slot.sh bash -c 'ulimit -t "$1"; shift; exec "$@"' _ "${cpu_limit}" \
+    timeout $((${limit:-7200} + 120)) /usr/bin/time -o "${build_dir}/${name}.cpu" -f '%U %S' \
     sby -f --prefix "${build_dir}/${proof}" "$sby_file" "$task" >"$log" 2>&1
   code=$?
   cpu=$(awk 'NF == 2 { printf "%d", $1 + $2 }' "${build_dir}/${name}.cpu" 2>/dev/null)
