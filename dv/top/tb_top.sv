@@ -1320,6 +1320,7 @@ module tb_top;
   `include "scn_calib.svh"
   `include "scn_stream.svh"
   `include "scn_review.svh"
+  `include "scn_resets.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1381,6 +1382,7 @@ module tb_top;
         if (!found) dispatch_calib(scenario, found);
         if (!found) dispatch_stream(scenario, found);
         if (!found) dispatch_review(scenario, found);
+        if (!found) dispatch_resets(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
