@@ -376,6 +376,98 @@
   endtask
 
   //--------------------------------------------------------------------------------------
+  // Core reset with an event cut on the output
+  //--------------------------------------------------------------------------------------
+
+  // Stall the sink inside an event, reset the core with the stall held, and raise ready in
+  // the first cycle after the reset. The cut event is never resumed, and the first word
+  // after the reset is header word 0 of an event taken after it.
+  task automatic resets_core_cut(real before_edge_ps);
+    longint unsigned words_at_fall;
+    longint unsigned partial_before;
+    int valid_in_reset;
+    int cycles_low;
+    int first_event;
+    event_num_t number;
+    logic [3:0] first_tag;
+    bit first_seen;
+
+    // an event with hits, stalled after its first words
+    trigger_over(200);
+    while (!u_sink.in_event) @(posedge clk_core_i);
+    u_sink.hold_low = 1;
+    wait_core(8);
+    check(u_sink.in_event, "event held in progress by the sink");
+    partial_before = u_sink.partial_events;
+
+    // core reset alone, ready high from the first cycle after it
+    @(negedge clk_core_i);
+    #(CorePeriod / 2 - before_edge_ps);
+    rst_core_ni = 1'b0;
+    words_at_fall = u_sink.words;
+    valid_in_reset = 0;
+    cycles_low = 0;
+    repeat (20) begin
+      @(posedge clk_core_i);
+      cycles_low++;
+      if (cycles_low > 4 && m_axis_tvalid_o !== 1'b0) valid_in_reset++;
+    end
+    number = u_timing.next_number;
+    u_timing.hold_until_ready = 1;
+    u_timing.trigger();
+    u_sink.hold_low = 0;
+    @(negedge clk_fast_i);
+    rst_core_ni = 1'b1;
+    last_core_release = $realtime;
+    events_at_reset = u_sink.events.size();
+    first_event = u_sink.events.size();
+
+    // first word taken after the reset
+    first_seen = 0;
+    repeat (4000) begin
+      @(posedge clk_core_i);
+      if (m_axis_tvalid_o === 1'b1 && m_axis_tready_i === 1'b1) begin
+        first_tag = m_axis_tdata_o[63:60];
+        first_seen = 1;
+        break;
+      end
+    end
+    check(valid_in_reset == 0, $sformatf("m_axis_tvalid_o low from the fifth cycle of the core reset (%0d high)",
+                                         valid_in_reset));
+    check(u_sink.partial_events == partial_before + 1,
+          $sformatf("the stalled event cut once by the core reset (%0d cut)",
+                    u_sink.partial_events - partial_before));
+    check(first_seen && first_tag == 4'(TAG_HEADER0),
+          $sformatf("first word after the core reset is header word 0 (tag 0x%h)", first_tag));
+    wait_ns(3000.0);
+    check(u_sink.events.size() > first_event && u_sink.events[first_event].number == number,
+          $sformatf("first event after the core reset is trigger %0d from its first cycle", number));
+
+    // program again and resume
+    set_channels(0, ResetsChannels, 1, MODE_PAIRED, 2, 0);
+    configure(ResetsLatency, ResetsWindow);
+    begin_spill();
+    wait_ns(3000.0);
+  endtask
+
+  task automatic run_reset_core_cut();
+    real phases[2] = '{5.0, 1300.0};
+    bring_up(ResetsLatency, ResetsWindow);
+    set_channels(0, ResetsChannels, 1, MODE_PAIRED, 2, 0);
+    start_run();
+    u_macro.set_rate(0, ResetsChannels, 8.0);
+    u_sink.ready_percent = 100;
+    wait_ns(3_000.0);
+    foreach (phases[p]) begin
+      $display("[%0.0f ns] core reset %0.0f ps before a core edge with an event cut", $realtime / 1000.0,
+               phases[p]);
+      resets_core_cut(phases[p]);
+    end
+    u_macro.set_rate(0, ResetsChannels, 0.0);
+    drain(40.0);
+  endtask
+
+  //--------------------------------------------------------------------------------------
   // Scenario
   //--------------------------------------------------------------------------------------
 
@@ -447,6 +539,7 @@
       "reset_fast_edges": run_reset_fast_edges();
       "reset_fast_edges_stream": run_reset_fast_edges_stream();
       "reset_fast_first_hits": run_reset_fast_first_hits();
+      "reset_core_cut": run_reset_core_cut();
       default: found = 1'b0;
     endcase
   endtask
