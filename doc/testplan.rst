@@ -131,7 +131,8 @@ Features
    * - Reset of each clock domain alone, in traffic, and an access in the first cycle after
      - ``reset_ctrl*``, ``unit_top_resets``; ``top_reset_core``, ``top_reset_fast``,
        ``top_regs_reset_core``, ``top_regs_reset_fast``, ``top_stream_reset_core``,
-       ``top_stream_reset_fast``, ``top_calib_resets``, ``top_reset_fast_first_hits``
+       ``top_stream_reset_fast``, ``top_calib_resets``, ``top_reset_fast_first_hits``,
+       ``top_reset_core_cut`` (an event stalled on the output and cut by a core reset)
      - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``
    * - Core edges at which a fast-domain reset starts to count: a resync-failing trigger at
        each edge 0 to 5 after the pin falls, at four pin phases, an end-of-spill at each
