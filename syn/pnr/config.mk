@@ -51,3 +51,12 @@ export SETUP_SLACK_MARGIN = 0
 
 # Per-corner slack, cells, area and unrouted nets of the routed unit
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/unit_report.tcl
+
+# Chip reset pins, asynchronous to both clocks (false paths in rbt_pnr.sdc)
+ASYNC_RESET_PORTS.rbt_reset_ctrl = rst_fast_ni rst_core_ni
+export ASYNC_RESET_PORTS = $(ASYNC_RESET_PORTS.$(UNIT))
+
+# Timer settings at every stage, after the platform's own; the platform's file is set later in
+# the flow, so this one takes its place by override and sources it
+export PLATFORM_SETUP_TCL = $(PLATFORM_DIR)/liberty_suppressions.tcl
+override export PLATFORM_TCL = $(PNR_DIR)/stage_setup.tcl

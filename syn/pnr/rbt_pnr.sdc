@@ -53,8 +53,8 @@ proc constrain_ports {clock period inputs outputs} {
   }
 }
 
-# Split the ports between the clocks
-set reset_ports [get_ports -quiet {rst_fast_ni rst_core_ni rst_ni}]
+# Split the ports between the clocks. Reset ports are timed like the other inputs, because
+# each comes from a synchronizer flop of rbt_reset_ctrl on the clock of the domain it resets.
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_ports]]
 set data_outputs [all_outputs]
 if {[llength [all_clocks]] == 1} {
@@ -84,8 +84,14 @@ if {[llength [all_clocks]] == 1} {
     [delete_from_list $data_outputs $fast_outputs]
 }
 
-# Resets assert asynchronously and are released by the synchronizers of rbt_reset_ctrl, whose
-# own unit times the release up to its output ports.
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
+# The chip reset pins of rbt_reset_ctrl are asynchronous to both clocks, so recovery and removal
+# from them are not timed. Each pin's release is caught by its own synchronizer, and a flop that
+# both pins clear together has its reset value at D when it is released, because the other
+# pin's synchronizer still holds.
+set async_reset_ports {}
+if {[info exists ::env(ASYNC_RESET_PORTS)]} {
+  set async_reset_ports [get_ports -quiet $::env(ASYNC_RESET_PORTS)]
+}
+if {[llength $async_reset_ports] > 0} {
+  set_false_path -from $async_reset_ports
 }

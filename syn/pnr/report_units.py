@@ -7,8 +7,10 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-FIGURES = ["unit", "cells", "area"] + [f"{kind} {corner}" for corner in CORNERS
-                                      for kind in ("setup", "hold")] + ["unrouted"]
+# Setup and hold are the worst over every path group, recovery and removal included
+CHECKS = ("setup", "hold", "recovery", "removal")
+FIGURES = (["unit", "cells", "area", "recovery_checks", "async_pins", "async_exempt", "async_timed"]
+           + [f"{kind} {corner}" for corner in CORNERS for kind in CHECKS] + ["unrouted"])
 # A flip-flop instance named after a copy of rbt_tmr_reg (tie cells beside it carry the name too)
 INSTANCE = re.compile(r"^\s*\w*DFF\w*\s+\\?(\S*copy([012])_q\S*)\s*\(")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
@@ -24,14 +26,36 @@ def read_unit_report(path):
         raise ReportError(f"missing report {path}")
     figures = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        match = re.fullmatch(r"(unit|cells|area|unrouted|(?:setup|hold) (?:WC|BC)) (\S+)", line)
+        match = re.fullmatch(r"(unit|cells|area|unrouted|recovery_checks|async_\w+"
+                             r"|(?:setup|hold|recovery|removal) (?:WC|BC)) (\S+)", line)
         if not match:
             raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
         figures[match.group(1)] = match.group(2)
     missing = [name for name in FIGURES if name not in figures]
     if missing:
         raise ReportError(f"{path}: missing {', '.join(missing)}")
+    check_async(path, figures)
     return figures
+
+
+# Refuse a report whose recovery and removal checks were off or could not be read, or that
+# leaves an asynchronous pin untimed other than those behind the unit's asynchronous ports
+def check_async(path, figures):
+    if figures["recovery_checks"] != "on":
+        raise ReportError(f"{path}: recovery and removal checks are {figures['recovery_checks']}")
+    unread = [name for name in FIGURES if figures[name] == "unreadable"]
+    if unread:
+        raise ReportError(f"{path}: unreadable {', '.join(unread)}")
+    pins = int(figures["async_pins"])
+    expected = pins - int(figures["async_exempt"])
+    timed = int(figures["async_timed"])
+    if timed < expected:
+        raise ReportError(f"{path}: {expected - timed} of {expected} asynchronous pins have "
+                          "no recovery check")
+    for corner in CORNERS:
+        for kind in ("recovery", "removal"):
+            if expected > 0 and figures[f"{kind} {corner}"] == "none":
+                raise ReportError(f"{path}: no {kind} path at {corner}")
 
 
 # Take the violation count of the last detailed-route pass from the stage metrics
@@ -88,8 +112,9 @@ def main():
     root = Path(sys.argv[1])
     header = f"{'unit':<20} {'cells':>8} {'area um2':>10}"
     for corner in CORNERS:
-        header += f" {'setup ' + corner:>9} {'hold ' + corner:>8}"
-    header += f" {'DRC':>5} {'unrouted':>8} {'copies':>11} {'time s':>7}  result"
+        header += (f" {'setup ' + corner:>9} {'hold ' + corner:>8}"
+                   f" {'recov ' + corner:>9} {'remov ' + corner:>8}")
+    header += f" {'resets':>11} {'DRC':>5} {'unrouted':>8} {'copies':>11} {'time s':>7}  result"
     print(header)
     failed = []
     for unit in sys.argv[2:]:
@@ -105,8 +130,7 @@ def main():
             print(f"{unit:<20} FAIL: {error}")
             failed.append(unit)
             continue
-        slacks = [slack(figures[f"{kind} {corner}"]) for corner in CORNERS
-                  for kind in ("setup", "hold")]
+        slacks = [slack(figures[f"{kind} {corner}"]) for corner in CORNERS for kind in CHECKS]
         unrouted = int(figures["unrouted"])
         # Every copy of a triplicated register must reach the routed netlist
         copies_kept = routed == synthesized and len(set(routed)) == 1
@@ -117,7 +141,9 @@ def main():
             width = 9 if index % 2 == 0 else 8
             row += f" {'-' if value is None else f'{value:.1f}':>{width}}"
         copies = f"{sum(routed)}/{sum(synthesized)}"
-        row += f" {drc:>5} {unrouted:>8} {copies:>11} {run_time:>7.0f}  {'pass' if passed else 'FAIL'}"
+        # Reset pins with a recovery check, of those the constraints time
+        resets = f"{figures['async_timed']}/{int(figures['async_pins']) - int(figures['async_exempt'])}"
+        row += f" {resets:>11} {drc:>5} {unrouted:>8} {copies:>11} {run_time:>7.0f}  {'pass' if passed else 'FAIL'}"
         print(row)
         if not passed:
             failed.append(unit)

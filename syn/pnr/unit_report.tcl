@@ -34,18 +34,128 @@ foreach net [$block getNets] {
   }
 }
 
+# Name a pin as the database does, since the timer escapes brackets
+proc pin_name {pin} {
+  set iterm [sta::sta_to_db_pin $pin]
+  return "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
+}
+
+# True for a net driven by a cell without inputs (a tie cell)
+proc tied_net {net} {
+  set driver [$net getFirstOutput]
+  if {$driver eq "NULL"} {
+    return 0
+  }
+  foreach mterm [[[$driver getInst] getMaster] getMTerms] {
+    if {[$mterm getIoType] eq "INPUT" && [$mterm getSigType] eq "SIGNAL"} {
+      return 0
+    }
+  }
+  return 1
+}
+
+# Find the asynchronous set and reset pins of the flip-flops that are not tied off
+set async_pins {}
+foreach pin [all_registers -async_pins] {
+  set iterm [sta::sta_to_db_pin $pin]
+  set net [$iterm getNet]
+  if {$net eq "NULL" || [tied_net $net]} {
+    continue
+  }
+  dict set async_pins [pin_name $pin] 1
+}
+
+# Follow the asynchronous reset ports of the unit through logic up to the flip-flops; the
+# pins they reach are untimed by the constraints
+set exempt {}
+set seen {}
+set queue {}
+if {[info exists ::env(ASYNC_RESET_PORTS)]} {
+  foreach name $::env(ASYNC_RESET_PORTS) {
+    set bterm [$block findBTerm $name]
+    if {$bterm ne "NULL" && [$bterm getNet] ne "NULL"} {
+      lappend queue [$bterm getNet]
+    }
+  }
+}
+while {[llength $queue] > 0} {
+  set net [lindex $queue 0]
+  set queue [lrange $queue 1 end]
+  if {[dict exists $seen [$net getName]]} {
+    continue
+  }
+  dict set seen [$net getName] 1
+  foreach iterm [$net getITerms] {
+    if {![$iterm isInputSignal]} {
+      continue
+    }
+    set inst [$iterm getInst]
+    set name "[$inst getName]/[[$iterm getMTerm] getName]"
+    if {[dict exists $async_pins $name]} {
+      dict set exempt $name 1
+    }
+    if {[[$inst getMaster] isSequential]} {
+      continue
+    }
+    foreach output [$inst getITerms] {
+      if {[$output isOutputSignal] && [$output getNet] ne "NULL"} {
+        lappend queue [$output getNet]
+      }
+    }
+  }
+}
+
+# Count the pins whose recovery check the timer reports at the slow corner
+proc async_paths {check corner count} {
+  if {$count == 0} {
+    return {}
+  }
+
+  return [find_timing_paths -path_delay $check -corner $corner -path_group asynchronous \
+            -group_path_count $count -endpoint_path_count 1 -unique_paths_to_endpoint]
+}
+set timed {}
+if {[catch {async_paths max [lindex $::env(CORNERS) 0] [dict size $async_pins]} paths]} {
+  set timed "unreadable"
+} else {
+  foreach path $paths {
+    dict set timed [pin_name [get_property $path endpoint]] 1
+  }
+  set timed [dict size $timed]
+}
+
+# Take the worst slack over every path group, and apart from that over the asynchronous one
+proc worst_slack {paths} {
+  set worst ""
+  foreach path $paths {
+    set value [get_property $path slack]
+    if {$worst eq "" || $value < $worst} {
+      set worst $value
+    }
+  }
+  if {$worst eq ""} {
+    return "none"
+  }
+  return [format "%.1f" $worst]
+}
+
 # Write one line per figure
 set out [open $report_file w]
 puts $out "unit $::env(DESIGN_NAME)"
 puts $out "cells $cells"
 puts $out [format "area %.2f" $area]
+puts $out "recovery_checks [expr {$::sta_recovery_removal_checks_enabled ? "on" : "off"}]"
+puts $out "async_pins [dict size $async_pins]"
+puts $out "async_exempt [dict size $exempt]"
+puts $out "async_timed $timed"
 foreach corner $::env(CORNERS) {
-  foreach {check kind} {max setup min hold} {
-    set path [lindex [find_timing_paths -path_delay $check -corner $corner -group_path_count 1] 0]
-    if {$path eq ""} {
-      puts $out "$kind $corner none"
+  foreach {check kind async_kind} {max setup recovery min hold removal} {
+    set paths [find_timing_paths -path_delay $check -corner $corner -group_path_count 1]
+    puts $out "$kind $corner [worst_slack $paths]"
+    if {[catch {async_paths $check $corner [expr {min(1, [dict size $async_pins])}]} paths]} {
+      puts $out "$async_kind $corner unreadable"
     } else {
-      puts $out [format "%s %s %.1f" $kind $corner [get_property $path slack]]
+      puts $out "$async_kind $corner [worst_slack $paths]"
     }
   }
 }
@@ -59,5 +169,9 @@ foreach corner $::env(CORNERS) {
   foreach check {max min} {
     report_checks -path_delay $check -corner $corner -group_path_count 3 -format end >> $path_file
     report_checks -path_delay $check -corner $corner -fields {fanout} >> $path_file
+    if {[dict size $async_pins] > [dict size $exempt]} {
+      report_checks -path_delay $check -corner $corner -path_group asynchronous \
+        -fields {fanout} >> $path_file
+    }
   }
 }
