@@ -141,8 +141,8 @@ def main():
             width = 9 if index % 2 == 0 else 8
             row += f" {'-' if value is None else f'{value:.1f}':>{width}}"
         copies = f"{sum(routed)}/{sum(synthesized)}"
-        # Reset pins with a recovery check, of those the constraints time
-        resets = f"{figures['async_timed']}/{int(figures['async_pins']) - int(figures['async_exempt'])}"
+        # Set and reset pins with a recovery check, of every one that is not tied off
+        resets = f"{figures['async_timed']}/{figures['async_pins']}"
         row += f" {resets:>11} {drc:>5} {unrouted:>8} {copies:>11} {run_time:>7.0f}  {'pass' if passed else 'FAIL'}"
         print(row)
         if not passed:
