@@ -33,9 +33,6 @@ package rbt_ref_model_pkg;
   localparam longint LATENCY_REACH = LATENCY_MAX + WINDOW_MAX + 4 * BUCKET_TICKS;
   localparam longint EXPIRY = EXPIRY_TICKS;
   localparam real FAST_PERIOD_NS = 1.6075;
-  // Words that can sit between a matching engine and the port: one fragment FIFO, the
-  // readout FIFO and a few pipeline stages
-  localparam longint HOLD_WORDS = FRAG_FIFO_DEPTH + READOUT_FIFO_DEPTH + 32;
   // Ticks by which a request can enter the trigger FIFO, or a latency take effect, after
   // the model takes it
   localparam longint HOLD_SLACK = 64;
@@ -114,8 +111,6 @@ package rbt_ref_model_pkg;
     // age-out: what the request holds, and how far age-out may have reached at its arrival
     bit                 resolved;
     bit                 holds;
-    longint             words_before;
-    longint             group0_hits;
     longint             held_floor = FOREVER;
   endclass
 
@@ -246,11 +241,7 @@ package rbt_ref_model_pkg;
     longint                latency_count;
     longint                latency_over;
 
-    // age-out bound: output words by tick, arrivals, latency changes
-    longint                word_ticks            [           $];
-    longint                words_pruned;
-    longint                words_out;
-    longint                event_words_before;
+    // age-out bound: arrivals, latency changes
     rbt_ref_trigger        arrivals              [           $];
     rbt_ref_trigger        holders               [           $];
     longint                latency_ticks         [           $];
@@ -565,9 +556,6 @@ package rbt_ref_model_pkg;
       foreach (store[g]) store[g].delete();
       arrivals.delete();
       holders.delete();
-      word_ticks.delete();
-      words_pruned = 0;
-      words_out    = 0;
       freed_bound  = -FOREVER;
       apply_copy(1'b1);
     endfunction
@@ -1131,10 +1119,7 @@ package rbt_ref_model_pkg;
       logic [3:0] tag;
       tag = data[63:60];
 
-      word_ticks.push_back(tick);
-      words_out++;
       if (tag == TAG_HEADER0) begin
-        event_words_before = words_out - 1;
         if (current != null) begin
           fail($sformatf(
                "event %0d cut by a new header without its trailer", current.words[0][53:30]));
@@ -1221,13 +1206,6 @@ package rbt_ref_model_pkg;
       // what the request held, then how far age-out may have reached when it arrived
       trigger.resolved     = 1'b1;
       trigger.holds        = !header1.flags[FLAG_LOST] && !header1.flags[FLAG_TIME_INVALID];
-      trigger.words_before = event_words_before;
-      trigger.group0_hits  = 0;
-      for (int i = 2; i < size - 1; i++) begin
-        hit_word_t hit;
-        hit = hit_word_t'(seen.words[i]);
-        if (hit.channel < GROUP_CHANNELS) trigger.group0_hits++;
-      end
       age_out_until(trigger.time_tick);
       after_clear  = trigger.cycle > counters_cleared + READ_SETTLE;
       if (after_clear) events_since_clear++;
@@ -1588,12 +1566,15 @@ package rbt_ref_model_pkg;
     // ------------------------------------------------------------------
     // Age-out
 
-    // Every request that waits or is being read holds age-out at its window start; otherwise
-    // age-out may reach now minus the active latency, and always now minus EXPIRY. The bound
-    // only falls when a request arrives or the latency rises, so its largest value so far is
-    // taken just before each such point. A request is held while the design cannot have
-    // finished reading it: before its window ends, or while fewer words have left than its
-    // group-0 words need with every buffer between engine and port full.
+    // Age-out may reach now minus the active latency, held back by the window start of every
+    // pending request, and always now minus EXPIRY. The bound only falls when a request
+    // arrives or the latency rises, so its largest value so far is taken just before each
+    // such point.
+    //
+    // A request counts as pending only while its window end, or that of an earlier request,
+    // lies ahead, which is what Hit retention lets a reference model assume. A group that
+    // reads faster frees more, and the incomplete flag answers to every group, so a request
+    // queued behind a stalled output holds nothing here: a group with no hits has read it.
 
     function longint latency_at(longint at);
       for (int i = latency_values.size() - 1; i >= 0; i--)
@@ -1601,33 +1582,20 @@ package rbt_ref_model_pkg;
       return LATENCY_RESET;
     endfunction
 
-    function longint words_by(longint at);
-      int lo;
-      int hi;
-      lo = 0;
-      hi = word_ticks.size();
-      while (lo < hi) begin
-        int mid = (lo + hi) / 2;
-        if (word_ticks[mid] <= at) lo = mid + 1;
-        else hi = mid;
-      end
-      return words_pruned + lo;
-    endfunction
-
-    function bit still_held(rbt_ref_trigger request, longint at);
-      if (at + HOLD_SLACK < request.start + request.window) return 1'b1;
-      return words_by(at + HOLD_SLACK) < request.words_before + 2 + request.group0_hits - HOLD_WORDS;
-    endfunction
-
     function void age_out_point(longint at);
       longint bound;
       longint latency;
+      bit earlier_open;
       rbt_ref_trigger kept[$];
       latency = latency_at(at);
       if (latency_at(at - HOLD_SLACK) < latency) latency = latency_at(at - HOLD_SLACK);
       bound = at - latency;
+
+      // keep the holders from the first one whose window is still open
+      earlier_open = 1'b0;
       foreach (holders[i]) begin
-        if (!still_held(holders[i], at)) continue;
+        if (at + HOLD_SLACK < holders[i].start + holders[i].window) earlier_open = 1'b1;
+        if (!earlier_open) continue;
         kept.push_back(holders[i]);
         if (holders[i].start < bound) bound = holders[i].start;
       end
@@ -1650,10 +1618,6 @@ package rbt_ref_model_pkg;
         arrivals[0].held_floor = freed_bound;
         if (arrivals[0].holds) holders.push_back(arrivals[0]);
         void'(arrivals.pop_front());
-        while (word_ticks.size() > 0 && word_ticks[0] <= at) begin
-          void'(word_ticks.pop_front());
-          words_pruned++;
-        end
       end
     endfunction
 

@@ -94,8 +94,11 @@
   //--------------------------------------------------------------------------------------
 
   // Latency raised from 16 to 15,926 and lowered again, by APPLY and at begin-of-spill, while
-  // the output is held so that requests wait behind slow ones. The model requires every
-  // request whose window start was still held when it arrived to be complete.
+  // the output is held so that requests wait behind slow ones, then raised a little behind
+  // an open window. The model requires every request whose window start was still held when
+  // it arrived to be complete. A slow request holds only the groups that have not read it,
+  // so the windows opened right after a raise to 15,926 may be flagged incomplete; the
+  // windows opened behind the open one may not.
   task automatic run_review_ageout();
     int held_before;
     bring_up(16, ReviewWindow);
@@ -151,6 +154,16 @@
     wait_ns(1000.0);
     u_sink.hold_low = 0;
     $display("[%0.0f ns] output released", $realtime / 1000.0);
+    wait_ns(6000.0);
+
+    // raise from 16 to 300 while a window at 16 is open, which holds every group's ring
+    // at its start for the next few windows
+    review_apply_latency(16);
+    wait_ns(1000.0);
+    review_triggers(1, "G");
+    wait_ns(300.0);
+    review_apply_latency(300);
+    review_triggers(4, "H");
     wait_ns(6000.0);
     u_macro.set_rate(0, ReviewChannels, 0.0);
     drain(40.0);
