@@ -36,6 +36,9 @@ package rbt_ref_model_pkg;
   // Ticks by which a request can enter the trigger FIFO, or a latency take effect, after
   // the model takes it
   localparam longint HOLD_SLACK = 64;
+  // age-out bound B = max(min(C - latency - 16, S_i), C - 24,648) of Hit retention
+  localparam longint AGE_OUT_MARGIN = 16;
+  localparam longint AGE_OUT_REACH = 24_648;
   localparam real LATENCY_TARGET_NS = 1000.0;
 
   typedef enum int {
@@ -1566,8 +1569,8 @@ package rbt_ref_model_pkg;
     // ------------------------------------------------------------------
     // Age-out
 
-    // Age-out may reach now minus the active latency, held back by the window start of every
-    // pending request, and always now minus EXPIRY. The bound only falls when a request
+    // Age-out may reach now minus the active latency and a margin, held back by the window
+    // start of every pending request, and always AGE_OUT_REACH behind now. The bound only falls when a request
     // arrives or the latency rises, so its largest value so far is taken just before each
     // such point.
     //
@@ -1589,7 +1592,7 @@ package rbt_ref_model_pkg;
       rbt_ref_trigger kept[$];
       latency = latency_at(at);
       if (latency_at(at - HOLD_SLACK) < latency) latency = latency_at(at - HOLD_SLACK);
-      bound = at - latency;
+      bound = at - latency - AGE_OUT_MARGIN;
 
       // keep the holders from the first one whose window is still open
       earlier_open = 1'b0;
@@ -1600,7 +1603,7 @@ package rbt_ref_model_pkg;
         if (holders[i].start < bound) bound = holders[i].start;
       end
       holders = kept;
-      if (bound < at - EXPIRY) bound = at - EXPIRY;
+      if (bound < at - AGE_OUT_REACH) bound = at - AGE_OUT_REACH;
       if (bound > freed_bound) freed_bound = bound;
     endfunction
 
