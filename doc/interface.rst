@@ -978,10 +978,10 @@ operation describes and no frame starts before the next begin-of-spill. Histogra
 progress stop.
 
 The core sees a fast-domain reset at the second or third core edge after ``rst_fast_ni``
-falls, depending on where the pin edge lies between the clock edges. A timing message taken
-at the first core edge after the pin falls, or earlier, is checked before the core sees the
-reset and counts for the frame that the reset ends. A message taken at the third core edge
-or later does not. For a message taken at the second the order is free. Likewise a trigger
-taken at the second core edge after the pin falls, or earlier, is not flagged
-``time_invalid`` by this reset, one taken at the fourth or later is, and for one taken at the
-third the order is free.
+falls, depending on where the pin edge lies between the clock edges. A trigger taken at the
+second core edge after the pin falls, or earlier, is not flagged ``time_invalid`` by this
+reset, one taken at the fourth or later is, and for one taken at the third the order is free.
+The resync reference of a trigger is checked exactly when the trigger is not flagged
+``time_invalid``. A failed check of a trigger taken at the second core edge or earlier
+therefore counts in ``RESYNC_ERRORS`` for the frame that the reset ends, one taken at the
+fourth or later does not, and at the third the order is free.
