@@ -128,10 +128,10 @@
       $display("[%0.0f ns] fall %0.0f ps before a core edge, bad-ref trigger %0d at edge %0d: RESYNC_ERRORS +%0d",
                $realtime / 1000.0, before_edge_ps, number, k, counted);
 
-      // resync check of the message: edges 1 and earlier count, 3 and later do not
-      if (k <= 1) check(counted == 1, $sformatf("message at edge %0d checked before the reset (+%0d)", k, counted));
-      else if (k >= 3) check(counted == 0, $sformatf("message at edge %0d not checked (+%0d)", k, counted));
-      else resets_free($sformatf("message_edge_2_counted@%0.0f", before_edge_ps), counted == 1);
+      // resync check of the message: edges 2 and earlier count, 4 and later do not
+      if (k <= 2) check(counted == 1, $sformatf("message at edge %0d checked before the reset (+%0d)", k, counted));
+      else if (k >= 4) check(counted == 0, $sformatf("message at edge %0d not checked (+%0d)", k, counted));
+      else resets_free($sformatf("message_edge_3_counted@%0.0f", before_edge_ps), counted == 1);
 
       // time_invalid of the trigger: 2 and earlier clear, 4 and later set
       resets_probes.push_back('{$sformatf("trigger_edge_%0d@%0.0f", k, before_edge_ps), number,
