@@ -11,6 +11,7 @@ module rbt_capture_group
     input  logic                                 rst_fast_ni,
     input  logic                                 core_toggle_i,
     input  logic                                 core_in_reset_i,
+    input  logic                                 core_taking_i,
     input  logic       [GROUP_CHANNELS-1:0]      tap_valid_i,
     input  snapshot_t  [GROUP_CHANNELS-1:0]      tap_snapshot_i,
     input  tap_cycle_t [GROUP_CHANNELS-1:0]      tap_cycle_i,
@@ -97,6 +98,7 @@ module rbt_capture_group
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
   logic       [GROUP_CHANNELS-1:0]      core_edge;
   logic       [GROUP_CHANNELS-1:0]      flush;
+  logic       [GROUP_CHANNELS-1:0]      waiting;
   logic       [GROUP_CHANNELS-1:0]      pop;
   logic       [GROUP_CHANNELS-1:0]      slice_glitch;
   logic       [GROUP_CHANNELS-1:0]      slice_dead_drop;
@@ -110,9 +112,10 @@ module rbt_capture_group
     edge_t   [             1:0] edges;
     logic    [QUEUE_FILL_W-1:0] fill;
 
-    // Copy now and the flush for the channel alone, as synthesis would merge equal flops
+    // Copy now, flush and wait per channel, as synthesis would merge equal flops
     (* keep = "true", dont_touch = "true" *)coarse_t                    now_q;
     (* keep = "true", dont_touch = "true" *)logic                       flush_q;
+    (* keep = "true", dont_touch = "true" *)logic                       wait_q;
 
     always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
       if (!rst_fast_ni) begin
@@ -140,8 +143,20 @@ module rbt_capture_group
       end
     end
 
-    assign flush[c] = flush_q;
-    assign pop[c]   = core_edge[c] && !flush_q;
+    // Keep the edges queued while the core still drops the lanes after a fast reset, so the
+    // hits keyed from the first advanced cycle on cross. The core decides a cycle ahead, and
+    // the mid-cycle fast edge samples it for the core edge that follows.
+    always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+      if (!rst_fast_ni) begin
+        wait_q <= 1'b1;
+      end else begin
+        wait_q <= !core_taking_i;
+      end
+    end
+
+    assign flush[c]   = flush_q;
+    assign waiting[c] = wait_q;
+    assign pop[c]     = core_edge[c] && !flush_q && !wait_q;
 
     rbt_capture_slice u_slice (
         .clk_i         (clk_fast_i),
@@ -193,7 +208,8 @@ module rbt_capture_group
     `RBT_ASSERT(PhaseCopiesAgree, core_edge[c] == core_edge[0], clk_fast_i, rst_fast_ni)
   end
 
-  // Lanes change only at a core edge and are cleared while the core is in reset
+  // Lanes change only at a core edge, are cleared while the core is in reset and stay empty
+  // while the core drops them
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_q;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
@@ -204,7 +220,7 @@ module rbt_capture_group
         if (flush[c]) begin
           lanes_q[c] <= '0;
         end else if (core_edge[c]) begin
-          lanes_q[c] <= heads[c];
+          lanes_q[c] <= waiting[c] ? '0 : heads[c];
         end
       end
     end
@@ -292,6 +308,10 @@ module rbt_capture_group
   `RBT_ASSERT(PulsesHeld, !core_edge[0] && flush == '0 |=> $stable
                           ({glitch_o, dead_drop_o, repair_o}), clk_fast_i, rst_fast_ni)
   `RBT_ASSERT(NoLanesInReset, flush[0] |=> lanes_o == '0, clk_fast_i, rst_fast_ni)
+  `RBT_ASSERT(NoLanesWhileWaiting, core_edge[0] && waiting[0] |=> lanes_o[0] == '0, clk_fast_i,
+              rst_fast_ni)
+  `RBT_COVER(EdgesHeldForCore, core_edge[0] && waiting[0] && heads[0][0].valid, clk_fast_i,
+             rst_fast_ni)
   `RBT_COVER(CountCarried, glitch_carry_q[0] > CARRY_W'(1), clk_fast_i, rst_fast_ni)
   `RBT_COVER(LevelRepaired, |slice_repair, clk_fast_i, rst_fast_ni)
 

@@ -74,6 +74,7 @@ module rbt_group
 
   // Capture, fast domain
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_fast;
+  logic core_taking;
   logic [GROUP_CHANNELS-1:0] glitch_fast, dead_drop_fast, repair_fast;
   logic capture_tmr_error;
 
@@ -82,6 +83,7 @@ module rbt_group
       .rst_fast_ni    (rst_fast_ni),
       .core_toggle_i  (core_toggle_i),
       .core_in_reset_i(core_in_reset_i),
+      .core_taking_i  (core_taking),
       .tap_valid_i    (tap_valid_i),
       .tap_snapshot_i (tap_snapshot_i),
       .tap_cycle_i    (tap_cycle_i),
@@ -141,6 +143,10 @@ module rbt_group
   );
 
   assign flush = fast_in_reset_i || (tail_q != '0);
+
+  // Tell capture whether lanes loaded at the coming core edge will be taken, that is whether
+  // the flush is over by then. Capture keeps its edges queued until it is.
+  assign core_taking = !fast_in_reset_i && (tail_q <= tail_t'(1));
 
   // Pairing and merge
   logic raw_hit_valid, raw_loss_valid;
@@ -323,6 +329,7 @@ module rbt_group
       calib_tmr_error || l1_tmr_error || engine_tmr_error;
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
+  `RBT_ASSERT(NoLanesInFlushTail, tail_q != '0 |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)
   `RBT_COVER(HitEntersRing, |chan_hit_o, clk_core_i, rst_core_ni)
 

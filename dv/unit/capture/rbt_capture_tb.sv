@@ -87,6 +87,7 @@ module rbt_capture_tb;
       .rst_fast_ni    (rst_fast_n),
       .core_toggle_i  (core_toggle),
       .core_in_reset_i(core_in_reset),
+      .core_taking_i  (1'b1),
       .tap_valid_i    (tap_valid),
       .tap_snapshot_i (tap_snapshot),
       .tap_cycle_i    (tap_cycle),
