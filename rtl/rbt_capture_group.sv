@@ -28,6 +28,9 @@ module rbt_capture_group
   localparam int unsigned QUEUE_FILL_W = $clog2(QUEUE_DEPTH) + 1;
   localparam int unsigned CARRY_W = 3;
 
+  // Edges keyed before the first advanced cycle reach the queues within this many ticks of it
+  localparam int unsigned FRESH_TICKS = 64;
+
   // A lane loaded at a core edge is sampled at the next one, where core now is three periods
   // ahead of the fast now seen before the loading edge.
   localparam int unsigned DELIVERY_AHEAD = 3;
@@ -94,6 +97,24 @@ module rbt_capture_group
       .mismatch_o(toggle_tmr_error)
   );
 
+  // Drop edges of snapshots taken before the count advanced after a fast reset. Such a
+  // snapshot arrives up to MAX_TAP_DELAY periods late with the tag of a period before the
+  // advance, so it is keyed at C = 0 or just below, where no edge of a later snapshot lies
+  // until the count wraps.
+  logic fresh_q;
+  logic fresh_tmr_error;
+
+  rbt_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_fresh (
+      .clk_i     (clk_fast_i),
+      .rst_ni    (rst_fast_ni),
+      .d_i       (fresh_q && now_fast_i < coarse_t'(FRESH_TICKS)),
+      .q_o       (fresh_q),
+      .mismatch_o(fresh_tmr_error)
+  );
+
   // Channels, each with its own phase tracker and flush flop to keep fan-out low
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
   logic       [GROUP_CHANNELS-1:0]      core_edge;
@@ -110,6 +131,10 @@ module rbt_capture_group
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : gen_channel
     logic    [             1:0] edge_valid;
     edge_t   [             1:0] edges;
+    logic    [             1:0] stale;
+    logic    [             1:0] kept;
+    logic    [             1:0] push;
+    edge_t   [             1:0] push_edges;
     logic    [QUEUE_FILL_W-1:0] fill;
 
     // Copy now, flush and wait per channel, as synthesis would merge equal flops
@@ -178,14 +203,24 @@ module rbt_capture_group
         .tmr_error_o   (slice_tmr_error[c])
     );
 
+    // Keep the pushes compact when only the second edge is kept
+    for (genvar l = 0; l < 2; l++) begin : gen_stale
+      assign stale[l] = fresh_q && (edges[l].coarse == '0 || edges[l].coarse[COARSE_W-1]);
+      assign kept[l]  = edge_valid[l] && !stale[l];
+    end
+
+    assign push          = {&kept, |kept};
+    assign push_edges[0] = kept[0] ? edges[0] : edges[1];
+    assign push_edges[1] = edges[1];
+
     rbt_capture_queue #(
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk_i      (clk_fast_i),
         .rst_ni     (rst_fast_ni),
         .clear_i    (flush_q),
-        .push_i     (edge_valid),
-        .push_edge_i(edges),
+        .push_i     (push),
+        .push_edge_i(push_edges),
         .pop_i      (pop[c]),
         .head_o     (heads[c]),
         .fill_o     (fill),
@@ -286,7 +321,7 @@ module rbt_capture_group
   logic tmr_seen_q;
   logic tmr_error_q;
 
-  assign tmr_any = toggle_tmr_error || (|phase_tmr_error) || (|slice_tmr_error)
+  assign tmr_any = toggle_tmr_error || fresh_tmr_error || (|phase_tmr_error) || (|slice_tmr_error)
                  || (|queue_tmr_error);
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
