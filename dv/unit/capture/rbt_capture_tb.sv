@@ -47,6 +47,7 @@ module rbt_capture_tb;
   logic clk_core = 1'b0;
   logic rst_fast_n = 1'b0;
   logic core_in_reset = 1'b1;
+  logic core_taking = 1'b1;
 
   initial begin
     #(HALF_FAST);
@@ -87,7 +88,7 @@ module rbt_capture_tb;
       .rst_fast_ni    (rst_fast_n),
       .core_toggle_i  (core_toggle),
       .core_in_reset_i(core_in_reset),
-      .core_taking_i  (1'b1),
+      .core_taking_i  (core_taking),
       .tap_valid_i    (tap_valid),
       .tap_snapshot_i (tap_snapshot),
       .tap_cycle_i    (tap_cycle),
@@ -545,6 +546,22 @@ module rbt_capture_tb;
   always @(posedge clk_core) core_phase <= 1'b0;
   always @(negedge clk_core) core_phase <= 1'b1;
 
+  // Lanes sampled at a core edge were loaded at the one before, from what the core said in the
+  // cycle before that
+  logic taking_before = 1'b1;
+
+  always @(posedge clk_core) begin
+    if (rst_fast_n && !taking_before) begin
+      for (int c = 0; c < CH; c++) begin
+        if (lanes[c][0].valid || lanes[c][1].valid) begin
+          $error("lane valid on channel %0d where the core drops it", c);
+          errors++;
+        end
+      end
+    end
+    taking_before <= core_taking;
+  end
+
   // Collect delivered edges at core edges and compare in order per channel
   always @(posedge clk_core) begin
     edge_rec_t e;
@@ -951,6 +968,24 @@ module rbt_capture_tb;
     @(posedge clk_core);
     core_in_reset = 1'b0;
     run_phase("pulses after the core reset", STIM_PULSES, 1000);
+
+    // The core drops lanes for three cycles at a time; edges wait in the queues
+    fork
+      begin : drop_lanes
+        forever begin
+          repeat ($urandom_range(10, 30)) @(posedge clk_core);
+          core_taking <= 1'b0;
+          repeat (3) @(posedge clk_core);
+          core_taking <= 1'b1;
+        end
+      end
+    join_none
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 10, 60, 20, 200);
+    run_phase("pulses while the core drops lanes now and then", STIM_PULSES, 3000);
+    disable drop_lanes;
+    @(posedge clk_core);
+    core_taking <= 1'b1;
 
     if (errors != 0) $fatal(1, "capture test FAILED with %0d errors", errors);
     $display(
