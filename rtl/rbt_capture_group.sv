@@ -28,8 +28,9 @@ module rbt_capture_group
   localparam int unsigned QUEUE_FILL_W = $clog2(QUEUE_DEPTH) + 1;
   localparam int unsigned CARRY_W = 3;
 
-  // Edges keyed before the first advanced cycle reach the queues within this many ticks of it
-  localparam int unsigned FRESH_TICKS = 64;
+  // Edges keyed before the first advanced cycle reach the queues within this many ticks of it,
+  // the slices' decision reach included
+  localparam int unsigned FRESH_TICKS = 128;
 
   // A lane loaded at a core edge is sampled at the next one, where core now is three periods
   // ahead of the fast now seen before the loading edge.
