@@ -11,6 +11,7 @@ module rbt_capture_group
     input  logic                                 rst_fast_ni,
     input  logic                                 core_toggle_i,
     input  logic                                 core_in_reset_i,
+    input  logic                                 core_taking_i,
     input  logic       [GROUP_CHANNELS-1:0]      tap_valid_i,
     input  snapshot_t  [GROUP_CHANNELS-1:0]      tap_snapshot_i,
     input  tap_cycle_t [GROUP_CHANNELS-1:0]      tap_cycle_i,
@@ -26,6 +27,10 @@ module rbt_capture_group
   localparam int unsigned GLITCH_SPAN_W = $clog2(GLITCH_MAX_BINS);
   localparam int unsigned QUEUE_FILL_W = $clog2(QUEUE_DEPTH) + 1;
   localparam int unsigned CARRY_W = 3;
+
+  // Edges keyed before the first advanced cycle reach the queues within this many ticks of it,
+  // the slices' decision reach included
+  localparam int unsigned FRESH_TICKS = 128;
 
   // A lane loaded at a core edge is sampled at the next one, where core now is three periods
   // ahead of the fast now seen before the loading edge.
@@ -93,10 +98,29 @@ module rbt_capture_group
       .mismatch_o(toggle_tmr_error)
   );
 
+  // Drop edges of snapshots taken before the count advanced after a fast reset. Such a
+  // snapshot arrives up to MAX_TAP_DELAY periods late with the tag of a period before the
+  // advance, so it is keyed at C = 0 or just below, where no edge of a later snapshot lies
+  // until the count wraps.
+  logic fresh_q;
+  logic fresh_tmr_error;
+
+  rbt_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_fresh (
+      .clk_i     (clk_fast_i),
+      .rst_ni    (rst_fast_ni),
+      .d_i       (fresh_q && now_fast_i < coarse_t'(FRESH_TICKS)),
+      .q_o       (fresh_q),
+      .mismatch_o(fresh_tmr_error)
+  );
+
   // Channels, each with its own phase tracker and flush flop to keep fan-out low
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
   logic       [GROUP_CHANNELS-1:0]      core_edge;
   logic       [GROUP_CHANNELS-1:0]      flush;
+  logic       [GROUP_CHANNELS-1:0]      waiting;
   logic       [GROUP_CHANNELS-1:0]      pop;
   logic       [GROUP_CHANNELS-1:0]      slice_glitch;
   logic       [GROUP_CHANNELS-1:0]      slice_dead_drop;
@@ -108,11 +132,16 @@ module rbt_capture_group
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : gen_channel
     logic    [             1:0] edge_valid;
     edge_t   [             1:0] edges;
+    logic    [             1:0] stale;
+    logic    [             1:0] kept;
+    logic    [             1:0] push;
+    edge_t   [             1:0] push_edges;
     logic    [QUEUE_FILL_W-1:0] fill;
 
-    // Copy now and the flush for the channel alone, as synthesis would merge equal flops
+    // Copy now, flush and wait per channel, as synthesis would merge equal flops
     (* keep = "true", dont_touch = "true" *)coarse_t                    now_q;
     (* keep = "true", dont_touch = "true" *)logic                       flush_q;
+    (* keep = "true", dont_touch = "true" *)logic                       wait_q;
 
     always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
       if (!rst_fast_ni) begin
@@ -140,8 +169,20 @@ module rbt_capture_group
       end
     end
 
-    assign flush[c] = flush_q;
-    assign pop[c]   = core_edge[c] && !flush_q;
+    // Keep the edges queued while the core still drops the lanes after a fast reset, so the
+    // hits keyed from the first advanced cycle on cross. The core decides a cycle ahead, and
+    // the mid-cycle fast edge samples it for the core edge that follows.
+    always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+      if (!rst_fast_ni) begin
+        wait_q <= 1'b1;
+      end else begin
+        wait_q <= !core_taking_i;
+      end
+    end
+
+    assign flush[c]   = flush_q;
+    assign waiting[c] = wait_q;
+    assign pop[c]     = core_edge[c] && !flush_q && !wait_q;
 
     rbt_capture_slice u_slice (
         .clk_i         (clk_fast_i),
@@ -163,14 +204,24 @@ module rbt_capture_group
         .tmr_error_o   (slice_tmr_error[c])
     );
 
+    // Keep the pushes compact when only the second edge is kept
+    for (genvar l = 0; l < 2; l++) begin : gen_stale
+      assign stale[l] = fresh_q && (edges[l].coarse == '0 || edges[l].coarse[COARSE_W-1]);
+      assign kept[l]  = edge_valid[l] && !stale[l];
+    end
+
+    assign push          = {&kept, |kept};
+    assign push_edges[0] = kept[0] ? edges[0] : edges[1];
+    assign push_edges[1] = edges[1];
+
     rbt_capture_queue #(
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk_i      (clk_fast_i),
         .rst_ni     (rst_fast_ni),
         .clear_i    (flush_q),
-        .push_i     (edge_valid),
-        .push_edge_i(edges),
+        .push_i     (push),
+        .push_edge_i(push_edges),
         .pop_i      (pop[c]),
         .head_o     (heads[c]),
         .fill_o     (fill),
@@ -193,7 +244,8 @@ module rbt_capture_group
     `RBT_ASSERT(PhaseCopiesAgree, core_edge[c] == core_edge[0], clk_fast_i, rst_fast_ni)
   end
 
-  // Lanes change only at a core edge and are cleared while the core is in reset
+  // Lanes change only at a core edge, are cleared while the core is in reset and stay empty
+  // while the core drops them
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_q;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
@@ -204,7 +256,7 @@ module rbt_capture_group
         if (flush[c]) begin
           lanes_q[c] <= '0;
         end else if (core_edge[c]) begin
-          lanes_q[c] <= heads[c];
+          lanes_q[c] <= waiting[c] ? '0 : heads[c];
         end
       end
     end
@@ -270,7 +322,7 @@ module rbt_capture_group
   logic tmr_seen_q;
   logic tmr_error_q;
 
-  assign tmr_any = toggle_tmr_error || (|phase_tmr_error) || (|slice_tmr_error)
+  assign tmr_any = toggle_tmr_error || fresh_tmr_error || (|phase_tmr_error) || (|slice_tmr_error)
                  || (|queue_tmr_error);
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
@@ -292,6 +344,10 @@ module rbt_capture_group
   `RBT_ASSERT(PulsesHeld, !core_edge[0] && flush == '0 |=> $stable
                           ({glitch_o, dead_drop_o, repair_o}), clk_fast_i, rst_fast_ni)
   `RBT_ASSERT(NoLanesInReset, flush[0] |=> lanes_o == '0, clk_fast_i, rst_fast_ni)
+  `RBT_ASSERT(NoLanesWhileWaiting, core_edge[0] && waiting[0] |=> lanes_o[0] == '0, clk_fast_i,
+              rst_fast_ni)
+  `RBT_COVER(EdgesHeldForCore, core_edge[0] && waiting[0] && heads[0][0].valid, clk_fast_i,
+             rst_fast_ni)
   `RBT_COVER(CountCarried, glitch_carry_q[0] > CARRY_W'(1), clk_fast_i, rst_fast_ni)
   `RBT_COVER(LevelRepaired, |slice_repair, clk_fast_i, rst_fast_ni)
 
