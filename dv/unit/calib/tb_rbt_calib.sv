@@ -2108,6 +2108,89 @@ module tb_rbt_calib;
     for (int c = 0; c < 4; c++) model_stop(c);
   endtask
 
+  // More uncorrectable errors than one a cycle: double-bit errors in both copies of the active
+  // table meet back-to-back paired lookups, which find one a cycle, while window reads of
+  // filled histogram bins with double-bit errors find more. The carry saturates, so fewer
+  // errors are reported than were found, and still one in every cycle with a lookup error.
+  task automatic run_ecc_saturate();
+    int table_ram;
+    int histogram_ram;
+    int s;
+    int bin;
+    int hits;
+    int filled_reads;
+    int reads;
+    int refused;
+    longint found;
+    longint reported;
+    longint uncorrectable_before;
+    bit error;
+    int value;
+    chan_enable = 16'h00FF;
+    copy_enable(1'b1);
+    histogram_ram = find_ram(1);
+
+    // calibrate and swap in
+    start(16'h00FF, 12);
+    while (h_run[0] || h_run[1] || h_run[2] || h_run[3] || h_run[4] || h_run[5] || h_run[6] || h_run[7])
+      traffic(16'h00FF, 400, 3, KIND_PAIRED);
+    drain();
+    for (int c = 0; c < 8; c++) wait_done(c);
+    begin_spill();
+    traffic(16'h00FF, 100, 2, KIND_PAIRED);
+    drain();
+    table_ram = find_ram(0, active_bank);
+    check(table_ram >= 0 && histogram_ram >= 0 && table_ram != histogram_ram,
+          "active table and histogram RAMs found");
+    if (table_ram < 0 || histogram_ram < 0) return;
+
+    // fill histogram bins of slices 0 to 3, then stop them, so that only window reads meet
+    // their errors
+    start(16'h000F, 16);
+    wait_cycles(LAG_MAX);
+    traffic(16'h000F, 300, 3, KIND_PAIRED);
+    drain();
+    abort(16'h000F);
+    wait_cycles(16);
+
+    $display("[cycle %0d] double-bit errors in both RAMs, then 400 paired hits back to back with window reads of the histogram",
+             cycle);
+    flip_cycle = cycle;
+    table_broken = 1'b1;
+    upset_ram_words(table_ram, $urandom, 1'b1);
+    upset_ram_words(histogram_ram, $urandom, 1'b1);
+    uncorrectable_before = uncorrectable_seen;
+    hits = 400;
+    for (int h = 0; h < hits; h++) begin
+      push_hit(4 + $urandom_range(3), KIND_PAIRED, $urandom_range(CODES - 1), 1 + $urandom_range(4),
+               $urandom_range(CODES - 1));
+    end
+    filled_reads = 0;
+    reads = 0;
+    refused = 0;
+    while (stim.size() > 0) begin
+      s = reads % 4;
+      bin = (reads / 4) % CODES;
+      window(0, 1, 0, s, bin, 0, error, value);
+      if (error) refused++;
+      if (h_counts[s][bin] > 0) filled_reads++;
+      reads++;
+    end
+    drain();
+    check(refused == 0, $sformatf("%0d of %0d histogram reads refused", refused, reads));
+    wait_cycles(16);
+
+    // Every edge lookup and every read of a filled bin finds its error
+    found = 2 * hits + filled_reads;
+    reported = uncorrectable_seen - uncorrectable_before;
+    $display("  %0d uncorrectable errors found (%0d edge lookups, %0d of %0d histogram reads filled), %0d reported",
+             found, 2 * hits, filled_reads, reads, reported);
+    check(filled_reads > 8, $sformatf("%0d window reads of filled bins during the burst", filled_reads));
+    check(reported >= 2 * hits && reported < found,
+          $sformatf("%0d uncorrectable errors reported for %0d found, at least one a cycle with a lookup error and fewer than found",
+                    reported, found));
+  endtask
+
   //--------------------------------------------------------------------------------------
   // Run
   //--------------------------------------------------------------------------------------
@@ -2182,6 +2265,7 @@ module tb_rbt_calib;
       "negative_tot": run_negative_tot();
       "stale": run_stale();
       "ecc_carry": run_ecc_carry();
+      "ecc_saturate": run_ecc_saturate();
       "writeback": run_writeback();
       "writeback_pair": run_writeback_pair();
       "writeback_swap": run_writeback_swap();
