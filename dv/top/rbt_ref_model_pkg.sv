@@ -110,6 +110,7 @@ package rbt_ref_model_pkg;
     bit                 frame;
     bit                 optional;
     bit                 doubtful;
+    bit                 alternative;
 
     // age-out: what the request holds, and how far age-out may have reached at its arrival
     bit                 resolved;
@@ -380,7 +381,7 @@ package rbt_ref_model_pkg;
       resync_exact     = 1'b0;
       spill_time_known = 1'b0;
       if (core_started && !core_in_reset) mark_sticky(STICKY_TIME_INVALID, cycle + CROSS_CYCLES);
-      stream_fast_reset();
+      framer.fast_reset_fall(tick);
       note("fast reset");
     endfunction
 
@@ -509,6 +510,7 @@ package rbt_ref_model_pkg;
     // Start of a core cycle; returns 1 when the core takes transfers
     function bit core_edge(logic reset_n, logic ready);
       cycle++;
+      if (framer.reset_edge()) stream_fast_reset();
       previous_core_time = core_time;
       core_time = $realtime;
       message_boundary = 1'b0;
@@ -1292,7 +1294,9 @@ package rbt_ref_model_pkg;
       foreach (pending[i]) begin
         if (pending[i].number == header0.event_num && pending[i].event_type == header0.event_type &&
             pending[i].spill == header0.spill_num && pending[i].frame == header0.frame &&
-            (!pending[i].optional || lost || pending[i].flags[FLAG_SHORT_FRAME] == flags[FLAG_SHORT_FRAME])) begin
+            (!pending[i].optional || lost || pending[i].flags[FLAG_SHORT_FRAME] == flags[FLAG_SHORT_FRAME]) &&
+            (!pending[i].alternative || lost ||
+             pending[i].flags[FLAG_TIME_INVALID] == flags[FLAG_TIME_INVALID])) begin
           found = i;
           break;
         end
@@ -1649,6 +1653,7 @@ package rbt_ref_model_pkg;
         frame.frame              = 1'b1;
         frame.optional           = request.optional;
         frame.doubtful           = request.time_doubt;
+        frame.alternative        = request.alternative;
         frame.number             = request.number;
         frame.event_type         = 0;
         frame.spill              = request.spill;
@@ -1697,7 +1702,7 @@ package rbt_ref_model_pkg;
     endfunction
 
     function void stream_fast_reset();
-      framer.fast_reset(tick, cycle);
+      framer.fast_reset(cycle);
       take_frames();
     endfunction
 

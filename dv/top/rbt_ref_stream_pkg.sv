@@ -42,6 +42,7 @@ package rbt_ref_stream_pkg;
     bit          time_invalid;
     bit          time_doubt;
     bit          optional;
+    bit          alternative;
   } frame_request_t;
 
   class rbt_ref_framer;
@@ -62,6 +63,12 @@ package rbt_ref_stream_pkg;
     int             length;
     bit             spill_time_known;
     bit             time_doubt;
+
+    // fast reset that the core has not yet seen
+    bit             reset_pending;
+    longint         reset_fall;
+    int             reset_edges;
+    bit             reset_doubt;
 
     frame_request_t issued       [$];
 
@@ -90,6 +97,7 @@ package rbt_ref_stream_pkg;
       length_shadow = FRAME_LENGTH_RESET;
       length_active = FRAME_LENGTH_RESET;
       open          = 1'b0;
+      reset_pending = 1'b0;
       issued.delete();
       foreach (words_recent[i]) words_recent[i] = word(i);
       words_prior = words_recent;
@@ -178,7 +186,7 @@ package rbt_ref_stream_pkg;
     // Frames
 
     function void issue(int length, bit short_frame, bit time_invalid, bit optional,
-                        int unsigned frame_number, longint cycle);
+                        int unsigned frame_number, longint cycle, bit alternative = 1'b0);
       frame_request_t request;
       request.number           = frame_number & 24'hff_ffff;
       request.spill            = spill;
@@ -190,6 +198,7 @@ package rbt_ref_stream_pkg;
       request.time_invalid     = time_invalid;
       request.time_doubt       = time_doubt;
       request.optional         = optional || time_doubt;
+      request.alternative      = alternative;
       issued.push_back(request);
       frames_since_reset++;
       if (optional || time_doubt) begin
@@ -205,10 +214,16 @@ package rbt_ref_stream_pkg;
       end
     endfunction
 
-    // Issue every frame whose end the coarse count has reached
+    // Issue every frame whose end the coarse count has reached. A frame that ends this close
+    // after a fast reset pin fell may leave whole or be ended by the reset.
     function void due(longint now, longint cycle);
       while (open && start + length <= now) begin
-        issue(length, 1'b0, 1'b0, 1'b0, number, cycle);
+        if (reset_pending && start + length - reset_fall <= FRAME_DOUBT_TICKS) begin
+          doubtful_resets++;
+          reset_doubt = 1'b1;
+          issue(length, 1'b0, 1'b0, 1'b1, number, cycle);
+          issue(0, 1'b1, 1'b1, 1'b1, number, cycle);
+        end else issue(length, 1'b0, 1'b0, 1'b0, number, cycle);
         number++;
         start += length;
       end
@@ -217,6 +232,16 @@ package rbt_ref_stream_pkg;
     // End the open frame at 'now'; a frame of length 0 is not sent
     function void cut(longint now, longint cycle);
       if (!open) return;
+
+      // at the second core edge after the pin fell the message and the reset meet in either
+      // order, so the frame leaves cut by the message or empty, ended by the reset
+      if (reset_pending && reset_edges == 2) begin
+        open = 1'b0;
+        if (now != start) issue(int'(now - start), 1'b1, 1'b0, 1'b1, number, cycle, 1'b1);
+        else meets++;
+        issue(0, 1'b1, 1'b1, 1'b1, number, cycle, 1'b1);
+        return;
+      end
       open = 1'b0;
       if (now == start) meets++;
       else issue(int'(now - start), 1'b1, 1'b0, 1'b0, number, cycle);
@@ -241,12 +266,36 @@ package rbt_ref_stream_pkg;
       cut(now, cycle);
     endfunction
 
-    // Fast reset: the open frame leaves at once, empty and flagged, and none opens until the
-    // next begin-of-spill
-    function void fast_reset(longint now, longint cycle);
+    // Fast reset pin seen low at tick 'now'. The core sees the reset at the second or third
+    // core edge after the fall, and a message taken at the first edge still counts for the
+    // open frame, so the frame is ended at the third edge.
+    function void fast_reset_fall(longint now);
+      reset_pending = 1'b1;
+      reset_fall    = now;
+      reset_edges   = 0;
+      reset_doubt   = 1'b0;
+    endfunction
+
+    // Count core edges after the fall; returns 1 at the edge where the reset ends the frame
+    function bit reset_edge();
+      if (!reset_pending) return 1'b0;
+      reset_edges++;
+      return reset_edges >= 3;
+    endfunction
+
+    // Fast reset seen by the core: the open frame leaves at once, empty and flagged, and none
+    // opens until the next begin-of-spill
+    function void fast_reset(longint cycle);
+      bit doubt;
+      doubt = reset_doubt;
+      reset_pending = 1'b0;
       if (!open) return;
       open = 1'b0;
-      if (start + length - now > FRAME_DOUBT_TICKS) begin
+      if (doubt) begin
+        issue(0, 1'b1, 1'b1, 1'b1, number, cycle);
+        return;
+      end
+      if (start + length - reset_fall > FRAME_DOUBT_TICKS) begin
         issue(0, 1'b1, 1'b1, 1'b0, number, cycle);
         return;
       end
