@@ -69,6 +69,7 @@ package rbt_ref_stream_pkg;
     longint         reset_fall;
     int             reset_edges;
     bit             reset_doubt;
+    bit             reset_reopened;
 
     frame_request_t issued       [$];
 
@@ -260,6 +261,7 @@ package rbt_ref_stream_pkg;
       length           = length_active;
       spill_time_known = time_ok;
       time_doubt       = !time_ok;
+      if (reset_pending && reset_edges == 2) reset_reopened = 1'b1;
     endfunction
 
     function void end_spill(longint now, longint cycle);
@@ -274,6 +276,7 @@ package rbt_ref_stream_pkg;
       reset_fall    = now;
       reset_edges   = 0;
       reset_doubt   = 1'b0;
+      reset_reopened = 1'b0;
     endfunction
 
     // Count core edges after the fall; returns 1 at the edge where the reset ends the frame
@@ -290,6 +293,13 @@ package rbt_ref_stream_pkg;
       doubt = reset_doubt;
       reset_pending = 1'b0;
       if (!open) return;
+
+      // A begin-of-spill at the second edge may come after the reset, and then its frames
+      // run on flagged. Its frame 0 may leave empty instead, ended by the reset.
+      if (reset_reopened) begin
+        issue(0, 1'b1, 1'b1, 1'b1, number, cycle, 1'b1);
+        return;
+      end
       open = 1'b0;
       if (doubt) begin
         issue(0, 1'b1, 1'b1, 1'b1, number, cycle);
