@@ -547,6 +547,95 @@
     check(value == 0, $sformatf("QUEUE_LOSSES %0d", value));
   endtask
 
+  // The same table errors and window reads at the rated 2 MHz per channel. The settling time
+  // is long enough that every one of the 512 active entries has been looked up many times,
+  // because a lookup rate of 0.125 per entry and microsecond leaves a few entries unread
+  // after 40 us.
+  task automatic run_review_calib_ecc_rated();
+    int entries[CalibCodes];
+    int tables[$];
+    apb_data_t first;
+    apb_data_t settled;
+    apb_data_t later;
+    apb_data_t value;
+    real settle_us;
+    longint corrections;
+    longint lookups_bound;
+    if (!$value$plusargs("settle_us=%f", settle_us)) settle_us = 200.0;
+
+    // load and swap in rising tables on group 0
+    bring_up(2000, 1990);
+    set_channels(0, 16, 1, MODE_PAIRED, 2, 0);
+    review_rising(entries);
+    for (int c = 0; c < 16; c++) review_load_table(c, 1, entries);
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    wait_ns(1000.0);
+    start_run();
+    clean_traffic();
+
+    // rated load, every hit inside a tiled window
+    u_macro.log_rises = 0;
+    u_macro.width_min_ns = 2.0;
+    u_macro.width_max_ns = 6.0;
+    u_macro.gap_min_ns = 2.0;
+    u_macro.set_rate(0, 16, 2.0);
+    review_tile();
+    wait_ns(4000.0);
+
+    // one-bit error in every word of the tables
+    review_rams("gen_group[0]", "calib", tables);
+    foreach (tables[i]) $display("  calibration RAM of group 0: %s", ram_paths[tables[i]]);
+    check(tables.size() > 0, $sformatf("%0d calibration RAMs of group 0 found", tables.size()));
+    read_counter(CNT_ECC_CORRECTED, first);
+    foreach (tables[i]) upset_words(tables[i], 0, 3 + i, 0, 1);
+
+    // Pause triggers during the window reads, because a trigger taken in their wait states
+    // is lost (top_review_trigger_apb_wait).
+    review_tiling_pause = 1'b1;
+    wait_core(4);
+    for (int k = 0; k < 40; k++) begin
+      calib_addr_reg_t address;
+      u_apb.read_ok(ADDR_CALIB_BANK, value);
+      address = '0;
+      address.bank = value[0];
+      address.channel = channel_t'(k % 16);
+      u_apb.write_ok(ADDR_CALIB_ADDR, apb_data_t'(address));
+      repeat (8) u_apb.read_ok(ADDR_CALIB_DATA, value);
+    end
+    review_tiling_pause = 1'b0;
+    $display("[%0.0f ns] window reads done, settling for %0.1f us", $realtime / 1000.0, settle_us);
+
+    // count corrections once every entry has been looked up
+    wait_ns(settle_us * 1000.0);
+    read_counter(CNT_ECC_CORRECTED, settled);
+    wait_ns(20_000.0);
+    read_counter(CNT_ECC_CORRECTED, later);
+    corrections = longint'(later) - longint'(first);
+    lookups_bound = 3 * 16 * CalibCodes + 40 * 8;
+    $display("  ECC_CORRECTED %0d before the errors, %0d after %0.1f us, %0d 20 us later", first,
+             settled, settle_us, later);
+    check(corrections >= 16 * CalibCodes,
+          $sformatf("%0d corrections, at least one for each of the %0d entries in error", corrections,
+                    16 * CalibCodes));
+    check(corrections <= lookups_bound,
+          $sformatf("%0d corrections, at most three a lookup entry and one a window read (%0d)",
+                    corrections, lookups_bound));
+    check(later == settled,
+          $sformatf("every corrected entry written back (%0d more corrections between %0.1f us and %0.1f us)",
+                    later - settled, settle_us, settle_us + 20.0));
+
+    // stop and compare every hit
+    u_macro.set_rate(0, 16, 0.0);
+    wait_ns(6000.0);
+    review_tiling_stop = 1'b1;
+    drain(40.0);
+    read_counter(CNT_QUEUE_LOSSES, value);
+    $display("  QUEUE_LOSSES %0d, hits missing %0d, hits calibrated %0d", value, u_checker.hits_lost(),
+             u_checker.model.calib.hits_calibrated);
+    check(value == 0, $sformatf("QUEUE_LOSSES %0d", value));
+    check(u_checker.hits_lost() == 0, $sformatf("%0d hits missing", u_checker.hits_lost()));
+  endtask
+
   // Triggers on consecutive core cycles while CALIB_DATA reads wait for their group; every
   // trigger must leave as an event, since only a core reset makes the core ignore messages
   task automatic run_review_trigger_apb_wait();
@@ -586,6 +675,7 @@
       "review_calib_negative_tot": run_review_calib_negative_tot();
       "review_calib_stale": run_review_calib_stale();
       "review_calib_ecc": run_review_calib_ecc();
+      "review_calib_ecc_rated": run_review_calib_ecc_rated();
       "review_trigger_apb_wait": run_review_trigger_apb_wait();
       default: found = 1'b0;
     endcase
