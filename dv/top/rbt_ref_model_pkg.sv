@@ -111,6 +111,7 @@ package rbt_ref_model_pkg;
     bit                 optional;
     bit                 doubtful;
     bit                 alternative;
+    int                 pair;
 
     // age-out: what the request holds, and how far age-out may have reached at its arrival
     bit                 resolved;
@@ -138,6 +139,8 @@ package rbt_ref_model_pkg;
     ref_hit_t              store                 [  NUM_GROUPS] [$];
 
     rbt_ref_trigger        pending               [           $];
+    // alternative frame endings whose pair has left
+    bit                    pairs_met             [int];
     rbt_ref_event          deferred              [           $];
     rbt_ref_event          current;
 
@@ -1320,9 +1323,15 @@ package rbt_ref_model_pkg;
         return null;
       end
       target = pending[found];
+      if (target.pair != 0) pairs_met[target.pair] = 1'b1;
       for (int i = 0; i < found; i++) begin
         trigger = pending.pop_front();
         trigger.resolved = 1'b1;
+        if (trigger.pair != 0 && !pairs_met.exists(trigger.pair) && target.pair != trigger.pair) begin
+          pairs_met[trigger.pair] = 1'b1;
+          fail($sformatf("frame %0d of spill %0d left neither cut by its message nor ended by the fast reset",
+                         trigger.number, trigger.spill));
+        end
         if (trigger.doubtful && target.frame && target.spill == trigger.spill)
           fail($sformatf("frame %0d of spill %0d missing before frame %0d", trigger.number,
                          trigger.spill, target.number));
@@ -1654,6 +1663,7 @@ package rbt_ref_model_pkg;
         frame.optional           = request.optional;
         frame.doubtful           = request.time_doubt;
         frame.alternative        = request.alternative;
+        frame.pair               = request.pair;
         frame.number             = request.number;
         frame.event_type         = 0;
         frame.spill              = request.spill;

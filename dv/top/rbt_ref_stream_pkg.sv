@@ -43,6 +43,7 @@ package rbt_ref_stream_pkg;
     bit          time_doubt;
     bit          optional;
     bit          alternative;
+    int          pair;
   } frame_request_t;
 
   class rbt_ref_framer;
@@ -70,6 +71,7 @@ package rbt_ref_stream_pkg;
     int             reset_edges;
     bit             reset_doubt;
     bit             reset_reopened;
+    int             pairs;
 
     frame_request_t issued       [$];
 
@@ -187,7 +189,8 @@ package rbt_ref_stream_pkg;
     // Frames
 
     function void issue(int length, bit short_frame, bit time_invalid, bit optional,
-                        int unsigned frame_number, longint cycle, bit alternative = 1'b0);
+                        int unsigned frame_number, longint cycle, bit alternative = 1'b0,
+                        int pair = 0);
       frame_request_t request;
       request.number           = frame_number & 24'hff_ffff;
       request.spill            = spill;
@@ -200,6 +203,7 @@ package rbt_ref_stream_pkg;
       request.time_doubt       = time_doubt;
       request.optional         = optional || time_doubt;
       request.alternative      = alternative;
+      request.pair             = pair;
       issued.push_back(request);
       frames_since_reset++;
       if (optional || time_doubt) begin
@@ -238,9 +242,16 @@ package rbt_ref_stream_pkg;
       // order, so the frame leaves cut by the message or empty, ended by the reset
       if (reset_pending && reset_edges == 2) begin
         open = 1'b0;
-        if (now != start) issue(int'(now - start), 1'b1, 1'b0, 1'b1, number, cycle, 1'b1);
-        else meets++;
-        issue(0, 1'b1, 1'b1, 1'b1, number, cycle, 1'b1);
+        if (now == start) begin
+          meets++;
+          issue(0, 1'b1, 1'b1, 1'b1, number, cycle, 1'b1);
+          return;
+        end
+
+        // exactly one of the two leaves
+        pairs++;
+        issue(int'(now - start), 1'b1, 1'b0, 1'b1, number, cycle, 1'b1, pairs);
+        issue(0, 1'b1, 1'b1, 1'b1, number, cycle, 1'b1, pairs);
         return;
       end
       open = 1'b0;
