@@ -110,6 +110,8 @@ package rbt_ref_model_pkg;
     bit                 frame;
     bit                 optional;
     bit                 doubtful;
+    bit                 alternative;
+    int                 pair;
 
     // age-out: what the request holds, and how far age-out may have reached at its arrival
     bit                 resolved;
@@ -137,6 +139,8 @@ package rbt_ref_model_pkg;
     ref_hit_t              store                 [  NUM_GROUPS] [$];
 
     rbt_ref_trigger        pending               [           $];
+    // alternative frame endings whose pair has left
+    bit                    pairs_met             [int];
     rbt_ref_event          deferred              [           $];
     rbt_ref_event          current;
 
@@ -380,7 +384,7 @@ package rbt_ref_model_pkg;
       resync_exact     = 1'b0;
       spill_time_known = 1'b0;
       if (core_started && !core_in_reset) mark_sticky(STICKY_TIME_INVALID, cycle + CROSS_CYCLES);
-      stream_fast_reset();
+      framer.fast_reset_fall(tick);
       note("fast reset");
     endfunction
 
@@ -509,6 +513,7 @@ package rbt_ref_model_pkg;
     // Start of a core cycle; returns 1 when the core takes transfers
     function bit core_edge(logic reset_n, logic ready);
       cycle++;
+      if (framer.reset_edge()) stream_fast_reset();
       previous_core_time = core_time;
       core_time = $realtime;
       message_boundary = 1'b0;
@@ -1292,7 +1297,9 @@ package rbt_ref_model_pkg;
       foreach (pending[i]) begin
         if (pending[i].number == header0.event_num && pending[i].event_type == header0.event_type &&
             pending[i].spill == header0.spill_num && pending[i].frame == header0.frame &&
-            (!pending[i].optional || lost || pending[i].flags[FLAG_SHORT_FRAME] == flags[FLAG_SHORT_FRAME])) begin
+            (!pending[i].optional || lost || pending[i].flags[FLAG_SHORT_FRAME] == flags[FLAG_SHORT_FRAME]) &&
+            (!pending[i].alternative || lost ||
+             pending[i].flags[FLAG_TIME_INVALID] == flags[FLAG_TIME_INVALID])) begin
           found = i;
           break;
         end
@@ -1316,9 +1323,15 @@ package rbt_ref_model_pkg;
         return null;
       end
       target = pending[found];
+      if (target.pair != 0) pairs_met[target.pair] = 1'b1;
       for (int i = 0; i < found; i++) begin
         trigger = pending.pop_front();
         trigger.resolved = 1'b1;
+        if (trigger.pair != 0 && !pairs_met.exists(trigger.pair) && target.pair != trigger.pair) begin
+          pairs_met[trigger.pair] = 1'b1;
+          fail($sformatf("frame %0d of spill %0d left neither cut by its message nor ended by the fast reset",
+                         trigger.number, trigger.spill));
+        end
         if (trigger.doubtful && target.frame && target.spill == trigger.spill)
           fail($sformatf("frame %0d of spill %0d missing before frame %0d", trigger.number,
                          trigger.spill, target.number));
@@ -1649,6 +1662,8 @@ package rbt_ref_model_pkg;
         frame.frame              = 1'b1;
         frame.optional           = request.optional;
         frame.doubtful           = request.time_doubt;
+        frame.alternative        = request.alternative;
+        frame.pair               = request.pair;
         frame.number             = request.number;
         frame.event_type         = 0;
         frame.spill              = request.spill;
@@ -1697,7 +1712,7 @@ package rbt_ref_model_pkg;
     endfunction
 
     function void stream_fast_reset();
-      framer.fast_reset(tick, cycle);
+      framer.fast_reset(cycle);
       take_frames();
     endfunction
 
