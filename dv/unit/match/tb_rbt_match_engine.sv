@@ -185,6 +185,7 @@ module tb_rbt_match_engine;
   int unsigned hits_checked;
   int unsigned truncated_seen;
   int unsigned incomplete_seen;
+  int unsigned incomplete_required;
   int unsigned expired_seen;
   int unsigned runs_seen;
   int unsigned loss_seen;
@@ -223,6 +224,9 @@ module tb_rbt_match_engine;
   int unsigned reset_sent;
   bit restart_hold_check;
   int unsigned restart_hold_cycles;
+  // watermark the ring starts from after a reset, while windows can still reach behind it
+  bit ring_fresh;
+  coarse_t ring_first;
 
   function automatic bucket_t bucket_of(coarse_t t);
     return t[COARSE_W-1:BUCKET_SHIFT];
@@ -360,6 +364,9 @@ module tb_rbt_match_engine;
       end
     end
     stream.watermark = gen_wm;
+    if (ring_fresh && coarse_t'(now - ring_first) > coarse_t'(LATENCY_MAX + 2 * BUCKET_TICKS)) begin
+      ring_fresh = 1'b0;
+    end
     // forget what no live request can reach
     while (sent.size() > 0 && is_before(
         sent[0].key.coarse, now - coarse_t'(PRUNE_TICKS)
@@ -392,9 +399,15 @@ module tb_rbt_match_engine;
     p.must_be_incomplete = must_be_incomplete;
     p.before_reset = 1'b0;
     p.after_reset = reset_done;
-    // only windows that start before the first hit or after a latency step may miss hits
-    p.may_be_incomplete = must_be_incomplete || latency_stepped ||
-                          cycle < int'(latency) / 2 + 2 * BUCKET_TICKS;
+    // A ring holds no hit keyed before the bucket of the watermark it started from, so a
+    // window that starts in an earlier bucket is behind the age-out bound from the start.
+    if (ring_fresh && !run && !time_invalid &&
+        is_before({bucket_of(p.req.window_start), BUCKET_SHIFT'(0)},
+                  {bucket_of(ring_first), BUCKET_SHIFT'(0)})) begin
+      p.must_be_incomplete = 1'b1;
+    end
+    // otherwise only windows that start after a latency step may miss hits
+    p.may_be_incomplete = p.must_be_incomplete || latency_stepped;
     // after a latency increase, windows that start behind the old latency may find their
     // first buckets freed
     if (stale_valid && !run && !time_invalid) begin
@@ -453,6 +466,7 @@ module tb_rbt_match_engine;
     events_checked++;
     if (st.truncated) truncated_seen++;
     if (st.incomplete) incomplete_seen++;
+    if (p.must_be_incomplete) incomplete_required++;
     if (st.expired) expired_seen++;
     if (st.loss) loss_seen++;
 
@@ -609,6 +623,15 @@ module tb_rbt_match_engine;
     latency = value;
   endtask
 
+  // New latency for a round. After an increase no trigger comes until the windows start
+  // past the bound the old latency may have reached, so that none of them can be incomplete.
+  task automatic round_latency(latency_t value);
+    latency_t old;
+    old = latency;
+    raise_latency(value);
+    if (value > old) repeat ((int'(value) - int'(old) + 2 * BUCKET_TICKS) / 2) beat();
+  endtask
+
   // Fast-domain reset: the hit path is flushed and time restarts at 0. Every queued request
   // is stale, and all but the one the engine may be reading must leave incomplete.
   task automatic fast_reset();
@@ -627,6 +650,8 @@ module tb_rbt_match_engine;
     now = '0;
     gen_wm = now - coarse_t'(CAPTURE_BOUND);
     last_key_coarse = gen_wm;
+    ring_fresh = 1'b1;
+    ring_first = gen_wm;
     // the first beat after the flush already carries the restarted watermark
     stream.watermark = gen_wm;
     flush = 1'b0;
@@ -669,6 +694,7 @@ module tb_rbt_match_engine;
     hits_checked = 0;
     truncated_seen = 0;
     incomplete_seen = 0;
+    incomplete_required = 0;
     expired_seen = 0;
     runs_seen = 0;
     loss_seen = 0;
@@ -700,6 +726,8 @@ module tb_rbt_match_engine;
     last_key_coarse = gen_wm;
     last_key_pos = '0;
     stream.watermark = gen_wm;
+    ring_fresh = 1'b1;
+    ring_first = gen_wm;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "overlap";
     // a falling edge resets every flop before the first clock edge
     #1 rst_n = 1'b0;
@@ -723,17 +751,21 @@ module tb_rbt_match_engine;
       end
 
       // Requests wait behind the current one and the head takes up to 24 cycles to refill
-      // after each pop, so only the trigger FIFO's export holds age-out for them.
+      // after each pop, so only the trigger FIFO's export holds age-out for them. Only the
+      // windows that reach behind the ring's first bucket may be incomplete.
       "queued": begin
         $display("[match] queued requests with slow head refill");
         refill_max = 24;
         for (int round = 0; round < 3; round++) begin
-          latency = 14'($urandom_range(LATENCY_MIN, 120));
+          round_latency(14'($urandom_range(LATENCY_MIN, 120)));
           run(15_000, 60, 300, 2047);
           drain();
           report($sformatf("round %0d latency %0d", round, latency));
         end
-        if (incomplete_seen != 0) fail("windows flagged incomplete");
+        $display("[match] %0d windows started behind the ring's first bucket", incomplete_required);
+        if (incomplete_seen != incomplete_required) begin
+          fail("windows flagged incomplete with their hits held");
+        end
       end
 
       // Queued requests whose head refills three cycles after each pop, with the hold
@@ -743,7 +775,7 @@ module tb_rbt_match_engine;
         refill_max = 3;
         hold_gap_check = 1'b1;
         for (int round = 0; round < 3; round++) begin
-          latency = 14'($urandom_range(LATENCY_MIN, 400));
+          round_latency(14'($urandom_range(LATENCY_MIN, 400)));
           run(8_000, 80, 200, 2047);
           drain();
           report($sformatf("round %0d latency %0d", round, latency));
