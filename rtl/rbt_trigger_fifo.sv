@@ -116,6 +116,8 @@ module rbt_trigger_fifo
   logic      [  Engines-1:0] oldest_valid_q;
   coarse_t                   oldest_start_q     [  Engines];
   logic      [    DEPTH-1:0] expired_q;
+  logic      [    DEPTH-1:0] old_q;
+  logic                      store_old_q;
   logic      [   IndexW-1:0] sweep_index;
   logic                      sweep_set;
   logic      [   IndexW-1:0] sweep_set_index;
@@ -246,6 +248,7 @@ module rbt_trigger_fifo
       store_index_q <= write_index;
       store_entry_q <= push_entry_i;
       store_order_start_q <= push_order_start;
+      store_old_q <= restart_i;
     end
   end
 
@@ -481,12 +484,24 @@ module rbt_trigger_fifo
   assign oldest_valid_o = oldest_valid_q;
   assign oldest_start_o = oldest_start_q;
 
+  // Mark the slots pushed up to the end of a fast-domain reset. Their window starts name the
+  // old count, so the sweep would take them for expired against the restarted one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_q <= '0;
+    end else if (restart_i) begin
+      old_q <= '1;
+    end else if (store_q) begin
+      old_q[store_index_q] <= store_old_q;
+    end
+  end
+
   // sticky expired bits, cleared when the slot is written
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expired_q <= '0;
     end else begin
-      if (sweep_set) begin
+      if (sweep_set && !old_q[sweep_set_index]) begin
         expired_q[sweep_set_index] <= 1'b1;
       end
       if (store_q) begin
@@ -495,7 +510,7 @@ module rbt_trigger_fifo
     end
   end
 
-  assign count_expired_o = sweep_set && !expired_q[sweep_set_index];
+  assign count_expired_o = sweep_set && !expired_q[sweep_set_index] && !old_q[sweep_set_index];
 
   rbt_trigger_sweep #(
       .DEPTH(DEPTH)
