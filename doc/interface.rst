@@ -977,8 +977,8 @@ sticky bit ``time_invalid``. The rings are emptied, and the reset ends every req
 before it. A request whose window was read in full before the reset leaves unchanged. Every
 other one leaves with the ``incomplete`` flag and with the hits read before the reset, which
 are usually none. It never holds a hit keyed after the reset, even when its window end lies
-ahead of the restarted count. Its ``expired`` flag can be set as well, because the age of a
-window start from before the reset is taken against the restarted count. Every trigger taken
+ahead of the restarted count. It carries ``expired`` only when its window start passed the
+expiry age before the reset, and the reset adds nothing to ``EXPIRED``. Every trigger taken
 while time is invalid leaves as an event with the ``time_invalid`` flag and no hits. Time
 becomes valid at the next begin-of-spill. In streaming mode the open frame ends as Streaming
 operation describes and no frame starts before the next begin-of-spill. Histograms in
