@@ -287,8 +287,8 @@ triggers taken while time is invalid read no hits and are never pending. A fast-
 ends every pending request at once. Such a request reads no hit keyed after the reset, its
 window start no longer counts in ``B``, and it leaves as Resets describes. A group frees a
 bucket only when ``B`` has passed it at some earlier core edge, and it never takes a freed
-bucket back. After a reset a group starts its ring at the bucket of the first hit time it
-can take, a few core cycles after the reset ends, and every earlier bucket counts as freed,
+bucket back. After a reset a group's ring starts at the bucket of the earliest key it can
+still take, a few core cycles after the reset ends, and every earlier bucket counts as freed,
 because hits keyed there were dropped with the reset.
 
 ``B`` is kept per group. A group that has read a request's window no longer counts its start,
