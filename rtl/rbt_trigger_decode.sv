@@ -92,8 +92,10 @@ module rbt_trigger_decode
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (timing_valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+    end else if (timing_valid_i) begin
       sample_q <= timing_msg_i;
     end
   end
@@ -135,8 +137,10 @@ module rbt_trigger_decode
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (sample_valid_q && well_formed) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      message_q <= '0;
+    end else if (sample_valid_q && well_formed) begin
       message_q <= message_d;
     end
   end
@@ -213,9 +217,13 @@ module rbt_trigger_decode
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (message_valid_q && message_q.trigger) begin
-      trigger_q <= trigger_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trigger_q <= '0;
+    end else begin
+      if (message_valid_q && message_q.trigger) begin
+        trigger_q <= trigger_d;
+      end
     end
   end
 

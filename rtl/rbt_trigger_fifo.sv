@@ -241,11 +241,19 @@ module rbt_trigger_fifo
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_index_q <= '0;
+      store_order_start_q <= '0;
+    end else if (push_i) begin
+      store_index_q <= write_index;
+      store_order_start_q <= push_order_start;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      store_index_q <= write_index;
       store_entry_q <= push_entry_i;
-      store_order_start_q <= push_order_start;
     end
   end
 
@@ -284,9 +292,17 @@ module rbt_trigger_fifo
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_grant_q <= '0;
+      code_grant_q <= '0;
+    end else begin
+      read_grant_q <= grant;
+      code_grant_q <= read_grant_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    read_grant_q <= grant;
-    code_grant_q <= read_grant_q;
     if (read_valid_q) begin
       code_q <= read_code;
     end
@@ -336,10 +352,14 @@ module rbt_trigger_fifo
   assign head_valid_q = heads_q.valid;
   assign in_flight_q  = heads_q.in_flight;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < CONSUMERS; c++) begin
-      if (code_valid_q && code_grant_q == ConsumerW'(c)) begin
-        head_q[c] <= request_t'({uncorrectable, decoded});
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '{default: '0};
+    end else begin
+      for (int unsigned c = 0; c < CONSUMERS; c++) begin
+        if (code_valid_q && code_grant_q == ConsumerW'(c)) begin
+          head_q[c] <= request_t'({uncorrectable, decoded});
+        end
       end
     end
   end
@@ -349,6 +369,14 @@ module rbt_trigger_fifo
     if (store_q) begin
       window_start_q[store_index_q] <= store_entry_q.window_start;
       order_start_q[store_index_q] <= store_order_start_q;
+    end
+  end
+
+  // The sweep reads every slot, written or not, and its valid follows this bit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      is_run_q <= '0;
+    end else if (store_q) begin
       is_run_q[store_index_q] <= store_entry_q.is_run;
     end
   end
@@ -474,8 +502,12 @@ module rbt_trigger_fifo
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    oldest_start_q <= oldest_start_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_start_q <= '{default: '0};
+    end else begin
+      oldest_start_q <= oldest_start_d;
+    end
   end
 
   assign oldest_valid_o = oldest_valid_q;
@@ -568,6 +600,9 @@ module rbt_trigger_fifo
   `RBT_ASSERT(PopOnlyValid, (req_pop_i & ~req_valid_o) == '0, clk_i, rst_ni)
   `RBT_ASSERT(HeadOnlyWithEntry, (head_valid_q & in_flight_q) == '0, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(PopKnown, req_pop_i, clk_i, rst_ni)
+  `RBT_ASSERT_KNOWN(RefillKnown, {store_q, store_index_q, read_issue, grant, code_grant_q}, clk_i,
+                    rst_ni)
+  `RBT_ASSERT_KNOWN(HeadValidKnown, {head_valid_q, in_flight_q}, clk_i, rst_ni)
 
   // an unread entry is never overwritten, so a head stays true to its slot
   for (genvar c = 0; c < CONSUMERS; c++) begin : gen_check

@@ -69,10 +69,18 @@ module rbt_trigger_sweep
   end
 
   // take the age of the window start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_index_q <= '0;
+      age_index_q  <= '0;
+    end else begin
+      read_index_q <= index_q;
+      age_index_q  <= read_index_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    read_index_q <= index_q;
     read_start_q <= read_window_start_i;
-    age_index_q <= read_index_q;
     age_q <= now_i - read_start_q;
   end
 

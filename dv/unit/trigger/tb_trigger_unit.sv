@@ -119,6 +119,44 @@ module tb_trigger_unit;
   int unsigned edges;
   int unsigned errors;
 
+  // Every output must be known from the first reset on. A run from X (DUT module '-') shows
+  // a register that the reset misses; a two-state start cannot.
+  bit          reset_seen;
+  int unsigned unknown_edges;
+  int unsigned known_checks;
+
+  always @(negedge clk) begin
+    if (reset_seen) begin
+      logic unknown;
+      unknown = $isunknown(
+          {req_valid, req_stale, oldest_valid, fill, commit_tag, commit_count, bos, spill_open}
+      ) || $isunknown(
+          {count_trigger, count_malformed, count_number_jump, count_resync_error, count_lost,
+           count_dropped, count_expired, count_ecc_corrected, count_ecc_uncorrectable,
+           count_frame, count_short_frame, count_ignored, tmr_error}
+      );
+      for (int c = 0; c < Consumers; c++) unknown |= $isunknown(req[c]);
+      for (int g = 0; g < NUM_GROUPS; g++) unknown |= $isunknown(oldest_start[g]);
+      known_checks++;
+      if (unknown) begin
+        if (unknown_edges < 5) begin
+          $error("[%0d] output unknown: valid %b stale %b oldest %b fill %0d tag %0d count %0d",
+                 edges, req_valid, req_stale, oldest_valid, fill, commit_tag, commit_count);
+          for (int c = 0; c < Consumers; c++) begin
+            if ($isunknown(req[c])) $display("  request %0d: %p", c, req[c]);
+          end
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            if ($isunknown(oldest_start[g])) $display("  oldest start %0d: %h", g,
+                                                       oldest_start[g]);
+          end
+        end
+        unknown_edges++;
+        errors++;
+      end
+    end
+    if (rst_n === 1'b0) reset_seen = 1'b1;
+  end
+
   // time since the start of the test in ticks, to order message and frame times
   longint      ticks;
 
@@ -253,7 +291,7 @@ module tb_trigger_unit;
 
   // time base stand-in: the open frame, and the spill and hit limit that go with each mark
   bit          gen_open;
-  coarse_t     gen_start;
+  coarse_t     gen_start = '0;
   int unsigned gen_length;
   event_num_t  gen_number;
   spill_time_t gen_start_spill;
@@ -1548,6 +1586,8 @@ module tb_trigger_unit;
     end
     $display("  longest wait for a head entry: %0d cycles", worst_wait);
     $display("  age-out export checked on %0d engine edges", exports_checked);
+    $display("  outputs known on %0d of %0d edges from the first reset", known_checks -
+             unknown_edges, known_checks);
     if (exports_checked == 0) begin
       $error("age-out export never checked");
       errors++;
