@@ -338,25 +338,33 @@ module rbt_regs
   end
 
   // Refuse the access or carry it out
-  // The spill state comes from a flop of its own, because its vote drives a net across the
+  // The spill state comes from flops of its own, because its vote drives a net across the
   // chip and write_ok fans out to every group
-  logic spill_open_q;
-  logic [1:0] spill_opening_q;
+  typedef struct packed {
+    logic       spill_open;
+    logic [1:0] opening;
+  } apply_guard_t;
 
-  // Follow a begin-of-spill until spill_open_q shows it. The decode sets the spill state two
-  // edges after its copy, and an APPLY in between would change the active set mid-spill.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spill_open_q <= 1'b0;
-      spill_opening_q <= '0;
-    end else begin
-      spill_open_q <= spill_open_i;
-      spill_opening_q <= {spill_opening_q[0], bos_i};
-    end
-  end
+  apply_guard_t apply_guard_d, apply_guard_q;
+  logic apply_guard_mismatch;
+
+  // Follow a begin-of-spill until the spill state shows it. The decode sets the spill state
+  // two edges after its copy, and an APPLY in between would change the active set mid-spill.
+  assign apply_guard_d = '{spill_open: spill_open_i, opening: {apply_guard_q.opening[0], bos_i}};
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(apply_guard_t)),
+      .RESET_VALUE('0)
+  ) u_apply_guard (
+      .clk_i,
+      .rst_ni,
+      .d_i       (apply_guard_d),
+      .q_o       (apply_guard_q),
+      .mismatch_o(apply_guard_mismatch)
+  );
 
   assign apply_refused = sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] &&
-      (spill_open_q || spill_opening_q != '0);
+      (apply_guard_q.spill_open || apply_guard_q.opening != '0);
   assign early_error = !mapped || (pwrite_i && (read_only || range_error));
   assign error = early_error_q || (pwrite_i && apply_refused) ||
       (calib_answer_valid && calib_answer_error);
@@ -473,7 +481,7 @@ module rbt_regs
 
   assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
       rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch) ||
-      run_shadow_mismatch || run_active_mismatch || calib_tmr_error;
+      run_shadow_mismatch || run_active_mismatch || apply_guard_mismatch || calib_tmr_error;
 
   // Calibration controls and the window onto the groups' tables and histograms
   rbt_regs_calib u_calib (
@@ -656,7 +664,8 @@ module rbt_regs
               clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
   `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)
-  `RBT_COVER(ApplyRefusedOpening, access && apply_refused && !spill_open_q, clk_i, rst_ni)
+  `RBT_COVER(ApplyRefusedOpening, access && apply_refused && !apply_guard_q.spill_open, clk_i,
+             rst_ni)
   `RBT_COVER(WriteMeetsCopy, write_ok && sel_shadow && bos_i, clk_i, rst_ni)
 
 endmodule
