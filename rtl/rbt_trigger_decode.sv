@@ -62,6 +62,16 @@ module rbt_trigger_decode
 
   localparam check_state_t CHECK_RESET = '0;
 
+  // Valid bits of the pipeline. A false or lost trigger_valid would add or lose a request
+  // that no check sees, so the steps are triplicated like the check state.
+  typedef struct packed {
+    logic sample_valid;
+    logic message_valid;
+    logic time_valid_prev;
+    logic trigger_valid;
+    logic seal;
+  } steps_t;
+
   logic         sample_valid_q;
   timing_msg_t  sample_q;
   logic         is_trigger;
@@ -82,16 +92,12 @@ module rbt_trigger_decode
   logic         trigger_valid_q;
   request_t     trigger_q;
   logic         seal_q;
+  steps_t       steps_d;
+  steps_t       steps_q;
+  logic         steps_tmr_error;
+  logic         state_tmr_error;
 
   // sample the message
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sample_valid_q <= 1'b0;
-    end else begin
-      sample_valid_q <= timing_valid_i;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_q <= '0;
@@ -123,18 +129,6 @@ module rbt_trigger_decode
     message_d.hit_limit = hit_limit_i;
     message_d.time_valid = time_valid_i;
     message_d.ignored = streaming_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      message_valid_q   <= 1'b0;
-      time_valid_prev_q <= 1'b0;
-    end else begin
-      message_valid_q <= sample_valid_q && well_formed;
-      if (message_valid_q) begin
-        time_valid_prev_q <= message_q.time_valid;
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,7 +180,7 @@ module rbt_trigger_decode
       .rst_ni,
       .d_i(state_d),
       .q_o(state_q),
-      .mismatch_o(tmr_error_o)
+      .mismatch_o(state_tmr_error)
   );
 
   // build the request
@@ -207,15 +201,34 @@ module rbt_trigger_decode
     trigger_d.flags.no_spill = !state_q.seen_bos;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trigger_valid_q <= 1'b0;
-      seal_q <= 1'b0;
-    end else begin
-      trigger_valid_q <= message_valid_q && message_q.trigger && !message_q.ignored;
-      seal_q <= message_valid_q && message_q.bos;
+  // step the valid bits
+  always_comb begin
+    steps_d = steps_q;
+    steps_d.sample_valid = timing_valid_i;
+    steps_d.message_valid = sample_valid_q && well_formed;
+    if (message_valid_q) begin
+      steps_d.time_valid_prev = message_q.time_valid;
     end
+    steps_d.trigger_valid = message_valid_q && message_q.trigger && !message_q.ignored;
+    steps_d.seal = message_valid_q && message_q.bos;
   end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(steps_t)),
+      .RESET_VALUE('0)
+  ) u_steps (
+      .clk_i,
+      .rst_ni,
+      .d_i(steps_d),
+      .q_o(steps_q),
+      .mismatch_o(steps_tmr_error)
+  );
+
+  assign sample_valid_q = steps_q.sample_valid;
+  assign message_valid_q = steps_q.message_valid;
+  assign time_valid_prev_q = steps_q.time_valid_prev;
+  assign trigger_valid_q = steps_q.trigger_valid;
+  assign seal_q = steps_q.seal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,6 +246,7 @@ module rbt_trigger_decode
   assign bos_o = sample_valid_q && is_bos;
   assign spill_open_o = state_q.spill_open;
   assign resync_bad_o = state_q.resync_bad;
+  assign tmr_error_o = state_tmr_error || steps_tmr_error;
 
   // counter pulses
   assign count_trigger_o = message_valid_q && message_q.trigger;
