@@ -80,6 +80,23 @@ module rbt_trigger_fifo
     behind_t [Engines-1:0] engine;
   } order_t;
 
+  // Store and refill steps. A false or lost step, or a wrong slot or consumer, would hand a
+  // consumer another entry than its own without a flag, so the steps are triplicated.
+  typedef struct packed {
+    logic                 store;
+    logic [IndexW-1:0]    store_index;
+    logic                 read_valid;
+    logic [ConsumerW-1:0] read_grant;
+    logic                 code_valid;
+    logic [ConsumerW-1:0] code_grant;
+  } steps_t;
+
+  // Per-slot marks of the two sweeps, sticky until the slot is written
+  typedef struct packed {
+    logic [DEPTH-1:0] expired;
+    logic [DEPTH-1:0] stale;
+  } marks_t;
+
   // Entries pushed up to the last fast-domain reset, per engine: stale until its read
   // position reaches stop
   typedef struct packed {
@@ -126,6 +143,12 @@ module rbt_trigger_fifo
   logic                      stale_set;
   logic      [   IndexW-1:0] stale_set_index;
   logic                      stale_tmr_error;
+  marks_t                    marks_d;
+  marks_t                    marks_q;
+  logic                      marks_tmr_error;
+  steps_t                    steps_d;
+  steps_t                    steps_q;
+  logic                      steps_tmr_error;
 
   heads_t                    heads_d;
   heads_t                    heads_q;
@@ -233,20 +256,40 @@ module rbt_trigger_fifo
 
   // Entries are written into the RAM one cycle after the push, to keep the run selection and
   // the SECDED encoder in separate cycles. A refill read of that slot waits for the write.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_q <= 1'b0;
-    end else begin
-      store_q <= push_i;
+  always_comb begin
+    steps_d = steps_q;
+    steps_d.store = push_i;
+    if (push_i) begin
+      steps_d.store_index = write_index;
     end
+    steps_d.read_valid = read_issue;
+    steps_d.read_grant = grant;
+    steps_d.code_valid = read_valid_q;
+    steps_d.code_grant = read_grant_q;
   end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(steps_t)),
+      .RESET_VALUE('0)
+  ) u_steps (
+      .clk_i,
+      .rst_ni,
+      .d_i(steps_d),
+      .q_o(steps_q),
+      .mismatch_o(steps_tmr_error)
+  );
+
+  assign store_q = steps_q.store;
+  assign store_index_q = steps_q.store_index;
+  assign read_valid_q = steps_q.read_valid;
+  assign read_grant_q = steps_q.read_grant;
+  assign code_valid_q = steps_q.code_valid;
+  assign code_grant_q = steps_q.code_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      store_index_q <= '0;
       store_order_start_q <= '0;
     end else if (push_i) begin
-      store_index_q <= write_index;
       store_order_start_q <= push_order_start;
     end
   end
@@ -280,25 +323,11 @@ module rbt_trigger_fifo
   // register read data, then decode into the consumer's head
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      code_valid_q <= 1'b0;
       corrected_q <= 1'b0;
       uncorrectable_q <= 1'b0;
     end else begin
-      read_valid_q <= read_issue;
-      code_valid_q <= read_valid_q;
       corrected_q <= code_valid_q && corrected;
       uncorrectable_q <= code_valid_q && uncorrectable;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_grant_q <= '0;
-      code_grant_q <= '0;
-    end else begin
-      read_grant_q <= grant;
-      code_grant_q <= read_grant_q;
     end
   end
 
@@ -513,19 +542,35 @@ module rbt_trigger_fifo
   assign oldest_valid_o = oldest_valid_q;
   assign oldest_start_o = oldest_start_q;
 
-  // sticky expired bits, cleared when the slot is written
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expired_q <= '0;
-    end else begin
-      if (sweep_set) begin
-        expired_q[sweep_set_index] <= 1'b1;
-      end
-      if (store_q) begin
-        expired_q[store_index_q] <= 1'b0;
-      end
+  // Set the sweeps' marks and clear both when the slot is written. A lost expired mark would
+  // serve an aged-out window unflagged, so the marks are triplicated.
+  always_comb begin
+    marks_d = marks_q;
+    if (sweep_set) begin
+      marks_d.expired[sweep_set_index] = 1'b1;
+    end
+    if (stale_set) begin
+      marks_d.stale[stale_set_index] = 1'b1;
+    end
+    if (store_q) begin
+      marks_d.expired[store_index_q] = 1'b0;
+      marks_d.stale[store_index_q] = 1'b0;
     end
   end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(marks_t)),
+      .RESET_VALUE('0)
+  ) u_marks (
+      .clk_i,
+      .rst_ni,
+      .d_i(marks_d),
+      .q_o(marks_q),
+      .mismatch_o(marks_tmr_error)
+  );
+
+  assign expired_q = marks_q.expired;
+  assign stale_q = marks_q.stale;
 
   assign count_expired_o = sweep_set && !expired_q[sweep_set_index];
 
@@ -547,21 +592,8 @@ module rbt_trigger_fifo
       .tmr_error_o(sweep_tmr_error)
   );
 
-  // Mark the slots whose start is older than STALE_TICKS, sticky until the slot is written.
-  // Lost runs are marked too, as they also take part in the export.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_q <= '0;
-    end else begin
-      if (stale_set) begin
-        stale_q[stale_set_index] <= 1'b1;
-      end
-      if (store_q) begin
-        stale_q[store_index_q] <= 1'b0;
-      end
-    end
-  end
-
+  // Mark the slots whose start is older than STALE_TICKS. Lost runs are marked too, as they
+  // also take part in the export.
   rbt_trigger_sweep #(
       .DEPTH(DEPTH),
       .EXPIRY(STALE_TICKS)
@@ -591,7 +623,8 @@ module rbt_trigger_fifo
   end
 
   assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || stale_tmr_error
-      || heads_tmr_error || order_tmr_error || restart_tmr_error;
+      || heads_tmr_error || order_tmr_error || restart_tmr_error || steps_tmr_error
+      || marks_tmr_error;
 
   // assertions
   `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
