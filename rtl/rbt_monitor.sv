@@ -13,7 +13,8 @@ module rbt_monitor
     input  logic      [NUM_CHANNELS-1:0] chan_ring_loss_i,
     input  logic                         clear_i,
     output apb_data_t [NUM_CHANNELS-1:0] hits_o,
-    output apb_data_t [NUM_CHANNELS-1:0] losses_o
+    output apb_data_t [NUM_CHANNELS-1:0] losses_o,
+    output logic                         tmr_error_o
 );
 
   `include "rbt_assert.svh"
@@ -69,17 +70,28 @@ module rbt_monitor
     end
   end
 
+  // An upset of the gate count would stretch one gate by up to 2^32 cycles unseen, so it is
+  // triplicated; the counts themselves are data.
+  rbt_tmr_reg #(
+      .WIDTH(APB_DATA_W),
+      .RESET_VALUE(RATE_GATE_RESET - apb_data_t'(1))
+  ) u_gate_count (
+      .clk_i,
+      .rst_ni,
+      .d_i       (gate_count_d),
+      .q_o       (gate_count_q),
+      .mismatch_o(tmr_error_o)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gate_count_q <= RATE_GATE_RESET - apb_data_t'(1);
-      running_q    <= '0;
-      shown_q      <= '0;
-      losses_q     <= '0;
+      running_q <= '0;
+      shown_q   <= '0;
+      losses_q  <= '0;
     end else begin
-      gate_count_q <= gate_count_d;
-      running_q    <= running_d;
-      shown_q      <= shown_d;
-      losses_q     <= losses_d;
+      running_q <= running_d;
+      shown_q   <= shown_d;
+      losses_q  <= losses_d;
     end
   end
 

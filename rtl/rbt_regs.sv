@@ -164,6 +164,7 @@ module rbt_regs
   run_cfg_t run_shadow_d, run_shadow_q, run_active_d, run_active_q;
   logic run_shadow_mismatch, run_active_mismatch;
   logic tmr_mismatch;
+  logic monitor_tmr_error;
 
   // Status and APB state
   logic ready_q;
@@ -481,7 +482,8 @@ module rbt_regs
 
   assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
       rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch) ||
-      run_shadow_mismatch || run_active_mismatch || apply_guard_mismatch || calib_tmr_error;
+      run_shadow_mismatch || run_active_mismatch || apply_guard_mismatch || calib_tmr_error ||
+      monitor_tmr_error;
 
   // Calibration controls and the window onto the groups' tables and histograms
   rbt_regs_calib u_calib (
@@ -541,7 +543,8 @@ module rbt_regs
       .chan_ring_loss_i,
       .clear_i    (clear_counters),
       .hits_o     (chan_hits),
-      .losses_o   (chan_losses)
+      .losses_o   (chan_losses),
+      .tmr_error_o(monitor_tmr_error)
   );
 
   // Pad the counters to the index range, so no read leaves the table
