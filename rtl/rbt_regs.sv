@@ -175,6 +175,18 @@ module rbt_regs
   logic irq_q;
   logic calib_done_q;
 
+  // The access check, sticky bits and status flags are triplicated. An upset there could
+  // let a refused write through, or clear or raise a flag that software relies on.
+  typedef struct packed {
+    logic                   early_error;
+    logic [STICKY_BITS-1:0] sticky;
+    logic                   shadow_pending;
+    logic                   calib_done;
+  } status_state_t;
+
+  status_state_t status_d, status_q;
+  logic status_mismatch;
+
   // Decoded access
   logic access, write_ok;
   logic aligned;
@@ -482,8 +494,8 @@ module rbt_regs
 
   assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
       rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch) ||
-      run_shadow_mismatch || run_active_mismatch || apply_guard_mismatch || calib_tmr_error ||
-      monitor_tmr_error;
+      run_shadow_mismatch || run_active_mismatch || apply_guard_mismatch || status_mismatch ||
+      calib_tmr_error || monitor_tmr_error;
 
   // Calibration controls and the window onto the groups' tables and histograms
   rbt_regs_calib u_calib (
@@ -615,31 +627,50 @@ module rbt_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q          <= 1'b0;
-      gate_restart_q   <= 1'b0;
-      rdata_q          <= '0;
-      early_error_q    <= 1'b0;
-      sticky_q         <= '0;
-      shadow_pending_q <= 1'b0;
-      irq_q            <= 1'b0;
-      calib_done_q     <= 1'b0;
+      ready_q        <= 1'b0;
+      gate_restart_q <= 1'b0;
+      rdata_q        <= '0;
+      irq_q          <= 1'b0;
     end else begin
       ready_q <= 1'b1;
       gate_restart_q <= write_ok && sel_rate_gate;
       if (psel_i) begin
-        rdata_q       <= rdata_d;
-        early_error_q <= early_error;
-      end
-      sticky_q <= sticky_d;
-      if (write_ok && (sel_shadow || sel_chan_cfg || sel_run)) begin
-        shadow_pending_q <= 1'b1;
-      end else if (copy) begin
-        shadow_pending_q <= 1'b0;
+        rdata_q <= rdata_d;
       end
       irq_q <= |(sticky_q & irq_mask_q);
-      calib_done_q <= |calib_done_i;
     end
   end
+
+  // step the status state
+  always_comb begin
+    status_d = status_q;
+    if (psel_i) begin
+      status_d.early_error = early_error;
+    end
+    status_d.sticky = sticky_d;
+    if (write_ok && (sel_shadow || sel_chan_cfg || sel_run)) begin
+      status_d.shadow_pending = 1'b1;
+    end else if (copy) begin
+      status_d.shadow_pending = 1'b0;
+    end
+    status_d.calib_done = |calib_done_i;
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(status_state_t)),
+      .RESET_VALUE('0)
+  ) u_status (
+      .clk_i,
+      .rst_ni,
+      .d_i       (status_d),
+      .q_o       (status_q),
+      .mismatch_o(status_mismatch)
+  );
+
+  assign early_error_q = status_q.early_error;
+  assign sticky_q = status_q.sticky;
+  assign shadow_pending_q = status_q.shadow_pending;
+  assign calib_done_q = status_q.calib_done;
 
   // Window answers come from their own flops, after the wait states
   assign prdata_o = calib_answer_valid ? calib_answer_rdata : rdata_q;
