@@ -164,6 +164,7 @@ module rbt_regs
   run_cfg_t run_shadow_d, run_shadow_q, run_active_d, run_active_q;
   logic run_shadow_mismatch, run_active_mismatch;
   logic tmr_mismatch;
+  logic monitor_tmr_error;
 
   // Status and APB state
   logic ready_q;
@@ -173,6 +174,18 @@ module rbt_regs
   logic shadow_pending_q;
   logic irq_q;
   logic calib_done_q;
+
+  // The access check, sticky bits and status flags are triplicated. An upset there could
+  // let a refused write through, or clear or raise a flag that software relies on.
+  typedef struct packed {
+    logic                   early_error;
+    logic [STICKY_BITS-1:0] sticky;
+    logic                   shadow_pending;
+    logic                   calib_done;
+  } status_state_t;
+
+  status_state_t status_d, status_q;
+  logic status_mismatch;
 
   // Decoded access
   logic access, write_ok;
@@ -338,25 +351,33 @@ module rbt_regs
   end
 
   // Refuse the access or carry it out
-  // The spill state comes from a flop of its own, because its vote drives a net across the
+  // The spill state comes from flops of its own, because its vote drives a net across the
   // chip and write_ok fans out to every group
-  logic spill_open_q;
-  logic [1:0] spill_opening_q;
+  typedef struct packed {
+    logic       spill_open;
+    logic [1:0] opening;
+  } apply_guard_t;
 
-  // Follow a begin-of-spill until spill_open_q shows it. The decode sets the spill state two
-  // edges after its copy, and an APPLY in between would change the active set mid-spill.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spill_open_q <= 1'b0;
-      spill_opening_q <= '0;
-    end else begin
-      spill_open_q <= spill_open_i;
-      spill_opening_q <= {spill_opening_q[0], bos_i};
-    end
-  end
+  apply_guard_t apply_guard_d, apply_guard_q;
+  logic apply_guard_mismatch;
+
+  // Follow a begin-of-spill until the spill state shows it. The decode sets the spill state
+  // two edges after its copy, and an APPLY in between would change the active set mid-spill.
+  assign apply_guard_d = '{spill_open: spill_open_i, opening: {apply_guard_q.opening[0], bos_i}};
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(apply_guard_t)),
+      .RESET_VALUE('0)
+  ) u_apply_guard (
+      .clk_i,
+      .rst_ni,
+      .d_i       (apply_guard_d),
+      .q_o       (apply_guard_q),
+      .mismatch_o(apply_guard_mismatch)
+  );
 
   assign apply_refused = sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] &&
-      (spill_open_q || spill_opening_q != '0);
+      (apply_guard_q.spill_open || apply_guard_q.opening != '0);
   assign early_error = !mapped || (pwrite_i && (read_only || range_error));
   assign error = early_error_q || (pwrite_i && apply_refused) ||
       (calib_answer_valid && calib_answer_error);
@@ -473,7 +494,8 @@ module rbt_regs
 
   assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
       rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch) ||
-      run_shadow_mismatch || run_active_mismatch || calib_tmr_error;
+      run_shadow_mismatch || run_active_mismatch || apply_guard_mismatch || status_mismatch ||
+      calib_tmr_error || monitor_tmr_error;
 
   // Calibration controls and the window onto the groups' tables and histograms
   rbt_regs_calib u_calib (
@@ -533,7 +555,8 @@ module rbt_regs
       .chan_ring_loss_i,
       .clear_i    (clear_counters),
       .hits_o     (chan_hits),
-      .losses_o   (chan_losses)
+      .losses_o   (chan_losses),
+      .tmr_error_o(monitor_tmr_error)
   );
 
   // Pad the counters to the index range, so no read leaves the table
@@ -604,31 +627,50 @@ module rbt_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q          <= 1'b0;
-      gate_restart_q   <= 1'b0;
-      rdata_q          <= '0;
-      early_error_q    <= 1'b0;
-      sticky_q         <= '0;
-      shadow_pending_q <= 1'b0;
-      irq_q            <= 1'b0;
-      calib_done_q     <= 1'b0;
+      ready_q        <= 1'b0;
+      gate_restart_q <= 1'b0;
+      rdata_q        <= '0;
+      irq_q          <= 1'b0;
     end else begin
       ready_q <= 1'b1;
       gate_restart_q <= write_ok && sel_rate_gate;
       if (psel_i) begin
-        rdata_q       <= rdata_d;
-        early_error_q <= early_error;
-      end
-      sticky_q <= sticky_d;
-      if (write_ok && (sel_shadow || sel_chan_cfg || sel_run)) begin
-        shadow_pending_q <= 1'b1;
-      end else if (copy) begin
-        shadow_pending_q <= 1'b0;
+        rdata_q <= rdata_d;
       end
       irq_q <= |(sticky_q & irq_mask_q);
-      calib_done_q <= |calib_done_i;
     end
   end
+
+  // step the status state
+  always_comb begin
+    status_d = status_q;
+    if (psel_i) begin
+      status_d.early_error = early_error;
+    end
+    status_d.sticky = sticky_d;
+    if (write_ok && (sel_shadow || sel_chan_cfg || sel_run)) begin
+      status_d.shadow_pending = 1'b1;
+    end else if (copy) begin
+      status_d.shadow_pending = 1'b0;
+    end
+    status_d.calib_done = |calib_done_i;
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(status_state_t)),
+      .RESET_VALUE('0)
+  ) u_status (
+      .clk_i,
+      .rst_ni,
+      .d_i       (status_d),
+      .q_o       (status_q),
+      .mismatch_o(status_mismatch)
+  );
+
+  assign early_error_q = status_q.early_error;
+  assign sticky_q = status_q.sticky;
+  assign shadow_pending_q = status_q.shadow_pending;
+  assign calib_done_q = status_q.calib_done;
 
   // Window answers come from their own flops, after the wait states
   assign prdata_o = calib_answer_valid ? calib_answer_rdata : rdata_q;
@@ -656,7 +698,8 @@ module rbt_regs
               clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
   `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)
-  `RBT_COVER(ApplyRefusedOpening, access && apply_refused && !spill_open_q, clk_i, rst_ni)
+  `RBT_COVER(ApplyRefusedOpening, access && apply_refused && !apply_guard_q.spill_open, clk_i,
+             rst_ni)
   `RBT_COVER(WriteMeetsCopy, write_ok && sel_shadow && bos_i, clk_i, rst_ni)
 
 endmodule

@@ -80,6 +80,24 @@ module rbt_trigger_fifo
     behind_t [Engines-1:0] engine;
   } order_t;
 
+  // Store and refill steps. A false or lost step, or a wrong slot or consumer, would hand a
+  // consumer another entry than its own without a flag, so the steps are triplicated.
+  typedef struct packed {
+    logic                 store;
+    logic [IndexW-1:0]    store_index;
+    logic                 read_valid;
+    logic [ConsumerW-1:0] read_grant;
+    logic                 code_valid;
+    logic [ConsumerW-1:0] code_grant;
+  } steps_t;
+
+  // Per-slot marks of the two sweeps, sticky until the slot is written
+  typedef struct packed {
+    logic [DEPTH-1:0] expired;
+    logic [DEPTH-1:0] stale;
+    logic [DEPTH-1:0] old;
+  } marks_t;
+
   // Entries pushed up to the last fast-domain reset, per engine: stale until its read
   // position reaches stop
   typedef struct packed {
@@ -128,6 +146,12 @@ module rbt_trigger_fifo
   logic                      stale_set;
   logic      [   IndexW-1:0] stale_set_index;
   logic                      stale_tmr_error;
+  marks_t                    marks_d;
+  marks_t                    marks_q;
+  logic                      marks_tmr_error;
+  steps_t                    steps_d;
+  steps_t                    steps_q;
+  logic                      steps_tmr_error;
 
   heads_t                    heads_d;
   heads_t                    heads_q;
@@ -235,20 +259,49 @@ module rbt_trigger_fifo
 
   // Entries are written into the RAM one cycle after the push, to keep the run selection and
   // the SECDED encoder in separate cycles. A refill read of that slot waits for the write.
+  always_comb begin
+    steps_d = steps_q;
+    steps_d.store = push_i;
+    if (push_i) begin
+      steps_d.store_index = write_index;
+    end
+    steps_d.read_valid = read_issue;
+    steps_d.read_grant = grant;
+    steps_d.code_valid = read_valid_q;
+    steps_d.code_grant = read_grant_q;
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(steps_t)),
+      .RESET_VALUE('0)
+  ) u_steps (
+      .clk_i,
+      .rst_ni,
+      .d_i(steps_d),
+      .q_o(steps_q),
+      .mismatch_o(steps_tmr_error)
+  );
+
+  assign store_q = steps_q.store;
+  assign store_index_q = steps_q.store_index;
+  assign read_valid_q = steps_q.read_valid;
+  assign read_grant_q = steps_q.read_grant;
+  assign code_valid_q = steps_q.code_valid;
+  assign code_grant_q = steps_q.code_grant;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      store_q <= 1'b0;
-    end else begin
-      store_q <= push_i;
+      store_order_start_q <= '0;
+      store_old_q         <= 1'b0;
+    end else if (push_i) begin
+      store_order_start_q <= push_order_start;
+      store_old_q         <= restart_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      store_index_q <= write_index;
       store_entry_q <= push_entry_i;
-      store_order_start_q <= push_order_start;
-      store_old_q <= restart_i;
     end
   end
 
@@ -275,21 +328,15 @@ module rbt_trigger_fifo
   // register read data, then decode into the consumer's head
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      code_valid_q <= 1'b0;
       corrected_q <= 1'b0;
       uncorrectable_q <= 1'b0;
     end else begin
-      read_valid_q <= read_issue;
-      code_valid_q <= read_valid_q;
       corrected_q <= code_valid_q && corrected;
       uncorrectable_q <= code_valid_q && uncorrectable;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    read_grant_q <= grant;
-    code_grant_q <= read_grant_q;
     if (read_valid_q) begin
       code_q <= read_code;
     end
@@ -339,10 +386,14 @@ module rbt_trigger_fifo
   assign head_valid_q = heads_q.valid;
   assign in_flight_q  = heads_q.in_flight;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < CONSUMERS; c++) begin
-      if (code_valid_q && code_grant_q == ConsumerW'(c)) begin
-        head_q[c] <= request_t'({uncorrectable, decoded});
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '{default: '0};
+    end else begin
+      for (int unsigned c = 0; c < CONSUMERS; c++) begin
+        if (code_valid_q && code_grant_q == ConsumerW'(c)) begin
+          head_q[c] <= request_t'({uncorrectable, decoded});
+        end
       end
     end
   end
@@ -352,6 +403,14 @@ module rbt_trigger_fifo
     if (store_q) begin
       window_start_q[store_index_q] <= store_entry_q.window_start;
       order_start_q[store_index_q] <= store_order_start_q;
+    end
+  end
+
+  // The sweep reads every slot, written or not, and its valid follows this bit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      is_run_q <= '0;
+    end else if (store_q) begin
       is_run_q[store_index_q] <= store_entry_q.is_run;
     end
   end
@@ -477,38 +536,54 @@ module rbt_trigger_fifo
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    oldest_start_q <= oldest_start_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_start_q <= '{default: '0};
+    end else begin
+      oldest_start_q <= oldest_start_d;
+    end
   end
 
   assign oldest_valid_o = oldest_valid_q;
   assign oldest_start_o = oldest_start_q;
 
-  // Mark the slots pushed up to the end of a fast-domain reset. Their window starts name the
-  // old count, so the sweep would take them for expired against the restarted one.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_q <= '0;
-    end else if (restart_i) begin
-      old_q <= '1;
+  // Set the sweeps' marks and clear both when the slot is written. A lost expired mark would
+  // serve an aged-out window unflagged, so the marks are triplicated. Slots pushed up to the
+  // end of a fast-domain reset are marked old, because their window starts name the old count
+  // and the sweep would take them for expired against the restarted one.
+  always_comb begin
+    marks_d = marks_q;
+    if (sweep_set && !marks_q.old[sweep_set_index]) begin
+      marks_d.expired[sweep_set_index] = 1'b1;
+    end
+    if (stale_set) begin
+      marks_d.stale[stale_set_index] = 1'b1;
+    end
+    if (store_q) begin
+      marks_d.expired[store_index_q] = 1'b0;
+      marks_d.stale[store_index_q] = 1'b0;
+    end
+    if (restart_i) begin
+      marks_d.old = '1;
     end else if (store_q) begin
-      old_q[store_index_q] <= store_old_q;
+      marks_d.old[store_index_q] = store_old_q;
     end
   end
 
-  // sticky expired bits, cleared when the slot is written
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expired_q <= '0;
-    end else begin
-      if (sweep_set && !old_q[sweep_set_index]) begin
-        expired_q[sweep_set_index] <= 1'b1;
-      end
-      if (store_q) begin
-        expired_q[store_index_q] <= 1'b0;
-      end
-    end
-  end
+  rbt_tmr_reg #(
+      .WIDTH($bits(marks_t)),
+      .RESET_VALUE('0)
+  ) u_marks (
+      .clk_i,
+      .rst_ni,
+      .d_i(marks_d),
+      .q_o(marks_q),
+      .mismatch_o(marks_tmr_error)
+  );
+
+  assign expired_q = marks_q.expired;
+  assign stale_q = marks_q.stale;
+  assign old_q = marks_q.old;
 
   assign count_expired_o = sweep_set && !expired_q[sweep_set_index] && !old_q[sweep_set_index];
 
@@ -530,21 +605,8 @@ module rbt_trigger_fifo
       .tmr_error_o(sweep_tmr_error)
   );
 
-  // Mark the slots whose start is older than STALE_TICKS, sticky until the slot is written.
-  // Lost runs are marked too, as they also take part in the export.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_q <= '0;
-    end else begin
-      if (stale_set) begin
-        stale_q[stale_set_index] <= 1'b1;
-      end
-      if (store_q) begin
-        stale_q[store_index_q] <= 1'b0;
-      end
-    end
-  end
-
+  // Mark the slots whose start is older than STALE_TICKS. Lost runs are marked too, as they
+  // also take part in the export.
   rbt_trigger_sweep #(
       .DEPTH(DEPTH),
       .EXPIRY(STALE_TICKS)
@@ -574,7 +636,8 @@ module rbt_trigger_fifo
   end
 
   assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || stale_tmr_error
-      || heads_tmr_error || order_tmr_error || restart_tmr_error;
+      || heads_tmr_error || order_tmr_error || restart_tmr_error || steps_tmr_error
+      || marks_tmr_error;
 
   // assertions
   `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
@@ -583,6 +646,9 @@ module rbt_trigger_fifo
   `RBT_ASSERT(PopOnlyValid, (req_pop_i & ~req_valid_o) == '0, clk_i, rst_ni)
   `RBT_ASSERT(HeadOnlyWithEntry, (head_valid_q & in_flight_q) == '0, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(PopKnown, req_pop_i, clk_i, rst_ni)
+  `RBT_ASSERT_KNOWN(RefillKnown, {store_q, store_index_q, read_issue, grant, code_grant_q}, clk_i,
+                    rst_ni)
+  `RBT_ASSERT_KNOWN(HeadValidKnown, {head_valid_q, in_flight_q}, clk_i, rst_ni)
 
   // an unread entry is never overwritten, so a head stays true to its slot
   for (genvar c = 0; c < CONSUMERS; c++) begin : gen_check
