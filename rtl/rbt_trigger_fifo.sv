@@ -91,6 +91,12 @@ module rbt_trigger_fifo
     logic [ConsumerW-1:0] code_grant;
   } steps_t;
 
+  // Age-out export of one engine
+  typedef struct packed {
+    logic    valid;
+    coarse_t start;
+  } export_t;
+
   // Per-slot marks of the two sweeps, sticky until the slot is written
   typedef struct packed {
     logic [DEPTH-1:0] expired;
@@ -528,21 +534,26 @@ module rbt_trigger_fifo
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oldest_valid_q <= '0;
-    end else begin
-      oldest_valid_q <= oldest_valid_d;
-    end
+  // Keep the export in three copies, because age-out frees buckets for good on what it reads
+  export_t [Engines-1:0] export_d;
+  export_t [Engines-1:0] export_q;
+  logic                  export_tmr_error;
+
+  for (genvar g = 0; g < Engines; g++) begin : gen_export
+    assign export_d[g]       = '{valid: oldest_valid_d[g], start: oldest_start_d[g]};
+    assign oldest_valid_q[g] = export_q[g].valid;
+    assign oldest_start_q[g] = export_q[g].start;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oldest_start_q <= '{default: '0};
-    end else begin
-      oldest_start_q <= oldest_start_d;
-    end
-  end
+  rbt_tmr_reg #(
+      .WIDTH($bits(export_t) * Engines)
+  ) u_export (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (export_d),
+      .q_o       (export_q),
+      .mismatch_o(export_tmr_error)
+  );
 
   assign oldest_valid_o = oldest_valid_q;
   assign oldest_start_o = oldest_start_q;
@@ -637,7 +648,7 @@ module rbt_trigger_fifo
 
   assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || stale_tmr_error
       || heads_tmr_error || order_tmr_error || restart_tmr_error || steps_tmr_error
-      || marks_tmr_error;
+      || marks_tmr_error || export_tmr_error;
 
   // assertions
   `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
