@@ -540,7 +540,10 @@ module rbt_trigger_fifo
   logic                  export_tmr_error;
 
   for (genvar g = 0; g < Engines; g++) begin : gen_export
-    assign export_d[g]       = '{valid: oldest_valid_d[g], start: oldest_start_d[g]};
+    assign export_d[g]       = '{
+            valid: oldest_valid_d[g],
+            start: oldest_valid_d[g] ? oldest_start_d[g] : '0
+        };
     assign oldest_valid_q[g] = export_q[g].valid;
     assign oldest_start_q[g] = export_q[g].start;
   end
