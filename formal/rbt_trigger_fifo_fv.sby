@@ -17,7 +17,7 @@ cover: depth 20
 [engines]
 prove: abc pdr
 bmc: smtbmc yices
-bmc_data: smtbmc yices
+bmc_data: abc bmc3
 cover: smtbmc yices
 
 [script]
