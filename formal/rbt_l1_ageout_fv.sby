@@ -25,7 +25,7 @@ bmc_export: depth 11
 
 [engines]
 prove: abc pdr
-bmc_request: smtbmc yices
+bmc_request: abc bmc3
 bmc_hit: smtbmc yices
 cover: smtbmc yices
 index_read: smtbmc yices

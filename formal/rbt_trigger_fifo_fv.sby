@@ -16,7 +16,7 @@ cover: depth 20
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 bmc_data: abc bmc3
 cover: smtbmc yices
 
