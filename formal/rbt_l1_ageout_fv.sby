@@ -26,7 +26,7 @@ bmc_export: depth 11
 [engines]
 prove: abc pdr
 bmc_request: abc bmc3
-bmc_hit: smtbmc yices
+bmc_hit: abc bmc3
 cover: smtbmc yices
 index_read: smtbmc yices
 bmc_queue: abc bmc3
