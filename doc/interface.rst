@@ -574,10 +574,10 @@ event in order, header word 0 first, with the trailer's CRC field taken as zero.
 enters as eight bytes, least significant byte first.
 
 Loss mask. The level-1 buffer marks losses per bucket of 64 ticks, bucket ``b`` holding the
-key times ``64b`` to ``64b + 63``. A hit is lost when its channel's queue is full in the
-group derandomizer or when the ring is full. Bit ``g`` of the loss mask is set when a hit of
-group ``g`` was lost in any bucket that the window touches. The hits of a group whose loss
-bit is clear are complete.
+key times ``64b`` to ``64b + 63``. A hit is lost when its channel's queue is full in the group
+derandomizer, when its edges are lost at a full capture hand-off queue (see Resets), or when
+the ring is full. Bit ``g`` of the loss mask is set when a hit of group ``g`` was lost in any
+bucket that the window touches. The hits of a group whose loss bit is clear are complete.
 
 Data flags in detail:
 
@@ -720,7 +720,7 @@ n   Name                  Counts
 8   DEAD_TIME_DROPS       pulses dropped by dead time
 9   UNPAIRED_TRAILING     falling edges dropped in paired mode
 10  ORPHANS               orphan hits
-11  QUEUE_LOSSES          hits lost at a full derandomizer queue
+11  QUEUE_LOSSES          hits lost at a full derandomizer or capture hand-off queue
 12  RING_LOSSES           hits lost at a full ring
 13  ECC_CORRECTED         single-bit errors corrected in any RAM
 14  ECC_UNCORRECTABLE     double-bit errors detected in any RAM
@@ -750,7 +750,9 @@ while the fast domain is in reset.
 
 The glitch, dead-time and repair counters take at most one count per channel per core cycle
 and carry up to seven more, so a sustained storm of more than one dropped pulse or repair per
-channel per core cycle is undercounted. All other counters are exact.
+channel per core cycle is undercounted. A run of edges lost at a capture hand-off queue counts
+as one loss in ``QUEUE_LOSSES`` and ``CHAN_LOSSES``, or as the number of the channel's hits
+in the core cycle that reports it if that is more (see Resets). All other counters are exact.
 
 Per-channel monitors. ``CHAN_HITS[c]`` holds the number of hits of channel ``c`` that entered
 the level-1 buffer stage during the last complete gate of ``RATE_GATE`` core cycles.
@@ -993,6 +995,23 @@ while time is invalid leaves as an event with the ``time_invalid`` flag and no h
 becomes valid at the next begin-of-spill. In streaming mode the open frame ends as Streaming
 operation describes and no frame starts before the next begin-of-spill. Histograms in
 progress stop.
+
+Capture keeps the edges of each channel in a hand-off queue of 16 edges until the core takes
+hits again, 8 core cycles after it stops blocking the fast domain. A queue that held 13 or
+more edges in the previous fast cycle refuses the next ones. In normal operation the core
+takes two edges per channel every core cycle, which is the highest edge rate, so only this
+wait can fill a queue. A channel with more than about 12 edges in it, such as pulses every 2
+ticks at the shortest dead time from the first advanced cycle on, loses the edges that find
+its queue full. The loss is flagged as a derandomizer queue loss is, with a loss mark whose
+span covers every lost edge. The core learns of the loss with the channel's last edge
+delivered before it, and the hits of the channel in the core cycle that delivers that edge are
+lost with it. An open leading edge at that point is dropped as well and gives no hit. The span
+starts at the earliest of the first such hit, the open leading edge and the last delivered
+edge, and it ends 32 ticks (the capture bound) after the last delivered edge's tick, since
+every lost edge was queued behind that edge. Every event whose window touches a bucket of the
+span gets the loss mask bit of the group, and ``QUEUE_LOSSES`` and ``CHAN_LOSSES`` count the
+loss. In paired mode a falling edge that follows the loss before any rising edge is dropped
+without counting in ``UNPAIRED_TRAILING``.
 
 The core sees a fast-domain reset at the second or third core edge after ``rst_fast_ni``
 falls, depending on where the pin edge lies between the clock edges. A begin-of-spill or

@@ -171,7 +171,9 @@ module rbt_capture_group
 
     // Keep the edges queued while the core still drops the lanes after a fast reset, so the
     // hits keyed from the first advanced cycle on cross. The core decides a cycle ahead, and
-    // the mid-cycle fast edge samples it for the core edge that follows.
+    // the mid-cycle fast edge samples it for the core edge that follows. A channel whose edges
+    // outgrow the queue in that time loses the rest, and the lane of the edge before them
+    // carries the loss to the core.
     always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
       if (!rst_fast_ni) begin
         wait_q <= 1'b1;
@@ -241,6 +243,8 @@ module rbt_capture_group
                 |-> heads[c][0].edge_data.rising != heads[c][1].edge_data.rising,
                 clk_fast_i, rst_fast_ni)
     `RBT_COVER(QueueHoldsThird, fill > QUEUE_FILL_W'(2), clk_fast_i, rst_fast_ni)
+    `RBT_COVER(LossCarried, pop[c] && heads[c][0].valid && heads[c][0].loss_after, clk_fast_i,
+               rst_fast_ni)
     `RBT_ASSERT(PhaseCopiesAgree, core_edge[c] == core_edge[0], clk_fast_i, rst_fast_ni)
   end
 

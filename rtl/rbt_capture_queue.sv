@@ -39,7 +39,7 @@ module rbt_capture_queue
 
   // Room for two is known a cycle ahead so the write enables come from a flop: with at most
   // two pushes a cycle, a fill of DEPTH - 4 leaves room for two in the next cycle. A push that
-  // finds less is refused whole, which the overflow assertion rules out.
+  // finds less is refused whole and marked on the newest entry (below).
   logic room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,13 +97,47 @@ module rbt_capture_queue
     end
   end
 
-  assign head_o[0] = '{valid: fill != '0, edge_data: mem_q[ptr_q.read[PTR_W-1:0]]};
-  assign head_o[1] = '{valid: fill > (PTR_W + 1)'(1), edge_data: mem_q[read_next]};
-  assign fill_o    = fill;
+  // Mark the newest entry when a push is refused, so that the core learns that edges after it
+  // were lost. A refusal comes with a fill of at least DEPTH - 5, so that entry is still
+  // queued and far from the head.
+  logic             refused;
+  logic [PTR_W-1:0] newest;
+  logic [DEPTH-1:0] loss_after_q;
+
+  assign refused = !clear_i && push_i != '0 && !push_fits;
+  assign newest  = ptr_q.write[PTR_W-1:0] - PTR_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_after_q <= '0;
+    end else if (refused) begin
+      loss_after_q[newest] <= 1'b1;
+    end else if (push_fits && !clear_i) begin
+      if (push_i[0]) begin
+        loss_after_q[ptr_q.write[PTR_W-1:0]] <= 1'b0;
+      end
+      if (push_i[1]) begin
+        loss_after_q[write_next] <= 1'b0;
+      end
+    end
+  end
+
+  assign head_o[0] = '{
+          valid: fill != '0,
+          edge_data: mem_q[ptr_q.read[PTR_W-1:0]],
+          loss_after: loss_after_q[ptr_q.read[PTR_W-1:0]]
+      };
+  assign head_o[1] = '{
+          valid: fill > (PTR_W + 1)'(1),
+          edge_data: mem_q[read_next],
+          loss_after: loss_after_q[read_next]
+      };
+  assign fill_o = fill;
 
   `RBT_ASSERT_INIT(DepthPowerOfTwo, DEPTH == (1 << PTR_W) && DEPTH >= 8)
   `RBT_ASSERT(PushCompact, push_i[1] |-> push_i[0], clk_i, rst_ni)
-  `RBT_ASSERT(NoOverflow, !clear_i && push_i != '0 |-> push_fits, clk_i, rst_ni)
+  `RBT_ASSERT(RefusedBehindHead, refused |-> fill > (PTR_W + 1)'(2), clk_i, rst_ni)
+  `RBT_COVER(PushRefused, refused, clk_i, rst_ni)
   `RBT_ASSERT(FillInRange, fill <= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(HeadValidKnown, {head_o[1].valid, head_o[0].valid}, clk_i, rst_ni)
 

@@ -87,6 +87,12 @@ module rbt_derandomizer
     raw_hit_t                                   extra;
     logic                                       open_valid;
     key_t                                       open_key;
+    logic                                       capture_loss;
+    key_t                                       capture_loss_key;
+    coarse_t                                    capture_loss_last;
+    raw_hit_t                                   capture_loss_hit;
+    logic                                       direct_mark;
+    raw_hit_t                                   cycle_mark_hit;
     logic                                       full;
     logic                                       empty;
     entry_t                                     head;
@@ -159,6 +165,9 @@ module rbt_derandomizer
         .extra_o            (extra),
         .open_valid_o       (open_valid),
         .open_key_o         (open_key),
+        .loss_valid_o       (capture_loss),
+        .loss_key_o         (capture_loss_key),
+        .loss_last_o        (capture_loss_last),
         .orphan_o           (orphan_o[c]),
         .unpaired_trailing_o(unpaired_trailing_o[c])
     );
@@ -168,26 +177,56 @@ module rbt_derandomizer
     // of the first of them and the coarse time of the last. A hit lost in the
     // cycle the mark enters the queue starts the next mark.
     assign mark_push   = loss_valid_q && !full;
-    assign hit_push    = hit_valid && !loss_valid_q && !full;
-    assign push        = mark_push || hit_push;
-    assign push_entry  = mark_push ? '{mark: 1'b1, hit: mark_hit} : '{mark: 1'b0, hit: hit};
+    assign hit_push    = hit_valid && !loss_valid_q && !full && !capture_loss;
+    assign push        = mark_push || direct_mark || hit_push;
     assign hit_lost    = hit_valid && !hit_push;
 
+    always_comb begin
+      if (mark_push) begin
+        push_entry = '{mark: 1'b1, hit: mark_hit};
+      end else if (direct_mark) begin
+        push_entry = '{mark: 1'b1, hit: cycle_mark_hit};
+      end else begin
+        push_entry = '{mark: 1'b0, hit: hit};
+      end
+    end
+
+    // Edges lost in capture come as a span that starts at the cycle's first hit, if any, and
+    // the hits of that cycle join it. The run counts as one loss when the cycle has no hit.
+    // With nothing waiting and room in the queue, the span is queued as its mark at once, so
+    // that a steady hit rate does not keep a mark waiting.
+    assign direct_mark = capture_loss && !loss_valid_q && !full;
+
+    always_comb begin
+      capture_loss_hit       = '0;
+      capture_loss_hit.key   = capture_loss_key;
+      capture_loss_hit.slice = slice_t'(c);
+    end
+
     // Losses of this cycle, where the second hit is never queued
-    assign cycle_loss  = hit_lost || extra_valid;
-    assign cycle_first = hit_lost ? hit : extra;
-    assign cycle_last  = extra_valid ? extra.key.coarse : hit.key.coarse;
-    assign cycle_count = 2'(hit_lost) + 2'(extra_valid);
+    always_comb begin
+      cycle_loss  = hit_lost || extra_valid || capture_loss;
+      cycle_first = hit_lost ? hit : extra;
+      cycle_last  = extra_valid ? extra.key.coarse : hit.key.coarse;
+      cycle_count = 2'(hit_lost) + 2'(extra_valid);
+      if (capture_loss) begin
+        cycle_first = capture_loss_hit;
+        cycle_last  = capture_loss_last;
+        cycle_count = hit_valid ? 2'(1) + 2'(extra_valid) : 2'(1);
+      end
+      cycle_mark_hit = capture_loss_hit;
+      {cycle_mark_hit.tot_coarse, cycle_mark_hit.tot_pos} = span_t'(capture_loss_last);
+    end
 
     always_comb begin
       loss_valid_d = loss_valid_q;
       loss_hit_d   = loss_hit_q;
       loss_last_d  = loss_last_q;
       if (mark_push || !loss_valid_q) begin
-        loss_valid_d = cycle_loss;
+        loss_valid_d = cycle_loss && !direct_mark;
         loss_hit_d   = cycle_first;
         loss_last_d  = cycle_last;
-      end else if (cycle_loss) begin
+      end else if (cycle_loss && !time_before(cycle_last, loss_last_q)) begin
         loss_last_d = cycle_last;
       end
     end
@@ -280,6 +319,10 @@ module rbt_derandomizer
                 rst_ni)
     `RBT_ASSERT(SecondHitOnlyWithFirst, extra_valid |-> hit_valid, clk_i, rst_ni)
     `RBT_ASSERT(MarkSpanFits, loss_valid_q |-> loss_span < coarse_t'(1 << SPAN_W), clk_i, rst_ni)
+    `RBT_ASSERT(CaptureSpanFits,
+                capture_loss |-> coarse_t'(capture_loss_last - capture_loss_key.coarse)
+                                 < coarse_t'(1 << SPAN_W), clk_i, rst_ni)
+    `RBT_COVER(CaptureLossQueued, direct_mark, clk_i, rst_ni)
     `RBT_ASSERT(LossCountKept, loss_total <= 3'd4, clk_i, rst_ni)
     `RBT_COVER(QueueOverflow, hit_lost, clk_i, rst_ni)
     `RBT_COVER(MarkWaitsForRoom, loss_valid_q && full, clk_i, rst_ni)

@@ -20,6 +20,9 @@ module rbt_pair_slice
     output raw_hit_t         extra_o,
     output logic             open_valid_o,
     output key_t             open_key_o,
+    output logic             loss_valid_o,
+    output key_t             loss_key_o,
+    output coarse_t          loss_last_o,
     output logic             orphan_o,
     output logic             unpaired_trailing_o
 );
@@ -35,6 +38,11 @@ module rbt_pair_slice
   logic                   orphan_q;
   logic                   unpaired_d;
   logic                   unpaired_q;
+  logic                   resync_d;
+  logic                   resync_q;
+  logic                   loss_valid;
+  key_t                   loss_key;
+  coarse_t                loss_last;
   logic                   expired;
   coarse_t                open_age;
   logic       [      1:0] hit_count;
@@ -93,6 +101,10 @@ module rbt_pair_slice
     open_key_d   = open_key_q;
     orphan_d     = 1'b0;
     unpaired_d   = 1'b0;
+    resync_d     = resync_q;
+    loss_valid   = 1'b0;
+    loss_key     = '0;
+    loss_last    = '0;
     hit_count    = '0;
     hits         = '0;
 
@@ -111,6 +123,7 @@ module rbt_pair_slice
       span     = lanes_q[lane].edge_data.coarse - open_key_d.coarse;
       if (lanes_q[lane].valid) begin
         if (lanes_q[lane].edge_data.rising) begin
+          resync_d = 1'b0;
           if (enabled && cfg_i.mode == MODE_LEADING) begin
             emit = 1'b1;
             hit  = make_hit(edge_key, KIND_LEADING, '0, '0);
@@ -140,13 +153,27 @@ module rbt_pair_slice
         end else if (enabled && cfg_i.mode == MODE_TRAILING) begin
           emit = 1'b1;
           hit  = make_hit(edge_key, KIND_TRAILING, '0, '0);
-        end else if (enabled && cfg_i.mode == MODE_PAIRED) begin
+        end else if (enabled && cfg_i.mode == MODE_PAIRED && !resync_d) begin
           unpaired_d = 1'b1;
         end
       end
       if (emit) begin
         hits[hit_count[0]] = hit;
         hit_count          = hit_count + 2'd1;
+      end
+
+      // Edges after this one were lost in capture, keyed before this edge's time plus the
+      // capture bound. The open edge may have lost its end, so it leaves with the loss, and a
+      // falling edge before the next rising one is no error. The loss starts at the first hit
+      // of the cycle, which the derandomizer puts into it.
+      if (lanes_q[lane].valid && lanes_q[lane].loss_after) begin
+        if (!loss_valid) begin
+          loss_key = hit_count != '0 ? hits[0].key : open_valid_d ? open_key_d : edge_key;
+        end
+        loss_valid   = 1'b1;
+        loss_last    = lanes_q[lane].edge_data.coarse + coarse_t'(CAPTURE_BOUND);
+        open_valid_d = 1'b0;
+        resync_d     = 1'b1;
       end
     end
   end
@@ -157,6 +184,9 @@ module rbt_pair_slice
   assign extra_o       = hits[1];
   assign open_valid_o  = open_valid_q;
   assign open_key_o    = open_key_q;
+  assign loss_valid_o  = loss_valid;
+  assign loss_key_o    = loss_key;
+  assign loss_last_o   = loss_last;
 
   // Pairing state and counter pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,16 +195,19 @@ module rbt_pair_slice
       open_key_q   <= '0;
       orphan_q     <= 1'b0;
       unpaired_q   <= 1'b0;
+      resync_q     <= 1'b0;
     end else if (flush_i) begin
       open_valid_q <= 1'b0;
       open_key_q   <= '0;
       orphan_q     <= 1'b0;
       unpaired_q   <= 1'b0;
+      resync_q     <= 1'b0;
     end else begin
       open_valid_q <= open_valid_d;
       open_key_q   <= open_key_d;
       orphan_q     <= orphan_d;
       unpaired_q   <= unpaired_d;
+      resync_q     <= resync_d;
     end
   end
 
@@ -196,6 +229,7 @@ module rbt_pair_slice
                                  (open_key_q), clk_i, rst_ni)
   `RBT_ASSERT(OutputsKnown, !$isunknown({hit_valid_o, extra_valid_o, orphan_o, unpaired_trailing_o}
                                            ), clk_i, rst_ni)
+  `RBT_COVER(LossFromCapture, loss_valid_o, clk_i, rst_ni)
   `RBT_COVER(TwoHitsOneCycle, extra_valid_o, clk_i, rst_ni)
   `RBT_COVER(OrphanAtTimer, expired, clk_i, rst_ni)
 

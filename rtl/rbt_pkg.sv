@@ -177,10 +177,12 @@ package rbt_pkg;
     pos_t    pos;
   } edge_t;
 
-  // capture hand-off to the core domain, two lanes per core cycle
+  // capture hand-off to the core domain, two lanes per core cycle. Loss-after is set when
+  // edges that followed this one were lost at a full hand-off queue.
   typedef struct packed {
     logic  valid;
     edge_t edge_data;
+    logic  loss_after;
   } edge_lane_t;
 
   // hit out of pairing with raw positions, before the fine-time stage
