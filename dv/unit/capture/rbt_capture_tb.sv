@@ -28,6 +28,7 @@ module rbt_capture_tb;
     bit     rising;
     longint tick;
     int     pos;
+    bit     loss_after;
   } edge_rec_t;
 
   typedef struct {
@@ -147,6 +148,11 @@ module rbt_capture_tb;
   int        bubbles_only_seen;
   int        settled_seen;
   int        errors;
+  bit        skip_open         [CH];
+  longint    skip_from         [CH];
+  int        lost_edges;
+  int        loss_reports;
+  string     scenario;
 
   // Decode one snapshot by the port rules, giving the edges, the new tracked level and doubt
   function automatic void decode(input snapshot_t taps, input logic level, input bit doubt,
@@ -593,6 +599,7 @@ module rbt_capture_tb;
             e.rising = lanes[c][l].edge_data.rising;
             e.tick = now_core - latency;
             e.pos = lanes[c][l].edge_data.pos;
+            e.loss_after = lanes[c][l].loss_after;
             delivered[c].push_back(e);
           end
         end
@@ -601,6 +608,26 @@ module rbt_capture_tb;
         if (repair[c]) seen_group_repairs[c]++;
         while (delivered[c].size() > 0 && expected[c].size() > 0) begin
           e = delivered[c].pop_front();
+
+          // Pass over the edges lost after the last delivered one, up to this edge
+          if (skip_open[c]) begin
+            int skipped;
+            skipped = 0;
+            while (expected[c].size() > 0 && !same_edge(expected[c][0], e)) begin
+              x = expected[c].pop_front();
+              skip_lost(c, x);
+              skipped++;
+            end
+            if (expected[c].size() == 0) begin
+              delivered[c].push_front(e);
+              break;
+            end
+            skip_open[c] = 0;
+            if (skipped == 0) begin
+              $error("channel %0d: loss reported after %0d but no edge missing", c, skip_from[c]);
+              errors++;
+            end
+          end
           x = expected[c].pop_front();
           edges_checked++;
           if (e.rising != x.rising || e.tick != x.tick || e.pos != x.pos) begin
@@ -609,10 +636,30 @@ module rbt_capture_tb;
                    x.pos);
             errors++;
           end
+          if (e.loss_after) begin
+            loss_reports++;
+            skip_open[c] = 1;
+            skip_from[c] = e.tick;
+          end
         end
       end
     end
   end
+
+  function automatic bit same_edge(edge_rec_t a, edge_rec_t b);
+    return a.rising == b.rising && a.tick == b.tick && a.pos == b.pos;
+  endfunction
+
+  // An edge lost in capture lies after the edge that reports it and within the capture bound
+  // of that edge's time
+  function automatic void skip_lost(int c, edge_rec_t x);
+    lost_edges++;
+    if (x.tick < skip_from[c] || x.tick > skip_from[c] + CAPTURE_BOUND) begin
+      $error("channel %0d: edge at %0d lost outside the reported span from %0d", c, x.tick,
+             skip_from[c]);
+      errors++;
+    end
+  endfunction
 
   // Level repairs seen at the slices
   always @(posedge clk_fast) begin
@@ -688,6 +735,10 @@ module rbt_capture_tb;
     end
     repeat (120) @(posedge clk_fast);
     for (int c = 0; c < CH; c++) begin
+      if (skip_open[c] && delivered[c].size() == 0) begin
+        while (expected[c].size() > 0) skip_lost(c, expected[c].pop_front());
+        skip_open[c] = 0;
+      end
       if (expected[c].size() != 0 || delivered[c].size() != 0 || ref_pending[c]) begin
         $error("%s: channel %0d left %0d expected and %0d delivered edges", name, c,
                expected[c].size(), delivered[c].size());
@@ -757,6 +808,33 @@ module rbt_capture_tb;
     end
   endtask
 
+  // Pulses every two ticks that start while the core takes no lanes and go on across a wait
+  // as long as the one after a fast-domain reset. The hand-off queue starts empty, as after
+  // the reset. Every edge must be delivered, or be lost behind a delivered edge that reports
+  // the loss.
+  localparam int unsigned RESET_WAIT_CORE = 13;
+  localparam int unsigned RESET_WAIT_ROUNDS = 8;
+
+  task automatic reset_wait();
+    string name;
+    name = "pulses every two ticks across the wait after a fast reset";
+    $display("[%0t] %s, %0d core cycles", $time, name, RESET_WAIT_CORE);
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 48, 48, 16, 16);
+    for (int round = 0; round < RESET_WAIT_ROUNDS; round++) begin
+      @(posedge clk_core);
+      core_taking <= 1'b0;
+      stim = STIM_PULSES;
+      generate_on = 1;
+
+      // Count the wait from the first pulse, which starts five ticks in
+      repeat (3 + RESET_WAIT_CORE) @(posedge clk_core);
+      core_taking <= 1'b1;
+      repeat (400) @(posedge clk_fast);
+      finish_phase($sformatf("wait round %0d", round));
+    end
+  endtask
+
   task automatic run_phase(string name, stim_e kind, int periods);
     $display("[%0t] %s", $time, name);
     stim = kind;
@@ -768,6 +846,8 @@ module rbt_capture_tb;
   // Sequence
   initial begin
     errors = 0;
+    lost_edges = 0;
+    loss_reports = 0;
     settled_seen = 0;
     edges_checked = 0;
     last_only_seen = 0;
@@ -779,6 +859,8 @@ module rbt_capture_tb;
     delay_sweep = 0;
     stim = STIM_PULSES;
     for (int c = 0; c < CH; c++) begin
+      skip_open[c] = 0;
+      skip_from[c] = 0;
       delay_step[c] = c;
       level_in[c] = 0;
       ref_level[c] = 0;
@@ -807,6 +889,21 @@ module rbt_capture_tb;
     @(posedge clk_core);
     core_in_reset = 1'b0;
     repeat (10) @(posedge clk_fast);
+
+    // Run the wait after a fast reset alone when asked
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "all";
+    if (scenario == "reset_wait") begin
+      reset_wait();
+      $display("  %0d edges lost in capture, reported by %0d lanes", lost_edges, loss_reports);
+      if (max_fill < int'(dut.QUEUE_DEPTH) - 4) begin
+        $error("deepest queue %0d never reached the room limit", max_fill);
+        errors++;
+      end
+      if (errors != 0) $fatal(1, "capture test FAILED with %0d errors", errors);
+      $display("capture test PASSED: %0d edges checked, worst latency %0d ticks (bound %0d), deepest queue %0d",
+               edges_checked, max_latency, CAPTURE_BOUND, max_fill);
+      $finish;
+    end
 
     // Random snapshots, random dead time, filter off
     set_all(1, MODE_PAIRED, 2, 0, 1, 8);
@@ -986,6 +1083,12 @@ module rbt_capture_tb;
     disable drop_lanes;
     @(posedge clk_core);
     core_taking <= 1'b1;
+
+    // Every phase above stays within the queues
+    if (lost_edges != 0 || loss_reports != 0) begin
+      $error("%0d edges lost in capture, reported by %0d lanes", lost_edges, loss_reports);
+      errors++;
+    end
 
     if (errors != 0) $fatal(1, "capture test FAILED with %0d errors", errors);
     $display(

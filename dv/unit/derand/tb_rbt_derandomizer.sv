@@ -18,6 +18,8 @@ module tb_rbt_derandomizer;
     longint stamp;
     bit     rising;
     longint ready;
+    bit     lost;
+    bit     loss_after;
   } stim_edge_t;
 
   // one expected hit, keyed by absolute key and slice
@@ -68,6 +70,8 @@ module tb_rbt_derandomizer;
   longint                            watermark_abs;
   bit                                watermark_seen;
   bit                                allow_loss;
+  bit                                capture_loss;
+  int                                capture_lost_edges;
   int                                cycle;
   int                                hits_seen;
   int                                marks_seen;
@@ -143,6 +147,8 @@ module tb_rbt_derandomizer;
     e.stamp  = stamp;
     e.rising = rising;
     e.ready  = stamp / 32 + delay;
+    e.lost   = 1'b0;
+    e.loss_after = 1'b0;
     if (edges[c].size() != 0 && edges[c][$].stamp >= stamp) begin
       $fatal(1, "stimulus: channel %0d edges out of order", c);
     end
@@ -386,6 +392,38 @@ module tb_rbt_derandomizer;
     end
   endtask
 
+  // Scenario: capture loses runs of edges at a full hand-off queue and flags the edge before
+  // each run. Every lost edge lies within the capture bound of the flagged one. Four channels
+  // fire, slowly enough for the merge, so that every loss comes from capture.
+  task automatic build_capture_loss();
+    int     flagged;
+    int     run;
+    longint limit;
+    timeout_ticks = 100;
+    allow_loss = 1'b1;
+    capture_loss = 1'b1;
+    for (int c = 0; c < CHANNELS; c++) begin
+      set_channel(c, (c % 3 == 0) ? MODE_PAIRED : (c % 3 == 1) ? MODE_LEADING : MODE_TRAILING);
+    end
+    for (int c = 0; c < 4; c++) begin
+      void'(add_train(c, start_tick + $urandom_range(0, 10), 80, 3, 10, 1, 40));
+      flagged = 2 + $urandom_range(0, 5);
+      while (flagged < edges[c].size() - 8) begin
+        run = $urandom_range(1, 6);
+        limit = edges[c][flagged].stamp / 32 + BOUND - 2;
+        edges[c][flagged].loss_after = 1'b1;
+        for (int k = flagged + 1; k <= flagged + run; k++) begin
+          if (edges[c][k].stamp / 32 <= limit) begin
+            edges[c][k].lost  = 1'b1;
+            edges[c][k].ready = 0;
+            capture_lost_edges++;
+          end
+        end
+        flagged += run + 2 + $urandom_range(0, 12);
+      end
+    end
+  endtask
+
   // -------------------------------------------------------------------- model
 
   function automatic longint item_id(longint stamp, int slice);
@@ -491,7 +529,7 @@ module tb_rbt_derandomizer;
         fail($sformatf(
              "slice %0d coarse %0d behind watermark %0d", stream.hit.slice, coarse, watermark_abs));
       end
-      if (!expected.exists(id)) begin
+      if (!expected.exists(id) && !(capture_loss && stream.loss_valid)) begin
         fail($sformatf(
              "unexpected %s slice %0d key %0d",
              stream.hit_valid ? "hit" : "mark",
@@ -586,7 +624,15 @@ module tb_rbt_derandomizer;
              "channel %0d: first lost hit key %0d has no loss mark", c, first_lost[c] / CHANNELS));
       end
     end
-    if (pulses != lost) fail($sformatf("%0d queue loss pulses for %0d lost hits", pulses, lost));
+    // A run lost in capture counts once, with the hits of its cycle
+    if (capture_loss) begin
+      if (pulses < marks_seen || pulses > lost) begin
+        fail($sformatf("%0d queue loss pulses for %0d marks and %0d lost hits", pulses,
+                       marks_seen, lost));
+      end
+    end else if (pulses != lost) begin
+      fail($sformatf("%0d queue loss pulses for %0d lost hits", pulses, lost));
+    end
     if (!allow_loss && lost != 0) fail($sformatf("%0d hits missing", lost));
     if (allow_loss && lost == 0) fail("overflow scenario lost no hit");
     $display("losses: %0d hits lost, %0d loss marks", lost, marks_seen);
@@ -640,7 +686,7 @@ module tb_rbt_derandomizer;
         for (int k = 0; k < lost_ids[c].size(); k++) begin
           if (lost_ids[c][k] >= first && lost_ids[c][k] / 32 == last) ends_on_loss = 1'b1;
         end
-        if (!ends_on_loss) begin
+        if (!ends_on_loss && !capture_loss) begin
           fail($sformatf(
                "channel %0d: mark key %0d span %0d ends on no lost hit",
                c,
@@ -686,6 +732,10 @@ module tb_rbt_derandomizer;
       while (lane < 2 && next_edge[c] < edges[c].size() && edges[c][next_edge[c]].ready <= now_abs)
       begin
         e = edges[c][next_edge[c]];
+        if (e.lost) begin
+          next_edge[c]++;
+          continue;
+        end
         if (e.stamp / 32 < now_abs - BOUND) begin
           $fatal(1, "stimulus: channel %0d edge at tick %0d delivered past the bound at %0d", c,
                  e.stamp / 32, now_abs);
@@ -694,6 +744,7 @@ module tb_rbt_derandomizer;
         lanes[c][lane].edge_data.rising = e.rising;
         lanes[c][lane].edge_data.coarse = coarse_t'(e.stamp / 32);
         lanes[c][lane].edge_data.pos    = pos_t'(e.stamp % 32);
+        lanes[c][lane].loss_after       = e.loss_after;
         next_edge[c]++;
         lane++;
       end
@@ -754,6 +805,8 @@ module tb_rbt_derandomizer;
     if (!$value$plusargs("TIMEOUT=%d", timeout_ticks)) timeout_ticks = 100;
     errors          = 0;
     allow_loss      = 1'b0;
+    capture_loss    = 1'b0;
+    capture_lost_edges = 0;
     min_crossings   = 0;
     last_item       = -1;
     watermark_seen  = 1'b0;
@@ -794,6 +847,7 @@ module tb_rbt_derandomizer;
       "coincident": build_coincident();
       "lossrun":    build_lossrun();
       "flush":      build_flush();
+      "capture_loss": build_capture_loss();
       default:      $fatal(1, "unknown scenario %s", scenario);
     endcase
     timeout = orphan_t'(timeout_ticks);
@@ -803,6 +857,7 @@ module tb_rbt_derandomizer;
     end
     $display("scenario %s: timeout %0d ticks, %0d hits expected", scenario, timeout_ticks,
              expected.size());
+    if (capture_loss) $display("%0d edges lost in capture", capture_lost_edges);
 
     // Reset
     rst_n = 1'b0;
@@ -833,7 +888,8 @@ module tb_rbt_derandomizer;
 
     // Final checks
     for (int c = 0; c < CHANNELS; c++) begin
-      if (seen_orphans[c] != model_orphans[c] || seen_unpaired[c] != model_unpaired[c]) begin
+      if (!capture_loss
+          && (seen_orphans[c] != model_orphans[c] || seen_unpaired[c] != model_unpaired[c])) begin
         fail($sformatf(
              "channel %0d: %0d orphans %0d unpaired, expected %0d %0d",
              c,
