@@ -107,18 +107,26 @@ module rbt_capture_queue
   assign refused = !clear_i && push_i != '0 && !push_fits;
   assign newest  = ptr_q.write[PTR_W-1:0] - PTR_W'(1);
 
+  logic [DEPTH-1:0] loss_after_d;
+
+  always_comb begin
+    loss_after_d = loss_after_q;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push_fits && !clear_i && ((push_i[0] && ptr_q.write[PTR_W-1:0] == PTR_W'(i))
+          || (push_i[1] && write_next == PTR_W'(i)))) begin
+        loss_after_d[i] = 1'b0;
+      end
+      if (refused && newest == PTR_W'(i)) begin
+        loss_after_d[i] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loss_after_q <= '0;
-    end else if (refused) begin
-      loss_after_q[newest] <= 1'b1;
-    end else if (push_fits && !clear_i) begin
-      if (push_i[0]) begin
-        loss_after_q[ptr_q.write[PTR_W-1:0]] <= 1'b0;
-      end
-      if (push_i[1]) begin
-        loss_after_q[write_next] <= 1'b0;
-      end
+    end else begin
+      loss_after_q <= loss_after_d;
     end
   end
 
