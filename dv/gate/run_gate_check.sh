@@ -189,7 +189,7 @@ for unit in $upset_units; do
   fi
   [ -s "$work/rbt_gate_unit_flops.svh" ] || continue
 
-  defines=()
+  defines=(+define+RBT_RAM_KNOWN_START)
   [ "$unit" = rbt_regs ] && defines+=(+define+RBT_GATE_REGS)
   unit_status=0
   tools/gate-sim.sh "$work/sim" rbt_gate_unit_tb "${defines[@]}" "+incdir+$work" +incdir+dv/gate \

@@ -14,6 +14,19 @@ module rbt_fakeram_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
+`ifdef RBT_RAM_KNOWN_START
+  // Start from contents that are known and the same in every instance, as a RAM holds some
+  // value at power-up. The gate check compares two copies of a netlist run side by side.
+  initial begin
+    rd_out = '0;
+    for (int unsigned address = 0; address < DEPTH; address++) begin
+      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        mem[address][bit_index] = ((address * 7 + bit_index * 3) % 5) == 0;
+      end
+    end
+  end
+`endif
+
   // Write, or register the read word; the output holds across writes
   always @(posedge clk) begin
     if (ce_in === 1'b1) begin
