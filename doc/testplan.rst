@@ -74,7 +74,8 @@ Features
      - ``ChangesFolded``
    * - Table write-back within eight core cycles, two held at once
      - ``calib_writeback``, ``calib_writeback_2``, ``calib_writeback_pair``,
-       ``calib_writeback_swap``, ``calib_ecc_carry``; ``top_review_calib_ecc``
+       ``calib_writeback_swap``, ``calib_ecc_carry``, ``calib_ecc_saturate``;
+       ``top_review_calib_ecc_rated``, ``top_review_calib_ecc`` (3.9 times the rated load)
      - ``WriteBackDone``, ``WriteBackWaits``, ``TwoWriteBacksHeld``, ``EccCarried``
    * - Level-1 ring of 2,048 hits with SECDED and overflow marking
      - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_ecc_single``
@@ -86,7 +87,7 @@ Features
        through the checker
      - ``ApplyDropped``, ``PushedOutOfOrder``
    * - Requests taken before a fast-domain reset end at the reset
-     - ``match_restart``, ``match_restart_2``; ``top_reset_fast``
+     - ``match_restart``, ``match_restart_2``, ``match_reset_expiry``; ``top_reset_fast``
      - ``StaleEntryShown``
    * - Trigger FIFO, window arithmetic modulo the counter, expiry sweep
      - ``trigger_unit*``, ``match_*``; ``rbt_trigger_fifo_fv``; ``top_rollover``,
@@ -125,13 +126,17 @@ Features
      - ``GateEnds``
    * - Triplicated control state and SECDED on RAMs and FIFOs
      - ``prim_tmr_reg``, ``prim_secded``, ``calib_window_tmr``; ``top_upset_tmr``,
-       ``top_upset_tmr_window``, ``top_upset_tmr_window_regs``, ``top_upset_coarse``,
+       ``top_upset_tmr_window``, ``top_upset_tmr_window_regs``, ``top_upset_tmr_reference``,
+       ``top_upset_tmr_apply``, ``top_upset_tmr_trigger``, ``top_upset_tmr_gate``,
+       ``top_upset_tmr_status_regs``, ``top_upset_tmr_export``, ``top_upset_coarse``,
        ``top_ecc_single``, ``top_frag_error``, ``top_status_error``; ``make gate-check``
      - ``EccCarried``
    * - Reset of each clock domain alone, in traffic, and an access in the first cycle after
      - ``reset_ctrl*``, ``unit_top_resets``; ``top_reset_core``, ``top_reset_fast``,
        ``top_regs_reset_core``, ``top_regs_reset_fast``, ``top_stream_reset_core``,
        ``top_stream_reset_fast``, ``top_calib_resets``, ``top_reset_fast_first_hits``,
+       ``trigger_unit_x`` and ``regs_x`` (unit tests from X), ``capture_reset_wait`` and
+       ``derand_capture_loss*`` (edges lost at a full hand-off queue after a fast reset),
        ``top_reset_core_cut`` (an event stalled on the output and cut by a core reset)
      - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``
    * - Core edges at which a fast-domain reset starts to count: a resync-failing trigger at
