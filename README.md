@@ -141,7 +141,7 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | routed unit netlists proved equal to their RTL | every unit | 12 of 12 routed netlists of the layout table | `make equiv` |
 | triplicated copies kept in the routed unit netlists | all | 26,151 of 26,151 in 12 units | `make gate-check` |
 | upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,449 of 1,449 in 12 units, every kind of triplicated register; 33 of 33 in the FIFO and a lone register. The check fails on `rbt_trigger_unit` (see Known issues) | `make gate-check` |
-| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 206 ns; control outputs known at 35,021 of 35,021 core edges | `make netlist-test` |
+| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 206 ns; control outputs known at 35,021 of 35,021 core edges; run before the capture queue's loss marks were rewritten as a next-state vector | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 51 of 53 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
 | RTL line and branch coverage of every listed test in Verilator | 90% of each file, every cover point | 100% of lines (603 of 603) and 99.6% of branches (930 of 934) in the last CI run, every file at 90% or more (lowest `rbt_monitor.sv` with 92.9% of branches), 70 of 70 cover points | `make coverage` |
 | proof tasks decided at their depths | every task | 20 of 20 passed: 5 by induction, 10 bounded at the depths under Known issues, 5 covers; 2,194 s in the last CI run | `make formal` |
