@@ -70,12 +70,15 @@ module rbt_derandomizer
 
   // Register the capture bound beside the slices' lanes, one copy per group
   (* keep = "true", dont_touch = "true" *) coarse_t now_bound_q;
+  coarse_t now_bound_d;
+
+  assign now_bound_d = now_i - coarse_t'(CAPTURE_BOUND);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_bound_q <= '0;
     end else begin
-      now_bound_q <= now_i - coarse_t'(CAPTURE_BOUND);
+      now_bound_q <= now_bound_d;
     end
   end
 
@@ -157,8 +160,10 @@ module rbt_derandomizer
         .flush_i            (clear),
         .lanes_i            (lanes_i[c]),
         .now_bound_i        (now_bound_q),
+        .now_bound_next_i   (now_bound_d),
         .cfg_i              (slice_cfg),
         .orphan_timeout_i   (cfg_q.orphan_timeout),
+        .orphan_timeout_next_i(orphan_timeout_i),
         .hit_valid_o        (hit_valid),
         .hit_o              (hit),
         .extra_valid_o      (extra_valid),

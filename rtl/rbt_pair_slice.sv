@@ -12,8 +12,10 @@ module rbt_pair_slice
     input  logic             flush_i,
     input  edge_lane_t [1:0] lanes_i,
     input  coarse_t          now_bound_i,
+    input  coarse_t          now_bound_next_i,
     input  chan_cfg_t        cfg_i,
     input  orphan_t          orphan_timeout_i,
+    input  orphan_t          orphan_timeout_next_i,
     output logic             hit_valid_o,
     output raw_hit_t         hit_o,
     output logic             extra_valid_o,
@@ -43,6 +45,7 @@ module rbt_pair_slice
   logic                   loss_valid;
   key_t                   loss_key;
   coarse_t                loss_last;
+  logic                   expired_d;
   logic                   expired;
   coarse_t                open_age;
   logic       [      1:0] hit_count;
@@ -64,10 +67,12 @@ module rbt_pair_slice
     end
   end
 
-  // Check the open edge against the timeout
-  assign open_age = now_bound_i - open_key_q.coarse;
-  assign expired  = open_valid_q && !open_age[COARSE_W-1]
-                  && (open_age[COARSE_W-2:0] > (COARSE_W - 1)'(orphan_timeout_i));
+  // Check the open edge against the timeout a cycle ahead, from the open edge, the bound and
+  // the timeout that the next cycle holds, so that the subtraction does not sit in front of the
+  // walk below and the loss marks behind it.
+  assign open_age  = now_bound_next_i - open_key_d.coarse;
+  assign expired_d = open_valid_d && !open_age[COARSE_W-1]
+                   && (open_age[COARSE_W-2:0] > (COARSE_W - 1)'(orphan_timeout_next_i));
 
   // Modular order of two keys: a strictly before b
   function automatic logic key_before(key_t a, key_t b);
@@ -193,18 +198,21 @@ module rbt_pair_slice
     if (!rst_ni) begin
       open_valid_q <= 1'b0;
       open_key_q   <= '0;
+      expired      <= 1'b0;
       orphan_q     <= 1'b0;
       unpaired_q   <= 1'b0;
       resync_q     <= 1'b0;
     end else if (flush_i) begin
       open_valid_q <= 1'b0;
       open_key_q   <= '0;
+      expired      <= 1'b0;
       orphan_q     <= 1'b0;
       unpaired_q   <= 1'b0;
       resync_q     <= 1'b0;
     end else begin
       open_valid_q <= open_valid_d;
       open_key_q   <= open_key_d;
+      expired      <= expired_d;
       orphan_q     <= orphan_d;
       unpaired_q   <= unpaired_d;
       resync_q     <= resync_d;
@@ -225,6 +233,13 @@ module rbt_pair_slice
   `RBT_ASSERT(LanesInOrder, lanes_q[0].valid && lanes_q[1].valid |-> key_before(
                             {lanes_q[0].edge_data.coarse, lanes_q[0].edge_data.pos}, {
                             lanes_q[1].edge_data.coarse, lanes_q[1].edge_data.pos}), clk_i, rst_ni)
+`ifndef SYNTHESIS
+  // The timeout compare taken a cycle ahead equals the one on this cycle's values
+  coarse_t check_age;
+  assign check_age = now_bound_i - open_key_q.coarse;
+  `RBT_ASSERT(ExpiredFromAge, expired == (open_valid_q && !check_age[COARSE_W-1]
+              && (check_age[COARSE_W-2:0] > (COARSE_W - 1)'(orphan_timeout_i))), clk_i, rst_ni)
+`endif
   `RBT_ASSERT(ExpiredEdgeLeaves, expired && !flush_i |=> !open_valid_q || open_key_q != $past
                                  (open_key_q), clk_i, rst_ni)
   `RBT_ASSERT(OutputsKnown, !$isunknown({hit_valid_o, extra_valid_o, orphan_o, unpaired_trailing_o}
