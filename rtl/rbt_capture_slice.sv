@@ -528,16 +528,20 @@ module rbt_capture_slice
   assign ta_far = (ta_age_q >> REACH_W) != '0;
 
   // Stage 8: dead time. The pulse decided in the last cycle, if accepted, is the new t_a.
-  coarse_t       since;
+  logic          dead_prev;
+  logic          dead_ta;
   logic          in_dead;
   logic          accept;
   logic    [1:0] pass;
   logic          dead_drop;
   logic          armed_d;
 
-  assign since = state_q.accepted ? s7_since_prev_q : s7_since_ta_q;
-  assign in_dead = state_q.armed && (since[COARSE_W-1:DEAD_TIME_W] == '0)
-                 && (since[DEAD_TIME_W-1:0] < dead_time_i);
+  // Both compares come from registers, and the voted state only selects between them
+  assign dead_prev = (s7_since_prev_q[COARSE_W-1:DEAD_TIME_W] == '0)
+                   && (s7_since_prev_q[DEAD_TIME_W-1:0] < dead_time_i);
+  assign dead_ta   = (s7_since_ta_q[COARSE_W-1:DEAD_TIME_W] == '0)
+                   && (s7_since_ta_q[DEAD_TIME_W-1:0] < dead_time_i);
+  assign in_dead   = state_q.armed && (state_q.accepted ? dead_prev : dead_ta);
   assign accept = s7_rise_q && !in_dead;
 
   // Disarm once now is 128 ticks past t_a, so that the modular compare cannot match again after
