@@ -20,6 +20,7 @@ module rbt_time_base
     output coarse_t     [NUM_GROUPS-1:0] now_fast_o,
     output logic                         core_toggle_o,
     output coarse_t                      now_o,
+    output coarse_t                      now_trigger_o,
     output spill_time_t                  spill_time_o,
     output logic                         time_valid_o,
     // Only the mode and the frame length are read here.
@@ -154,7 +155,23 @@ module rbt_time_base
       .mismatch_o(core_mismatch)
   );
 
-  assign now_o        = core_q.now;
+  // A copy of now for the trigger unit alone, loaded like the shared one, so that the trigger
+  // FIFO's long compares start at a voter of their own instead of at the die-wide net
+  coarse_t now_trigger_q;
+  logic    now_trigger_mismatch;
+
+  rbt_tmr_reg #(
+      .WIDTH(COARSE_W)
+  ) u_now_trigger (
+      .clk_i     (clk_core_i),
+      .rst_ni    (rst_core_ni),
+      .d_i       (core_d.now),
+      .q_o       (now_trigger_q),
+      .mismatch_o(now_trigger_mismatch)
+  );
+
+  assign now_o         = core_q.now;
+  assign now_trigger_o = now_trigger_q;
   assign spill_time_o = core_q.spill_time;
   assign time_valid_o = core_q.time_valid;
 
@@ -340,7 +357,7 @@ module rbt_time_base
     if (!rst_core_ni) begin
       tmr_error_q <= 1'b0;
     end else begin
-      tmr_error_q <= core_mismatch || toggle_mismatch || frame_mismatch ||
+      tmr_error_q <= core_mismatch || now_trigger_mismatch || toggle_mismatch || frame_mismatch ||
           (fast_error_q && !fast_in_reset_i);
     end
   end

@@ -61,6 +61,7 @@ module rbt_top
   coarse_t [NUM_GROUPS-1:0] now_fast;
   logic core_toggle;
   coarse_t now;
+  coarse_t now_trigger;
   spill_time_t spill_time;
   logic time_valid;
   logic time_tmr_error;
@@ -92,6 +93,7 @@ module rbt_top
       .now_fast_o        (now_fast),
       .core_toggle_o     (core_toggle),
       .now_o             (now),
+      .now_trigger_o     (now_trigger),
       .spill_time_o      (spill_time),
       .time_valid_o      (time_valid),
       .run_cfg_i         (run_cfg),
@@ -140,7 +142,7 @@ module rbt_top
       .rst_ni                   (rst_core_n),
       .timing_valid_i           (timing_valid),
       .timing_msg_i             (timing_msg),
-      .now_i                    (now),
+      .now_i                    (now_trigger),
       .spill_time_i             (spill_time),
       .time_valid_i             (time_valid),
       .restart_i                (fast_in_reset),

@@ -35,6 +35,7 @@ module rbt_time_base_tb;
   coarse_t     [NUM_GROUPS-1:0] now_fast;
   logic                         core_toggle;
   coarse_t                      now;
+  coarse_t                      now_trigger;
   spill_time_t                  spill_time;
   logic                         time_valid;
   run_cfg_t                     run_cfg = RUN_CFG_RESET;
@@ -56,6 +57,7 @@ module rbt_time_base_tb;
       .now_fast_o        (now_fast),
       .core_toggle_o     (core_toggle),
       .now_o             (now),
+      .now_trigger_o     (now_trigger),
       .spill_time_o      (spill_time),
       .time_valid_o      (time_valid),
       .run_cfg_i         (run_cfg),
@@ -349,6 +351,9 @@ module rbt_time_base_tb;
       end
       if (time_valid != valid_model)
         fail($sformatf("time_valid %0b, expected %0b", time_valid, valid_model));
+      if (now_trigger != now) begin
+        fail($sformatf("trigger unit's copy of now %0d, shared now %0d", now_trigger, now));
+      end
       if (rst_fast_n && !fast_reset_now && now != now_fast[0]) begin
         fail($sformatf("core now %0d, C of the period from this core edge %0d", now, now_fast[0]));
       end
