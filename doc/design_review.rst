@@ -315,5 +315,5 @@ Third review
        from the third do not. Triggers from the fourth edge carry ``time_invalid``, and
        those up to the second do not.
      - ``reset_ctrl``, ``reset_ctrl_s2`` (the core edge at which the fast block rises, both
-       cases reached). The message and trigger edges follow from the registers behind that
-       block and have no test of their own.
+       cases reached); ``top_reset_fast_edges`` and ``top_reset_fast_edges_stream`` (triggers,
+       end-of-spill and begin-of-spill messages at each of those edges)

@@ -951,7 +951,7 @@ reference, and the sweeps' marks are triplicated and voted at every clock edge, 
 upset in one of them is corrected at the next edge and counted in ``TMR_DISAGREE``. RAMs, the
 fragment and status FIFOs and the readout FIFO carry SECDED. Two upsets of one triplicated
 register between two clock edges are outside this protection. So are upsets of registers
-held in one copy: pipeline and data registers, the trigger FIFO's age-out export and the
+held in one copy: pipeline and data registers, the trigger FIFO's head registers and the
 request fields held outside its RAM, and the values of the counters. Such an upset can change
 a hit, a request or a count without a flag.
 

@@ -270,4 +270,5 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - CR-10
      - ``event_builder``, ``trigger_unit``
    * - CR-11
-     - ``reset_ctrl``, ``reset_ctrl_s2``
+     - ``reset_ctrl``, ``reset_ctrl_s2``, ``top_reset_fast_edges``,
+       ``top_reset_fast_edges_stream``
