@@ -78,7 +78,8 @@ Features
        ``top_review_calib_ecc_rated``, ``top_review_calib_ecc`` (3.9 times the rated load)
      - ``WriteBackDone``, ``WriteBackWaits``, ``TwoWriteBacksHeld``, ``EccCarried``
    * - Level-1 ring of 2,048 hits with SECDED and overflow marking
-     - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_ecc_single``
+     - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_ecc_single``,
+       ``top_ecc_double_ring``
      - ``HitEntersRing``, ``RingFullDrop``, ``WriteWaitsRead``, ``LossSpanCrossesBucket``
    * - Age-out that never frees a hit a pending request can reach, across latency changes
      - ``l1_buffer*``, ``l1_dr4_orphan_hold``, ``l1_index_error_ageout``,
@@ -113,7 +114,7 @@ Features
        ``ShortFrameOpensRun``
    * - Readout FIFO, AXI4-Stream, busy with hysteresis
      - ``prim_fifo``; ``top_long_stall``, ``top_stream_rated_backpressure``,
-       ``top_trigger_overflow``
+       ``top_trigger_overflow``, ``top_busy_hysteresis``
      - ``AxisStall``, ``AxisEventEnds``, ``BusyRaised``, ``BankConflict``
    * - APB4 registers, shadow configuration applied at begin-of-spill and by APPLY
      - ``regs``, ``regs_s2``; ``top_regs_*``, ``top_bos_config``,
@@ -129,7 +130,8 @@ Features
        ``top_upset_tmr_window``, ``top_upset_tmr_window_regs``, ``top_upset_tmr_reference``,
        ``top_upset_tmr_apply``, ``top_upset_tmr_trigger``, ``top_upset_tmr_gate``,
        ``top_upset_tmr_status_regs``, ``top_upset_tmr_export``, ``top_upset_coarse``,
-       ``top_ecc_single``, ``top_frag_error``, ``top_status_error``; ``make gate-check``
+       ``top_ecc_single``, ``top_ecc_double_ring``, ``top_frag_error``,
+       ``top_status_error``; ``make gate-check``
      - ``EccCarried``
    * - Reset of each clock domain alone, in traffic, and an access in the first cycle after
      - ``reset_ctrl*``, ``unit_top_resets``; ``top_reset_core``, ``top_reset_fast``,
@@ -166,6 +168,15 @@ Corner cases
      - ``top_ring_overflow``
    * - A leading edge whose trailing edge never comes
      - ``top_orphan``
+   * - Double-bit errors in every word of a group's ring before a trigger reads the window
+       (each group once) and while it reads it (four groups)
+     - ``top_ecc_double_ring`` (each corrupted hit dropped and its event flagged
+       ``ecc_error``, every other hit sent once, ``ECC_UNCORRECTABLE`` equal to the hits
+       dropped)
+   * - ``busy_o`` across the high and low thresholds of the readout FIFO and of the trigger
+       FIFO under a stalled output, and triggers lost while it is high
+     - ``top_busy_hysteresis`` (readout FIFO filled three words at a time and drained a word
+       at a time, trigger FIFO filled until triggers are lost and drained an event at a time)
    * - Begin-of-spill with events pending
      - ``top_bos_config``; ``top_stream_mode_change`` in streaming mode
    * - Every corner of latency (16 and 15,926 ticks), window (1 and 1,991 ticks), edge
