@@ -21,6 +21,7 @@ module rbt_time_base
     output logic                         core_toggle_o,
     output coarse_t                      now_o,
     output coarse_t                      now_trigger_o,
+    output coarse_t     [NUM_GROUPS-1:0] now_group_o,
     output spill_time_t                  spill_time_o,
     output logic                         time_valid_o,
     // Only the mode and the frame length are read here.
@@ -155,23 +156,26 @@ module rbt_time_base
       .mismatch_o(core_mismatch)
   );
 
-  // A copy of now for the trigger unit alone, loaded like the shared one, so that the trigger
-  // FIFO's long compares start at a voter of their own instead of at the die-wide net
-  coarse_t now_trigger_q;
-  logic    now_trigger_mismatch;
+  // Copies of now for each group and for the trigger unit, each loaded like the shared one and
+  // voted on its own, so that no single voter drives a net across the die
+  coarse_t [NUM_GROUPS:0] now_copy_q;
+  logic    [NUM_GROUPS:0] now_copy_mismatch;
 
-  rbt_tmr_reg #(
-      .WIDTH(COARSE_W)
-  ) u_now_trigger (
-      .clk_i     (clk_core_i),
-      .rst_ni    (rst_core_ni),
-      .d_i       (core_d.now),
-      .q_o       (now_trigger_q),
-      .mismatch_o(now_trigger_mismatch)
-  );
+  for (genvar copy = 0; copy <= NUM_GROUPS; copy++) begin : g_now_copy
+    rbt_tmr_reg #(
+        .WIDTH(COARSE_W)
+    ) u_now (
+        .clk_i     (clk_core_i),
+        .rst_ni    (rst_core_ni),
+        .d_i       (core_d.now),
+        .q_o       (now_copy_q[copy]),
+        .mismatch_o(now_copy_mismatch[copy])
+    );
+  end
 
   assign now_o         = core_q.now;
-  assign now_trigger_o = now_trigger_q;
+  assign now_group_o   = now_copy_q[NUM_GROUPS-1:0];
+  assign now_trigger_o = now_copy_q[NUM_GROUPS];
   assign spill_time_o = core_q.spill_time;
   assign time_valid_o = core_q.time_valid;
 
@@ -357,7 +361,7 @@ module rbt_time_base
     if (!rst_core_ni) begin
       tmr_error_q <= 1'b0;
     end else begin
-      tmr_error_q <= core_mismatch || now_trigger_mismatch || toggle_mismatch || frame_mismatch ||
+      tmr_error_q <= core_mismatch || (now_copy_mismatch != '0) || toggle_mismatch || frame_mismatch ||
           (fast_error_q && !fast_in_reset_i);
     end
   end

@@ -36,6 +36,7 @@ module rbt_time_base_tb;
   logic                         core_toggle;
   coarse_t                      now;
   coarse_t                      now_trigger;
+  coarse_t     [NUM_GROUPS-1:0] now_group;
   spill_time_t                  spill_time;
   logic                         time_valid;
   run_cfg_t                     run_cfg = RUN_CFG_RESET;
@@ -58,6 +59,7 @@ module rbt_time_base_tb;
       .core_toggle_o     (core_toggle),
       .now_o             (now),
       .now_trigger_o     (now_trigger),
+      .now_group_o       (now_group),
       .spill_time_o      (spill_time),
       .time_valid_o      (time_valid),
       .run_cfg_i         (run_cfg),
@@ -353,6 +355,11 @@ module rbt_time_base_tb;
         fail($sformatf("time_valid %0b, expected %0b", time_valid, valid_model));
       if (now_trigger != now) begin
         fail($sformatf("trigger unit's copy of now %0d, shared now %0d", now_trigger, now));
+      end
+      foreach (now_group[group]) begin
+        if (now_group[group] != now) begin
+          fail($sformatf("group %0d's copy of now %0d, shared now %0d", group, now_group[group], now));
+        end
       end
       if (rst_fast_n && !fast_reset_now && now != now_fast[0]) begin
         fail($sformatf("core now %0d, C of the period from this core edge %0d", now, now_fast[0]));
