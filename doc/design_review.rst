@@ -103,7 +103,7 @@ First review
      - Fragment ends and group errors move to status entries, so an empty group costs no
        cycle, and the shortest frame is 128 ticks.
      - ``top_stream_rated`` and ``top_stream_rated_backpressure``: all 128 channels at
-       2 MHz with 128-tick frames over 2,041 frames, 0.847 output words per core cycle, no
+       2 MHz with 128-tick frames over 2,051 frames, 0.847 output words per core cycle, no
        hit lost, no busy, no flag. The builder spends one cycle per event before the trailer,
        so a frame takes 56.6 of its 64 cycles.
    * - DR-10
