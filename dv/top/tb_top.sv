@@ -1321,6 +1321,7 @@ module tb_top;
   `include "scn_stream.svh"
   `include "scn_review.svh"
   `include "scn_resets.svh"
+  `include "scn_review_late.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1383,6 +1384,7 @@ module tb_top;
         if (!found) dispatch_stream(scenario, found);
         if (!found) dispatch_review(scenario, found);
         if (!found) dispatch_resets(scenario, found);
+        if (!found) dispatch_review_late(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
