@@ -56,7 +56,8 @@ First review
        a stale address and the ring reads as full.
      - spurious loss, corrupt tail
      - The age-out bound is also limited by the ring watermark.
-     - ``l1_dr4_orphan_hold``
+     - ``l1_dr4_orphan_hold``; ``top_dr4_orphan_hold`` (top level, latency 16, orphan
+       timeout 1,023, no trigger for 2,523 ticks after each open leading edge)
    * - DR-5
      - Streaming with 1,000-tick frames at latency 16. A frame requested at its start is
        duplicated across a begin-of-spill inside it, and one requested at its end has lost
@@ -230,7 +231,9 @@ Third review
        entries are left out of the export to age-out, and the flush drops the engine's own
        hold.
      - ``match_restart``, ``match_restart_2`` (fail on the previous design with 231 hits
-       keyed after the reset sent in one event)
+       keyed after the reset sent in one event); ``top_reset_fast_cr4`` (the failing case at
+       the top level, with requests queued behind it); ``top_reset_fast_cr4_expiry``, a known
+       issue: requests that expired before the reset leave without ``incomplete``
    * - CR-5
      - A begin-of-spill is taken at core edge n (T = 1,000), a shadow write of ``MODE`` meets
        its copy, and ``CTRL.APPLY`` follows at edge n+3. The register block saw the open

@@ -47,7 +47,7 @@ Features
        ``top_smoke``
      - ``TwoHitsOneCycle``
    * - Orphan timeout
-     - ``derand_*``; ``top_orphan``
+     - ``derand_*``; ``top_orphan``, ``top_dr4_orphan_hold``
      - ``OrphanAtTimer``
    * - Fine time of both edges and the ToT clamp
      - ``derand_fine_time``, ``derand_fine_time_2``, ``calib_negative_tot``;
@@ -87,7 +87,8 @@ Features
        through the checker
      - ``ApplyDropped``, ``PushedOutOfOrder``
    * - Requests taken before a fast-domain reset end at the reset
-     - ``match_restart``, ``match_restart_2``, ``match_reset_expiry``; ``top_reset_fast``
+     - ``match_restart``, ``match_restart_2``, ``match_reset_expiry``; ``top_reset_fast``,
+       ``top_reset_fast_cr4``, ``top_reset_fast_cr4_expiry``
      - ``StaleEntryShown``
    * - Trigger FIFO, window arithmetic modulo the counter, expiry sweep
      - ``trigger_unit*``, ``match_*``; ``rbt_trigger_fifo_fv``; ``top_rollover``,
@@ -165,7 +166,7 @@ Corner cases
    * - Buffer overflow in the middle of a window
      - ``top_ring_overflow``
    * - A leading edge whose trailing edge never comes
-     - ``top_orphan``
+     - ``top_orphan``; ``top_dr4_orphan_hold`` (latency 16, no trigger pending)
    * - Begin-of-spill with events pending
      - ``top_bos_config``; ``top_stream_mode_change`` in streaming mode
    * - Every corner of latency (16 and 15,926 ticks), window (1 and 1,991 ticks), edge
@@ -223,7 +224,9 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - DR-3
      - ``capture_group``, ``top_dr3_short_pulses``
    * - DR-4
-     - ``l1_dr4_orphan_hold``, ``l1_dr4_props``
+     - ``l1_dr4_orphan_hold``, ``l1_dr4_props``; ``top_dr4_orphan_hold`` (latency 16, orphan
+       timeout 1,023, no trigger for 2,523 ticks after leading edges that never fall or fall
+       after the timeout, with and without a window over them)
    * - DR-5
      - ``top_stream_tiling_*``, ``time_base``, ``trigger_unit``
    * - DR-6
@@ -247,8 +250,6 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
      - ``time_base``, ``top_upset_coarse``
    * - SR-5
      - ``event_builder``, ``top_status_error``, ``top_number_jumps``
-   * - CR-4
-     - ``match_restart``, ``match_restart_2`` (unit level only)
    * - CR-1
      - ``trigger_unit``
    * - CR-2
@@ -256,7 +257,10 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - CR-3
      - ``l1_latency_steps``, ``l1_latency_steps_2``, ``trigger_unit_latency``
    * - CR-4
-     - ``match_restart``, ``match_restart_2``
+     - ``match_restart``, ``match_restart_2``; ``top_reset_fast_cr4`` (latency 16, window
+       1,991, the finding's trigger at C = 300 and reset at C = 310 with two requests queued
+       behind it, a window read in full and held on the output, and windows partly elapsed);
+       ``top_reset_fast_cr4_expiry`` (requests expired behind a held output, a known issue)
    * - CR-5
      - ``regs``, ``regs_s2``
    * - CR-6
