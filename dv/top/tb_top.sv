@@ -1322,6 +1322,7 @@ module tb_top;
   `include "scn_review.svh"
   `include "scn_resets.svh"
   `include "scn_release.svh"
+  `include "scn_review_late.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1385,6 +1386,7 @@ module tb_top;
         if (!found) dispatch_review(scenario, found);
         if (!found) dispatch_resets(scenario, found);
         if (!found) dispatch_release(scenario, found);
+        if (!found) dispatch_review_late(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
