@@ -232,8 +232,8 @@ Third review
        hold.
      - ``match_restart``, ``match_restart_2`` (fail on the previous design with 231 hits
        keyed after the reset sent in one event); ``top_reset_fast_cr4`` (the failing case at
-       the top level, with requests queued behind it); ``top_reset_fast_cr4_expiry``, a known
-       issue: requests that expired before the reset leave without ``incomplete``
+       the top level, with requests queued behind it); ``top_reset_fast_cr4_expiry`` (requests that
+       expired behind a held output before the reset leave as Expiry describes)
    * - CR-5
      - A begin-of-spill is taken at core edge n (T = 1,000), a shadow write of ``MODE`` meets
        its copy, and ``CTRL.APPLY`` follows at edge n+3. The register block saw the open

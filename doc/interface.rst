@@ -986,11 +986,11 @@ and calibration state is cleared as Calibration describes.
 Fast-domain reset alone. The coarse counter and the tracked levels restart at zero, and
 ``coarse_tag_o`` shows 0 during the reset. The core marks time as invalid and sets the
 sticky bit ``time_invalid``. The rings are emptied, and the reset ends every request taken
-before it. A request whose window was read in full before the reset leaves unchanged. Every
-other one leaves with the ``incomplete`` flag and with the hits read before the reset, which
-are usually none. It never holds a hit keyed after the reset, even when its window end lies
-ahead of the restarted count. It carries ``expired`` only when its window start passed the
-expiry age before the reset, and the reset adds nothing to ``EXPIRED``. Every trigger taken
+before it. A request whose window was read in full before the reset, or that expired before
+it, leaves unchanged, the expired one as Expiry describes. Every other one leaves with the
+``incomplete`` flag and with the hits read before the reset, which are usually none. It never
+holds a hit keyed after the reset, even when its window end lies ahead of the restarted
+count. The reset sets no ``expired`` flag and adds nothing to ``EXPIRED``. Every trigger taken
 while time is invalid leaves as an event with the ``time_invalid`` flag and no hits. Time
 becomes valid at the next begin-of-spill. In streaming mode the open frame ends as Streaming
 operation describes and no frame starts before the next begin-of-spill. Histograms in

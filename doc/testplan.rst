@@ -271,7 +271,7 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
      - ``match_restart``, ``match_restart_2``; ``top_reset_fast_cr4`` (latency 16, window
        1,991, the finding's trigger at C = 300 and reset at C = 310 with two requests queued
        behind it, a window read in full and held on the output, and windows partly elapsed);
-       ``top_reset_fast_cr4_expiry`` (requests expired behind a held output, a known issue)
+       ``top_reset_fast_cr4_expiry`` (requests expired behind a held output)
    * - CR-5
      - ``regs``, ``regs_s2``
    * - CR-6

@@ -416,8 +416,9 @@
   endtask
 
   // A stalled request carries expired only when its window start passed the expiry age
-  // before the reset, and then also incomplete. One left unread far past that age must have
-  // expired. One that is neither was read in full and holds every hit.
+  // before the reset, and then leaves as Expiry describes, without incomplete. One left unread
+  // far past that age must have expired. One that is neither was read in full and holds every
+  // hit.
   task automatic late_stalled_check(late_request_t request, int e, string name);
     longint age;
     longint lost;
@@ -428,8 +429,8 @@
     if (u_sink.events[e].data_flags.expired) begin
       check(age > longint'(EXPIRY_TICKS),
             $sformatf("%s expired, window start %0d ticks behind at the reset", name, age));
-      check(u_sink.events[e].data_flags.incomplete,
-            $sformatf("%s ended by the reset after it expired leaves incomplete as well", name));
+      check(!u_sink.events[e].data_flags.incomplete,
+            $sformatf("%s expired before the reset leaves unchanged, without incomplete", name));
     end else if (u_sink.events[e].data_flags.incomplete) begin
       check(age <= longint'(EXPIRY_TICKS + LateSweepMargin),
             $sformatf("%s incomplete but not expired, window start %0d ticks behind at the reset",
