@@ -118,6 +118,7 @@ module rbt_trigger_fifo
   logic      [CONSUMERS-1:0] passed_tail;
   logic                      free;
   logic      [   IndexW-1:0] write_index;
+  logic      [CONSUMERS-1:0] pop;
 
   coarse_t                   window_start_q     [    DEPTH];
   coarse_t                   order_start_q      [    DEPTH];
@@ -202,6 +203,11 @@ module rbt_trigger_fifo
   end
   assign free = (pointers_q.tail != pointers_q.write) && (&passed_tail);
 
+  // Take a pop only at a valid head. A stray pop would move the read position past the write
+  // position, and the age-out export would then load the window start of a slot that was never
+  // written and has no reset.
+  assign pop = req_pop_i & head_valid_q;
+
   // advance pointers
   always_comb begin
     pointers_d = pointers_q;
@@ -212,7 +218,7 @@ module rbt_trigger_fifo
       pointers_d.tail = pointers_q.tail + 1'b1;
     end
     for (int unsigned c = 0; c < CONSUMERS; c++) begin
-      if (req_pop_i[c]) begin
+      if (pop[c]) begin
         pointers_d.read[c] = pointers_q.read[c] + 1'b1;
       end
     end
@@ -372,7 +378,7 @@ module rbt_trigger_fifo
         heads_d.in_flight[c] = 1'b0;
         heads_d.valid[c] = 1'b1;
       end
-      if (req_pop_i[c]) begin
+      if (pop[c]) begin
         heads_d.valid[c] = 1'b0;
       end
     end
