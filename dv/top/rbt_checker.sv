@@ -170,6 +170,32 @@ module rbt_checker
     return model.hits_duplicated + model.hits_extra;
   endfunction
 
+  // Capture hand-off losses the model predicts per channel
+  function automatic longint handoff_count_low(int channel);
+    return model.handoff_count_low[channel];
+  endfunction
+
+  function automatic longint handoff_count_high(int channel);
+    return model.handoff_count_high[channel];
+  endfunction
+
+  function automatic longint handoff_lost_most(int channel);
+    return model.handoff_lost_most[channel];
+  endfunction
+
+  function automatic int handoff_sure_spans(int channel);
+    return model.handoff_required[channel].size();
+  endfunction
+
+  // Key at a given C after the last fast reset lies in a span the channel may have lost
+  function automatic bit handoff_in_span(int channel, longint coarse);
+    return model.handoff_reach(channel, model.handoff_origin + coarse);
+  endfunction
+
+  function automatic int handoff_possible_spans(int channel);
+    return model.handoff_possible[channel].size();
+  endfunction
+
   function automatic real latency_worst_ns();
     return model.latency_worst;
   endfunction

@@ -36,6 +36,12 @@ package rbt_ref_capture_pkg;
     int     trail_pos;
   } ref_hit_t;
 
+  // Decoded edge of an enabled channel, by the period that holds it
+  typedef struct {
+    longint period;
+    bit     rising;
+  } ref_edge_t;
+
   // Counter increments, stamped in core cycles
   class rbt_ref_tally;
     longint stamps[$];
@@ -107,8 +113,9 @@ package rbt_ref_capture_pkg;
     longint soft_low[$];
     longint soft_high[$];
 
-    // hits decided and not yet taken by the model
+    // hits decided and not yet taken by the model, and the edges of the last snapshot
     ref_hit_t out[$];
+    ref_edge_t edges[$];
 
     rbt_ref_tally glitches;
     rbt_ref_tally dead_drops;
@@ -244,6 +251,7 @@ package rbt_ref_capture_pkg;
     endfunction
 
     function void edge_in(bit rising, longint tick, int pos, chan_cfg_reg_t cfg, int timeout);
+      if (cfg.enable) edges.push_back('{period: tick, rising: rising});
       if (rising) begin
         in_pulse     = 1'b1;
         decided      = 1'b0;
@@ -367,6 +375,170 @@ package rbt_ref_capture_pkg;
       hit.tot     = tot;
       out.push_back(hit);
       hits_made++;
+    endfunction
+  endclass
+
+  // Capture hand-off queue after a fast reset
+  localparam int HANDOFF_REFUSE = 13;
+  localparam int HANDOFF_TAKE = 2;
+  localparam longint HANDOFF_REACH = 32;
+  localparam int HANDOFF_RECENT = 3;
+
+  // Span of keys, with the tick of C = 0 after its fast reset for the bucket numbers
+  typedef struct {
+    longint low;
+    longint high;
+    longint origin;
+  } ref_span_t;
+
+  function automatic longint bucket_of(longint key, longint origin);
+    longint offset;
+    offset = key - origin;
+    return offset >= 0 ? offset / BUCKET : -((-offset + BUCKET - 1) / BUCKET);
+  endfunction
+
+  // Keys from 'start' for 'length' ticks touch a bucket of the span
+  function automatic bit span_touched(ref_span_t span, longint start, longint length);
+    if (length <= 0) return 1'b0;
+    return bucket_of(start, span.origin) <= bucket_of(span.high, span.origin) &&
+        bucket_of(start + length - 1, span.origin) >= bucket_of(span.low, span.origin);
+  endfunction
+
+  // One channel's hand-off queue, followed once for every core edge at which the core may
+  // start to take hits. Runs that some start loses give the spans a missing hit may fall in;
+  // a run that every start of the sure range loses gives the span every window touching it
+  // must flag.
+  class rbt_ref_handoff;
+    int        channel;
+    longint    origin;
+    longint    last_start;
+    longint    starts     [$];
+    bit        sure       [$];
+    int        fill       [$];
+    longint    drained_to [$];
+    bit        in_run     [$];
+    int        runs       [$];
+    longint    first_low  [$];
+    longint    first_high [$];
+    longint    recent     [$];
+    longint    open_rise  [$];
+    longint    lost_edges [$];
+    ref_span_t fresh      [$];
+
+    // Starts are core edges from 'first' to 'last'; those from 'sure_first' to 'sure_last'
+    // are the sure range
+    function new(int index, longint zero, longint first, longint last, longint sure_first,
+                 longint sure_last);
+      channel    = index;
+      origin     = zero;
+      last_start = last;
+      for (longint s = first; s <= last; s += 2) begin
+        starts.push_back(s);
+        sure.push_back(s >= sure_first && s <= sure_last);
+        fill.push_back(0);
+        drained_to.push_back(s - 1);
+        in_run.push_back(1'b0);
+        runs.push_back(0);
+        first_low.push_back(0);
+        first_high.push_back(0);
+        for (int r = 0; r < HANDOFF_RECENT; r++) recent.push_back(-FOREVER);
+        open_rise.push_back(FOREVER);
+        lost_edges.push_back(0);
+      end
+    endfunction
+
+    // Apply the takes of one start's core edges up to 'upto'
+    function void drain(int k, longint upto);
+      longint from;
+      from = drained_to[k] + 1;
+      if ((from - starts[k]) % 2 != 0) from++;
+      for (longint u = from; u <= upto && fill[k] > 0; u += 2) begin
+        fill[k] -= fill[k] < HANDOFF_TAKE ? fill[k] : HANDOFF_TAKE;
+      end
+      if (upto > drained_to[k]) drained_to[k] = upto;
+    endfunction
+
+    // Edges of one snapshot reach the queue at 'tick'; a queue that held 13 or more edges in
+    // the previous cycle refuses them
+    function void arrive(longint tick, ref_edge_t edges[$]);
+      ref_span_t span;
+      longint low;
+      foreach (starts[k]) begin
+        drain(k, tick - 1);
+        if (fill[k] >= HANDOFF_REFUSE) begin
+          lost_edges[k] += edges.size();
+          if (in_run[k]) continue;
+          in_run[k] = 1'b1;
+          runs[k]++;
+
+          // the hits delivered with the last edge and an open leading edge go with the run
+          low = open_rise[k];
+          for (int r = 0; r < HANDOFF_RECENT; r++)
+            if (recent[k*HANDOFF_RECENT+r] > -FOREVER && recent[k*HANDOFF_RECENT+r] < low)
+              low = recent[k*HANDOFF_RECENT+r];
+          span.low    = low;
+          span.high   = recent[k*HANDOFF_RECENT+HANDOFF_RECENT-1] + HANDOFF_REACH;
+          span.origin = origin;
+          if (runs[k] == 1) begin
+            first_low[k]  = span.low;
+            first_high[k] = span.high;
+          end
+          fresh.push_back(span);
+          continue;
+        end
+        in_run[k] = 1'b0;
+        fill[k] += edges.size();
+        foreach (edges[e]) begin
+          for (int r = 0; r < HANDOFF_RECENT - 1; r++)
+            recent[k*HANDOFF_RECENT+r] = recent[k*HANDOFF_RECENT+r+1];
+          recent[k*HANDOFF_RECENT+HANDOFF_RECENT-1] = edges[e].period;
+          if (edges[e].rising) open_rise[k] = edges[e].period;
+          else open_rise[k] = FOREVER;
+        end
+      end
+    endfunction
+
+    // Every start has begun and every queue is empty
+    function bit finished(longint tick);
+      if (tick <= last_start + 2) return 1'b0;
+      foreach (starts[k]) begin
+        drain(k, tick);
+        if (fill[k] != 0) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Span that every sure start loses with its first run, or low > high when none
+    function ref_span_t required();
+      ref_span_t span;
+      span.low    = -FOREVER;
+      span.high   = FOREVER;
+      span.origin = origin;
+      foreach (starts[k]) begin
+        if (!sure[k]) continue;
+        if (runs[k] == 0) begin
+          span.low  = FOREVER;
+          span.high = -FOREVER;
+          return span;
+        end
+        if (first_low[k] > span.low) span.low = first_low[k];
+        if (first_high[k] < span.high) span.high = first_high[k];
+      end
+      return span;
+    endfunction
+
+    // Counts of QUEUE_LOSSES and CHAN_LOSSES: one per run, at most the edges a core cycle
+    // delivers
+    function void counts(output longint low, output longint high, output longint lost_most);
+      low       = FOREVER;
+      high      = 0;
+      lost_most = 0;
+      foreach (starts[k]) begin
+        if (sure[k] && runs[k] < low) low = runs[k];
+        if (HANDOFF_TAKE * runs[k] > high) high = HANDOFF_TAKE * runs[k];
+        if (lost_edges[k] > lost_most) lost_most = lost_edges[k];
+      end
+      if (low == FOREVER) low = 0;
     endfunction
   endclass
 

@@ -40,6 +40,20 @@ package rbt_ref_model_pkg;
   localparam longint AGE_OUT_MARGIN = 16;
   localparam longint AGE_OUT_REACH = 24_648;
   localparam real LATENCY_TARGET_NS = 1000.0;
+  // Core edges after the coarse advance at which the core may start to take hits again: it
+  // stops blocking the fast domain a few core cycles after the advance, at most 16, and takes
+  // hits 8 core cycles later (Resets). "A few" is taken as 2 or more for the sure range; the
+  // wider range allows a few ticks of pipeline on either side.
+  localparam longint HANDOFF_SURE_FIRST = 2 * (2 + 8);
+  localparam longint HANDOFF_SURE_LAST = 2 * (16 + 8);
+  localparam longint HANDOFF_FIRST = HANDOFF_SURE_FIRST - 8;
+  localparam longint HANDOFF_LAST = HANDOFF_SURE_LAST + 8;
+  // A channel with this many edges within this many ticks runs near the highest edge rate,
+  // far above the rated load, and the keys this far around such edges may be lost at its
+  // derandomizer queue
+  localparam int OVERRUN_EDGES = 16;
+  localparam longint OVERRUN_TICKS = 32;
+  localparam longint OVERRUN_REACH = 64;
 
   typedef enum int {
     TIME_VALID,
@@ -258,6 +272,26 @@ package rbt_ref_model_pkg;
     longint                reset_floor;
     longint                held_checked;
 
+    // capture hand-off queues after the last fast reset, and the spans of their losses
+    rbt_ref_handoff        handoffs              [int];
+    longint                handoff_origin;
+    longint                handoff_until;
+    longint                core_tick;
+    ref_span_t             handoff_possible      [NUM_CHANNELS] [$];
+    ref_span_t             handoff_required      [NUM_CHANNELS] [$];
+    ref_span_t             overrun               [NUM_CHANNELS] [$];
+    longint                overrun_edges         [NUM_CHANNELS] [$];
+    longint                handoff_count_low     [NUM_CHANNELS];
+    longint                handoff_count_high    [NUM_CHANNELS];
+    longint                handoff_lost_most     [NUM_CHANNELS];
+    longint                handoff_runs;
+    longint                handoff_flagged;
+    longint                handoff_spared;
+    longint                overrun_hits;
+    // Hits near a fast reset are compared exactly, and a loss mask bit needs a capture
+    // loss in reach
+    bit                    exact_reset;
+
     function new();
       regs            = new();
       regs_recent     = new();
@@ -293,6 +327,8 @@ package rbt_ref_model_pkg;
       mask_change_cycle = -FOREVER;
       void'($value$plusargs("rbt_allow_upsets=%d", allow_upsets));
       void'($value$plusargs("rbt_checker_verbose=%d", verbose));
+      void'($value$plusargs("rbt_exact_reset=%d", exact_reset));
+      handoff_until = -FOREVER;
       trace_channel = -1;
       void'($value$plusargs("rbt_trace_channel=%d", trace_channel));
     endfunction
@@ -361,10 +397,13 @@ package rbt_ref_model_pkg;
       fast_fall_tick  = tick;
       incomplete_floor = FOREVER;
       reset_floor     = FOREVER;
+      handoff_close(1'b1);
       foreach (channels[c]) begin
-        if (channels[c].in_pulse)
-          channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, FOREVER);
-        else channels[c].open_soft(tick - SOFT_MARGIN, FOREVER);
+        if (!exact_reset) begin
+          if (channels[c].in_pulse)
+            channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, FOREVER);
+          else channels[c].open_soft(tick - SOFT_MARGIN, FOREVER);
+        end
         channels[c].reset_fast();
       end
 
@@ -395,6 +434,10 @@ package rbt_ref_model_pkg;
       incomplete_floor   = tick + FLOOR_MARGIN;
       reset_floor        = tick + FLOOR_MARGIN;
       foreach (channels[c]) channels[c].end_zone(tick + SOFT_ZONE);
+
+      // the period before this edge is C = 1
+      handoff_origin = tick - 2;
+      handoff_until  = handoff_origin + 1 + HANDOFF_LAST;
       note("fast reset released");
     endfunction
 
@@ -439,6 +482,8 @@ package rbt_ref_model_pkg;
         );
       repairs = channels[channel].repairs;
       channels[channel].snapshot(period, taps, regs.chan_active[channel], timeout);
+      overrun_track(channel);
+      handoff_arrive(channel);
       take_hits(channel);
 
       // count a repair, which the core may still block just after a reset of either domain
@@ -486,8 +531,149 @@ package rbt_ref_model_pkg;
       end
     endfunction
 
+    // ------------------------------------------------------------------
+    // Capture hand-off queues after a fast reset
+
+    // Edges of this snapshot enter the channel's queue
+    function void handoff_arrive(int channel);
+      longint first;
+      if (channels[channel].edges.size() == 0) return;
+      if (!handoffs.exists(channel)) begin
+        if (tick > handoff_until) begin
+          channels[channel].edges.delete();
+          return;
+        end
+
+        // starts are core edges, which share the parity of the last one
+        first = handoff_origin + 1 + HANDOFF_FIRST;
+        if (((first - core_tick) % 2) != 0) first++;
+        handoffs[channel] = new(channel, handoff_origin, first,
+                                first + ((HANDOFF_LAST - HANDOFF_FIRST) / 2) * 2,
+                                handoff_origin + 1 + HANDOFF_SURE_FIRST,
+                                handoff_origin + 1 + HANDOFF_SURE_LAST);
+      end
+      handoffs[channel].arrive(tick, channels[channel].edges);
+      channels[channel].edges.delete();
+      while (handoffs[channel].fresh.size() > 0) begin
+        ref_span_t span;
+        span = handoffs[channel].fresh.pop_front();
+        if (!handoff_known(channel, span)) begin
+          handoff_possible[channel].push_back(span);
+          note($sformatf("channel %0d: capture loss possible over C = %0d to %0d", channel,
+                         span.low - span.origin, span.high - span.origin));
+        end
+      end
+    endfunction
+
+    function bit handoff_known(int channel, ref_span_t span);
+      for (int i = 0; i < handoff_possible[channel].size(); i++) begin
+        if (handoff_possible[channel][i].low == span.low &&
+            handoff_possible[channel][i].high == span.high)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Close the queues that have emptied under every start, or all of them
+    function void handoff_close(bit all);
+      int done[$];
+      ref_span_t span;
+      longint low;
+      longint high;
+      longint lost;
+      foreach (handoffs[c]) if (all || handoffs[c].finished(tick)) done.push_back(c);
+      foreach (done[i]) begin
+        int c = done[i];
+        span = handoffs[c].required();
+        if (span.low <= span.high) begin
+          handoff_required[c].push_back(span);
+          $display("checker: channel %0d loses edges at its capture hand-off queue, loss span C = %0d to %0d",
+                   c, span.low - span.origin, span.high - span.origin);
+        end
+        handoffs[c].counts(low, high, lost);
+        handoff_count_low[c]  += low;
+        handoff_count_high[c] += high;
+        handoff_lost_most[c]  += lost;
+        handoff_runs          += low;
+        if (high > 0)
+          $display("checker: channel %0d capture hand-off losses: %0d to %0d counted, at most %0d edges lost",
+                   c, low, high, lost);
+        handoffs.delete(c);
+      end
+    endfunction
+
+    // Key of a channel inside a span it may have lost
+    function bit handoff_reach(int channel, longint key);
+      for (int i = 0; i < handoff_possible[channel].size(); i++)
+        if (key >= handoff_possible[channel][i].low && key <= handoff_possible[channel][i].high)
+          return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The specification gives no derandomizer queue depth, so a channel near the highest edge
+    // rate can lose hits there whatever the reset did. Such a loss is flagged and counted per
+    // hit; the model takes it only around the edges of such a channel.
+    function void overrun_track(int channel);
+      ref_span_t span;
+      foreach (channels[channel].edges[e]) begin
+        overrun_edges[channel].push_back(channels[channel].edges[e].period);
+        while (overrun_edges[channel][0] < channels[channel].edges[e].period - OVERRUN_TICKS)
+          void'(overrun_edges[channel].pop_front());
+        if (overrun_edges[channel].size() < OVERRUN_EDGES) continue;
+        span.low    = overrun_edges[channel][0] - OVERRUN_REACH;
+        span.high   = channels[channel].edges[e].period + OVERRUN_REACH;
+        span.origin = handoff_origin;
+        if (overrun[channel].size() > 0 && overrun[channel][$].high >= span.low) begin
+          overrun[channel][$].high = span.high;
+        end else begin
+          overrun[channel].push_back(span);
+          note($sformatf("channel %0d near the highest edge rate from C = %0d", channel,
+                         span.low - span.origin));
+        end
+      end
+    endfunction
+
+    function bit overrun_reach(int channel, longint key);
+      for (int i = overrun[channel].size() - 1; i >= 0; i--)
+        if (key >= overrun[channel][i].low && key <= overrun[channel][i].high) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Loss mask of one event against the capture loss spans of each group
+    function void handoff_mask(int number, longint start, longint window, logic [7:0] mask);
+      bit required;
+      bit possible;
+      int which;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        required = 1'b0;
+        possible = 1'b0;
+        which    = -1;
+        for (int c = g * GROUP_CHANNELS; c < (g + 1) * GROUP_CHANNELS; c++) begin
+          for (int i = 0; i < handoff_required[c].size(); i++) begin
+            if (span_touched(handoff_required[c][i], start, window)) begin
+              required = 1'b1;
+              which    = c;
+            end
+          end
+          for (int i = 0; i < handoff_possible[c].size(); i++)
+            if (span_touched(handoff_possible[c][i], start, window)) possible = 1'b1;
+          for (int i = 0; i < overrun[c].size(); i++)
+            if (span_touched(overrun[c][i], start, window)) possible = 1'b1;
+        end
+        if (required && !mask[g])
+          fail($sformatf("event %0d: window touches the capture loss span of channel %0d, loss mask bit %0d clear",
+                         number, which, g));
+        else if (required) handoff_flagged++;
+        if (exact_reset && mask[g] && !possible)
+          fail($sformatf("event %0d: loss mask bit %0d set, no capture loss or overrun in reach of the window",
+                         number, g));
+        if (exact_reset && !mask[g] && !possible && handoff_runs > 0) handoff_spared++;
+      end
+    endfunction
+
     // End of a fast edge: compare what is ready, drop what no window can reach
     function void settle();
+      if ((tick & 7) == 0 && handoffs.size() > 0) handoff_close(1'b0);
       if ((tick & 7) == 0) resolve();
       while (deferred.size() > 0 && deferred[0].ready_tick <= tick) begin
         resolve();
@@ -513,6 +699,7 @@ package rbt_ref_model_pkg;
     // Start of a core cycle; returns 1 when the core takes transfers
     function bit core_edge(logic reset_n, logic ready);
       cycle++;
+      core_tick = tick;
       if (framer.reset_edge()) stream_fast_reset();
       previous_core_time = core_time;
       core_time = $realtime;
@@ -1548,7 +1735,20 @@ package rbt_ref_model_pkg;
         end
         hits_missing++;
         group = expected[i].channel / GROUP_CHANNELS;
-        if (trailer.loss_mask[group]) loss_mask_hits++;
+        if (trailer.loss_mask[group] && exact_reset && !allow_any &&
+            !handoff_reach(expected[i].channel, expected[i].key)) begin
+          if (overrun_reach(expected[i].channel, expected[i].key)) overrun_hits++;
+          else
+            fail($sformatf(
+                 "event %0d: hit channel %0d time %0d (tick %0d) kind %0d missing outside every capture loss span and overrun",
+                 number,
+                 expected[i].channel,
+                 expected[i].key - trigger.start,
+                 expected[i].key,
+                 expected[i].kind
+                 ));
+          loss_mask_hits++;
+        end else if (trailer.loss_mask[group]) loss_mask_hits++;
         else if (truncated_ok && i > last_order) data_flag_hits[DATA_TRUNCATED]++;
         else if (allow_any) begin
           for (int b = DATA_INCOMPLETE; b <= DATA_FRAGMENT; b++) begin
@@ -1568,6 +1768,7 @@ package rbt_ref_model_pkg;
                expected[i].kind
                ));
       end
+      handoff_mask(number, trigger.start, trigger.window, trailer.loss_mask);
     endfunction
 
     static function longint identity_of(longint relative, int pos, int channel);
@@ -1841,6 +2042,9 @@ package rbt_ref_model_pkg;
             latency_over
         );
       $display("checker: events whose window was held at arrival %0d", held_checked);
+      if (handoff_runs > 0 || handoff_flagged > 0 || overrun_hits > 0)
+        $display("checker: capture hand-off loss runs %0d, group windows flagged over a loss span %0d, clean group windows checked %0d, hits missing around a channel near the highest edge rate %0d",
+                 handoff_runs, handoff_flagged, handoff_spared, overrun_hits);
       $display("checker: pulses glitch %0d, dead time %0d, unpaired %0d, orphan %0d",
                glitches.total, dead_drops.total, unpaired.total, orphans.total);
       calib.report();
