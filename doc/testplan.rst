@@ -137,7 +137,8 @@ Features
        ``top_stream_reset_fast``, ``top_calib_resets``, ``top_reset_fast_first_hits``,
        ``trigger_unit_x`` and ``regs_x`` (unit tests from X), ``capture_reset_wait`` and
        ``derand_capture_loss*`` (edges lost at a full hand-off queue after a fast reset),
-       ``top_reset_core_cut`` (an event stalled on the output and cut by a core reset)
+       ``top_reset_capture_loss`` (the same at the ports), ``top_reset_core_cut`` (an event
+       stalled on the output and cut by a core reset)
      - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``
    * - Core edges at which a fast-domain reset starts to count: a resync-failing trigger at
        each edge 0 to 5 after the pin falls, at four pin phases, an end-of-spill at each
@@ -166,6 +167,15 @@ Corner cases
      - ``top_ring_overflow``
    * - A leading edge whose trailing edge never comes
      - ``top_orphan``
+   * - Edges lost at a full capture hand-off queue after a fast-domain reset: one channel
+       each in paired, leading and trailing mode pulsed every 2 ticks from the first
+       advanced cycle (20, 14 and 32 pulses) beside 2 MHz traffic and a directed pulse on a
+       quiet channel of each group, over three resets at different release phases and
+       snapshot delays and once without a reset. The loss mask of every window that touches
+       the loss span, the hits outside it, and ``QUEUE_LOSSES`` and ``CHAN_LOSSES`` (once
+       per run, once per hit lost at a derandomizer queue) are checked against the model's
+       hand-off queue
+     - ``top_reset_capture_loss``
    * - Begin-of-spill with events pending
      - ``top_bos_config``; ``top_stream_mode_change`` in streaming mode
    * - Every corner of latency (16 and 15,926 ticks), window (1 and 1,991 ticks), edge

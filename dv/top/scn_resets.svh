@@ -468,6 +468,308 @@
   endtask
 
   //--------------------------------------------------------------------------------------
+  // Capture hand-off queue overflow after a fast reset
+  //--------------------------------------------------------------------------------------
+
+  localparam int LossLatency = 500;
+  localparam int LossWindow = 400;
+  localparam int LossDense = 3;
+  localparam int LossQuiet = 4;
+  localparam int LossProbes = 5;
+  localparam real LossRateMhz = 2.0;
+
+  // channels pulsed every 2 ticks from C = 1, their modes and pulse counts
+  int         loss_dense[LossDense] = '{2, 37, 69};
+  edge_mode_e loss_modes[LossDense] = '{MODE_PAIRED, MODE_LEADING, MODE_TRAILING};
+  int         loss_pulses[LossDense] = '{20, 14, 32};
+
+  // channels with one directed pulse each, keyed at a known C, beside random traffic
+  int         loss_quiet[LossQuiet] = '{3, 38, 70, 97};
+  int         loss_quiet_at[LossQuiet] = '{3, 11, 25, 41};
+
+  // window starts, in C after the fast reset, of the directed triggers
+  int         loss_starts[LossProbes] = '{0, 48, 100, 160, 260};
+
+  typedef struct {
+    event_num_t number;
+    longint     start;
+  } loss_probe_t;
+
+  // every group used holds one dense channel, except group 6, which has none
+  function automatic bit loss_group_used(int group);
+    return group == 0 || group == 2 || group == 4 || group == 6;
+  endfunction
+
+  function automatic int loss_find_event(event_num_t number);
+    foreach (u_sink.events[e]) if (u_sink.events[e].number == number) return e;
+    return -1;
+  endfunction
+
+  // hits of a channel in an event, by C of their key
+  function automatic int loss_hits_at(int event_index, longint start, int channel, longint key);
+    int count;
+    count = 0;
+    for (int h = 0; h < u_sink.events[event_index].hit_count; h++) begin
+      if (u_sink.hits[u_sink.events[event_index].first_hit + h].channel == channel &&
+          start + longint'(u_sink.hits[u_sink.events[event_index].first_hit + h].rel_coarse) == key)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int loss_hits_of(int event_index, int channel);
+    int count;
+    count = 0;
+    for (int h = 0; h < u_sink.events[event_index].hit_count; h++) begin
+      if (u_sink.hits[u_sink.events[event_index].first_hit + h].channel == channel) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic loss_read_counts(output apb_data_t queue, output apb_data_t ring,
+                                  output apb_data_t per_channel[NUM_CHANNELS]);
+    read_counter(CNT_QUEUE_LOSSES, queue);
+    read_counter(CNT_RING_LOSSES, ring);
+    foreach (per_channel[c]) per_channel[c] = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (loss_group_used(c / GROUP_CHANNELS))
+        u_apb.read_ok(ADDR_CHAN_LOSSES + apb_addr_t'(4 * c), per_channel[c]);
+    end
+  endtask
+
+  task automatic loss_traffic(real mhz);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (loss_group_used(g)) u_macro.set_rate(g * GROUP_CHANNELS + 8, 8, mhz);
+    end
+  endtask
+
+  // One fast reset with dense channels from the advance; returns the hits lost in loss spans
+  task automatic loss_round(int round, bit with_reset, real release_offset_ps, int delay_max,
+                            output int lost_seen);
+    apb_data_t queue_before;
+    apb_data_t ring_before;
+    apb_data_t chan_before[NUM_CHANNELS];
+    apb_data_t queue_after;
+    apb_data_t ring_after;
+    apb_data_t chan_after[NUM_CHANNELS];
+    apb_data_t sticky;
+    longint low_before[LossDense];
+    longint high_before[LossDense];
+    int sure_before[LossDense];
+    loss_probe_t probes[$];
+    realtime sampled;
+    event_num_t number;
+    longint trigger_tick;
+    longint start;
+    longint low;
+    longint high;
+    int event_index;
+    int covering;
+    int delivered;
+    int missing;
+    int behind;
+    longint key;
+    int repeated;
+    int count;
+    int sure;
+    longint chan_sum;
+    longint other_losses;
+    bit lost_here;
+    lost_seen = 0;
+
+    // quiet inputs and counts before the reset
+    loss_traffic(0.0);
+    wait_ns(1_000.0);
+    loss_read_counts(queue_before, ring_before, chan_before);
+    foreach (loss_dense[i]) begin
+      low_before[i]  = u_checker.handoff_count_low(loss_dense[i]);
+      high_before[i] = u_checker.handoff_count_high(loss_dense[i]);
+      sure_before[i] = u_checker.handoff_sure_spans(loss_dense[i]);
+    end
+
+    // fast reset, released at the given offset after a core edge, or the start of a bucket
+    u_macro.delay_max = delay_max;
+    if (with_reset) begin
+      @(negedge clk_fast_i);
+      rst_fast_ni = 1'b0;
+      wait_core(ResetsHoldCycles);
+      @(posedge clk_core_i);
+      #(release_offset_ps);
+      rst_fast_ni = 1'b1;
+      wait (coarse_tag_o != 0);
+    end else begin
+      // let the macro model take the edge first, so its count is that of the period ended
+      do begin
+        @(posedge clk_fast_i);
+        #1;
+      end while (u_macro.coarse_now % BUCKET_TICKS != 0);
+    end
+    resets_advance = $realtime;
+
+    // pulses every 2 ticks from C = 1, one pulse per quiet channel, random traffic
+    foreach (loss_dense[i]) begin
+      for (int k = 0; k < loss_pulses[i]; k++) void'(u_macro.inject(loss_dense[i], 0.3 + 2.0 * k, TickNs));
+    end
+    foreach (loss_quiet[i]) void'(u_macro.inject(loss_quiet[i], loss_quiet_at[i] - 1 + 0.4, 4.0));
+    loss_traffic(LossRateMhz);
+    if (with_reset)
+      $display("[%0.0f ns] round %0d: fast reset released %0.0f ps after a core edge, snapshot delay 1 to %0d, %0d dense channels pulsed from C = 1",
+               $realtime / 1000.0, round, release_offset_ps, delay_max, LossDense);
+    else
+      $display("[%0.0f ns] round %0d: no reset, snapshot delay 1 to %0d, %0d dense channels pulsed from the start of a bucket, taken as C = 1",
+               $realtime / 1000.0, round, delay_max, LossDense);
+
+    // valid time, then triggers whose windows start at the chosen C
+    wait_core(ResetsBlockCycles + 8);
+    if (with_reset) u_timing.begin_spill();
+    foreach (loss_starts[s]) begin
+      // a trigger queued after core edge n is taken at n + 2, so queue it for the first edge
+      // at or past the chosen C
+      forever begin
+        @(posedge clk_core_i);
+        if (1 + longint'($floor(($realtime + 2 * CorePeriod - resets_advance) / FastPeriod + 0.5)) >=
+            LossLatency + loss_starts[s])
+          break;
+      end
+      @(negedge clk_core_i);
+      number = u_timing.next_number;
+      u_timing.trigger();
+      wait_core(4);
+      sampled = resets_trigger_sampled(number);
+      trigger_tick = 1 + longint'($floor((sampled - resets_advance) / FastPeriod + 0.5));
+      probes.push_back('{number, trigger_tick - LossLatency});
+    end
+    u_macro.delay_max = MAX_TAP_DELAY;
+    wait_ns(4_000.0);
+    loss_read_counts(queue_after, ring_after, chan_after);
+    u_apb.read_ok(ADDR_STICKY, sticky);
+
+    // the window from C = 0 covers every dense pulse
+    covering = -1;
+    foreach (probes[p]) begin
+      event_index = loss_find_event(probes[p].number);
+      $display("[%0.0f ns] round %0d: trigger %0d window from C = %0d: event %0d, loss mask 0x%02h, flags 0x%02h/0x%02h",
+               $realtime / 1000.0, round, probes[p].number, probes[p].start, event_index,
+               event_index < 0 ? 0 : u_sink.events[event_index].loss_mask,
+               event_index < 0 ? 0 : u_sink.events[event_index].request_flags,
+               event_index < 0 ? 0 : u_sink.events[event_index].data_flags);
+      check(event_index >= 0 && probes[p].start >= loss_starts[p] && probes[p].start <= loss_starts[p] + 1,
+            $sformatf("trigger %0d left an event, window from C = %0d", probes[p].number,
+                      probes[p].start));
+      if (p == 0) covering = event_index;
+    end
+    if (covering < 0) return;
+    start = probes[0].start;
+    check(start >= 0 && start <= 1, $sformatf("covering window starts at C = %0d", start));
+    check(!u_sink.events[covering].request_flags.time_invalid && !u_sink.events[covering].request_flags.lost &&
+          !u_sink.events[covering].data_flags.incomplete && !u_sink.events[covering].data_flags.expired,
+          $sformatf("covering event %0d is valid and complete by its flags (0x%02h/0x%02h)",
+                    u_sink.events[covering].number, u_sink.events[covering].request_flags,
+                    u_sink.events[covering].data_flags));
+
+    // dense channels: each pulse once at most, a loss flagged and counted
+    chan_sum = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) chan_sum += longint'(chan_after[c] - chan_before[c]);
+    foreach (loss_dense[i]) begin
+      delivered = 0;
+      repeated = 0;
+      behind = 0;
+      for (int k = 0; k < loss_pulses[i]; k++) begin
+        key = loss_modes[i] == MODE_TRAILING ? 2 + 2 * k : 1 + 2 * k;
+        count = loss_hits_at(covering, start, loss_dense[i], key);
+        if (count > 0) delivered++;
+        if (count > 1) repeated++;
+        if (count == 0 && !(with_reset && u_checker.handoff_in_span(loss_dense[i], key))) behind++;
+      end
+      missing = loss_pulses[i] - delivered;
+      lost_here = missing > 0;
+      lost_seen += missing - behind;
+      count = int'(chan_after[loss_dense[i]] - chan_before[loss_dense[i]]);
+      low  = u_checker.handoff_count_low(loss_dense[i]) - low_before[i];
+      high = u_checker.handoff_count_high(loss_dense[i]) - high_before[i];
+      sure = u_checker.handoff_sure_spans(loss_dense[i]) - sure_before[i];
+      $display("[%0.0f ns] round %0d: channel %0d (%s, %0d pulses): %0d delivered, %0d lost (%0d outside the loss span), CHAN_LOSSES +%0d, model %0d to %0d, %0s",
+               $realtime / 1000.0, round, loss_dense[i], loss_modes[i].name(), loss_pulses[i],
+               delivered, missing, behind, count, low, high,
+               !with_reset ? "no capture loss in normal operation" :
+               sure > 0 ? "capture loss certain" : "capture loss possible");
+      check(repeated == 0 && loss_hits_of(covering, loss_dense[i]) == delivered,
+            $sformatf("channel %0d: no hit repeated or off the pulses (%0d hits, %0d delivered)",
+                      loss_dense[i], loss_hits_of(covering, loss_dense[i]), delivered));
+      if (sure > 0)
+        check(lost_here, $sformatf("channel %0d loses edges at its full hand-off queue", loss_dense[i]));
+      if (lost_here) begin
+        check(u_sink.events[covering].loss_mask[loss_dense[i] / GROUP_CHANNELS],
+              $sformatf("covering event flags group %0d, which lost %0d hits of channel %0d",
+                        loss_dense[i] / GROUP_CHANNELS, missing, loss_dense[i]));
+        check(count >= 1, $sformatf("CHAN_LOSSES of channel %0d counts the loss (+%0d)",
+                                    loss_dense[i], count));
+      end else begin
+        check(count == 0, $sformatf("CHAN_LOSSES of channel %0d unchanged without a loss (+%0d)",
+                                    loss_dense[i], count));
+      end
+      // hits lost outside the loss span found the derandomizer queue full and count one each
+      check(longint'(count - behind) >= low && longint'(count - behind) <= high,
+            $sformatf("CHAN_LOSSES of channel %0d +%0d, %0d of them for hits lost outside the loss span, model allows %0d to %0d for the capture loss",
+                      loss_dense[i], count, behind, low, high));
+    end
+
+    // quiet channels: the directed pulse once, nothing counted
+    foreach (loss_quiet[i]) begin
+      count = loss_hits_at(covering, start, loss_quiet[i], loss_quiet_at[i]);
+      check(count == 1, $sformatf("channel %0d: pulse keyed at C = %0d delivered once (%0d)",
+                                  loss_quiet[i], loss_quiet_at[i], count));
+    end
+    other_losses = chan_sum;
+    foreach (loss_dense[i]) other_losses -= longint'(chan_after[loss_dense[i]] - chan_before[loss_dense[i]]);
+    check(other_losses == 0, $sformatf("CHAN_LOSSES of the other channels +%0d", other_losses));
+    check(!u_sink.events[covering].loss_mask[6], "covering event does not flag group 6, which has no dense channel");
+
+    // counters: no ring loss, and the per-channel counts add up
+    $display("[%0.0f ns] round %0d: QUEUE_LOSSES +%0d, RING_LOSSES +%0d, CHAN_LOSSES +%0d, STICKY 0x%04h",
+             $realtime / 1000.0, round, queue_after - queue_before, ring_after - ring_before,
+             chan_sum, sticky);
+    check(ring_after == ring_before, "RING_LOSSES unchanged");
+    check(longint'(queue_after - queue_before) == chan_sum,
+          $sformatf("QUEUE_LOSSES +%0d equals the CHAN_LOSSES sum +%0d", queue_after - queue_before,
+                    chan_sum));
+    if (chan_sum > 0) check(sticky[5], "sticky hit_lost set");
+  endtask
+
+  task automatic run_reset_capture_loss();
+    real offsets[4] = '{FastHalf, 5.0, FastPeriod + 5.0, 0.0};
+    int delays[4] = '{1, 1, MAX_TAP_DELAY, 1};
+    bit resets[4] = '{1, 1, 1, 0};
+    int lost;
+    int total;
+    int fast_resets;
+    bring_up(LossLatency, LossWindow);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (loss_group_used(g)) set_channels(g * GROUP_CHANNELS, GROUP_CHANNELS, 1, MODE_PAIRED, 2, 0);
+    end
+    foreach (loss_dense[i]) set_channels(loss_dense[i], 1, 1, loss_modes[i], 2, 0);
+    start_run();
+    clean_traffic();
+    u_sink.keep_hits = 1;
+    loss_traffic(LossRateMhz);
+    u_timing.source(0.3, 1);
+    wait_ns(5_000.0);
+
+    total = 0;
+    fast_resets = 0;
+    foreach (offsets[r]) begin
+      loss_round(r, resets[r], offsets[r], delays[r], lost);
+      total += lost;
+      fast_resets += resets[r];
+      wait_ns(2_000.0);
+    end
+    check(total > 0, $sformatf("%0d hits lost at full capture hand-off queues over %0d fast resets",
+                               total, fast_resets));
+    loss_traffic(0.0);
+    drain(40.0);
+  endtask
+
+  //--------------------------------------------------------------------------------------
   // Scenario
   //--------------------------------------------------------------------------------------
 
@@ -540,6 +842,7 @@
       "reset_fast_edges_stream": run_reset_fast_edges_stream();
       "reset_fast_first_hits": run_reset_fast_first_hits();
       "reset_core_cut": run_reset_core_cut();
+      "reset_capture_loss": run_reset_capture_loss();
       default: found = 1'b0;
     endcase
   endtask
