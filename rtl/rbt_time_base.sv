@@ -56,21 +56,25 @@ module rbt_time_base
 
   // Tag to the macros, one copy of C per group and C + 1 for the core, each reloaded from the
   // vote. The core loads C + 1 from its own flop to keep the adder off the crossing. The group
-  // copies are kept apart so that each drives only its own group.
+  // copies are kept apart so that each drives only its own group. A second flop of C + 1 feeds
+  // the core's copies of now, so that their loads stay off the frame adders behind the first.
   tap_cycle_t coarse_tag_q;
   coarse_t    ahead_q;
 
   (* keep = "true", dont_touch = "true" *) coarse_t [NUM_GROUPS-1:0] now_fast_q;
+  (* keep = "true", dont_touch = "true" *) coarse_t ahead_copy_q;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin
       coarse_tag_q <= '0;
       now_fast_q   <= '0;
       ahead_q      <= coarse_t'(1);
+      ahead_copy_q <= coarse_t'(1);
     end else begin
       coarse_tag_q <= count_d[TAP_CYCLE_W-1:0];
       now_fast_q   <= {NUM_GROUPS{count_d}};
       ahead_q      <= count_q + coarse_t'(2);
+      ahead_copy_q <= count_q + coarse_t'(2);
     end
   end
 
@@ -156,10 +160,13 @@ module rbt_time_base
       .mismatch_o(core_mismatch)
   );
 
-  // Copies of now for each group and for the trigger unit, each loaded like the shared one and
-  // voted on its own, so that no single voter drives a net across the die
+  // Copies of now for each group and for the trigger unit, each loaded with the shared one's
+  // value and voted on its own, so that no single voter drives a net across the die
+  coarse_t                now_copy_d;
   coarse_t [NUM_GROUPS:0] now_copy_q;
   logic    [NUM_GROUPS:0] now_copy_mismatch;
+
+  assign now_copy_d = fast_in_reset_i ? core_q.now : ahead_copy_q;
 
   for (genvar copy = 0; copy <= NUM_GROUPS; copy++) begin : g_now_copy
     rbt_tmr_reg #(
@@ -167,7 +174,7 @@ module rbt_time_base
     ) u_now (
         .clk_i     (clk_core_i),
         .rst_ni    (rst_core_ni),
-        .d_i       (core_d.now),
+        .d_i       (now_copy_d),
         .q_o       (now_copy_q[copy]),
         .mismatch_o(now_copy_mismatch[copy])
     );
@@ -176,8 +183,8 @@ module rbt_time_base
   assign now_o         = core_q.now;
   assign now_group_o   = now_copy_q[NUM_GROUPS-1:0];
   assign now_trigger_o = now_copy_q[NUM_GROUPS];
-  assign spill_time_o = core_q.spill_time;
-  assign time_valid_o = core_q.time_valid;
+  assign spill_time_o  = core_q.spill_time;
+  assign time_valid_o  = core_q.time_valid;
 
   // Frame markers. Begin-of-spill and end-of-spill are acted on in the cycle after their sampling
   // edge, when now is their trigger time. The new mode is visible one cycle later, so a
