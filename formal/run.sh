@@ -49,11 +49,13 @@ run_task() {
 
   # Limit each process of the task to its processor time, so that a loaded machine cannot
   # fail a proof. sby stops the task at its own wall-clock time-out, and the outer limit
-  # catches a hang around it.
+  # catches a hang around it. Each task gets a work folder of its own, and with it its own
+  # status database, because tasks of one file that share a database can remove its tables
+  # under each other when they start together.
   limit=$(task_option "$sby_file" options "$task" timeout)
   dv/slot.sh bash -c 'ulimit -t "$1"; shift; exec "$@"' _ "${cpu_limit}" \
     timeout $((${limit:-7200} + 120)) /usr/bin/time -o "${build_dir}/${name}.cpu" -f '%U %S' \
-    sby -f --prefix "${build_dir}/${proof}" "$sby_file" "$task" >"$log" 2>&1
+    sby -f -d "${build_dir}/${name}" "$sby_file" "$task" >"$log" 2>&1
   code=$?
   cpu=$(awk 'NF == 2 { printf "%d", $1 + $2 }' "${build_dir}/${name}.cpu" 2>/dev/null)
 
