@@ -126,6 +126,7 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
 | window close to first event word at that load, worst and mean | 1 µs | 376 ns worst, 78 ns mean | `make test` (`top_target_rated`) |
+| every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make test` (`top_corner_*`) |
 | streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,051 frames | no loss | 0 lost, 0 duplicated, 0.847 words per core cycle, no busy | `make test` (`top_stream_rated`) |
 | frame end to first frame word at that load, worst and mean | | 238 ns worst, 146 ns mean | `make test` (`top_stream_rated`) |
 | residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.186 bin worst, 0.110 bin median, 9 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
@@ -135,15 +136,15 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated | | 0.543 and 0.408 LSB uncalibrated, 0.440 and 0.316 LSB calibrated | `make test` (`top_calib_resolution`) |
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make test` (`top_calib_rated`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +87 ps, +183 ps, measured before the last round of fixes and not rerun | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | missed: -15.0 ps and -57.9 ps; the tool's estimate of the layout misses clk_fast by 139 ps (see Known issues). The run before this round of fixes met both, with +54 ps and +83 ps | `make synth` |
-| size of the whole design | | 2,078,302 cells, 353,636 of them registers, 356,790 µm²; 86,055 triplicated register bits, none merged | `make synth` |
-| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 12 of 12 units; worst setup +83.4 ps (`rbt_trigger_unit`, WC), hold +5.2 ps (`rbt_capture_group`, BC), recovery +538.3 ps (`rbt_capture_group`, WC), removal +9.0 ps (`rbt_time_base`, BC) | `make pnr` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | +105.7 ps and +159.3 ps; the tool's estimate of a layout of the whole design misses clk_fast by 49 ps (see Known issues) | `make synth` |
+| size of the whole design | | 2,036,965 cells, 354,556 of them registers, 352,080 µm²; 86,487 triplicated register bits, none merged | `make synth` |
+| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 12 of 12 units; worst setup +102.9 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
 | routed unit netlists proved equal to their RTL | every unit | 12 of 12 routed netlists of the layout table | `make equiv` |
-| triplicated copies kept in the routed unit netlists | all | 26,151 of 26,151 in 12 units | `make gate-check` |
-| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,449 of 1,449 in 12 units, every kind of triplicated register; 33 of 33 in the FIFO and a lone register. The check fails on `rbt_trigger_unit` (see Known issues) | `make gate-check` |
-| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 206 ns; control outputs known at 35,021 of 35,021 core edges; run before the capture queue's loss marks were rewritten as a next-state vector | `make netlist-test` |
+| triplicated copies kept in the routed unit netlists | all | 26,583 of 26,583 in 12 units | `make gate-check` |
+| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,509 of 1,509 in 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
+| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 199 ns; control outputs known at 35,021 of 35,021 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 51 of 53 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of every listed test in Verilator | 90% of each file, every cover point | 100% of lines (603 of 603) and 99.6% of branches (930 of 934) in the last CI run, every file at 90% or more (lowest `rbt_monitor.sv` with 92.9% of branches), 70 of 70 cover points | `make coverage` |
+| RTL line and branch coverage of every listed test in Verilator | 90% of each file, every cover point | 100% of line points (603 of 603, Verilator's line points folded per source location) and 99.6% of branches (930 of 934) in the last CI run, every file at 90% or more (lowest `rbt_monitor.sv` with 92.9% of branches), 70 of 70 cover points | `make coverage` |
 | proof tasks decided at their depths | every task | 20 of 20 passed: 5 by induction, 10 bounded at the depths under Known issues, 5 covers; 2,194 s in the last CI run | `make formal` |
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
@@ -153,7 +154,7 @@ slow-corner (SS, RVT) libraries. Hold is timed only in layout.
 
 `make pnr` synthesizes and lays out each unit of the design on ASAP7 under the stock
 OpenROAD flow, from one configuration (`syn/pnr/config.mk`) and one constraint file
-(`syn/pnr/rbt_pnr.sdc`). The whole design is about 1.9 million cells, far past 40,000, so
+(`syn/pnr/rbt_pnr.sdc`). The whole design is about 2.0 million cells, far past 40,000, so
 it is laid out unit by unit. Every unit that `rbt_group` and `rbt_top` instantiate is laid
 out at full size, and none is reduced. RAMs are the platform's fakeram macros, placed with a
 2 µm halo. Each unit is timed at the slow (WC) and fast (BC) corners, with clk_fast at
@@ -177,22 +178,24 @@ report is missing or unreadable. `PNR_UNITS` chooses a subset, `PNR_JOBS` (2) th
 run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
 `build/pnr/<unit>/results/asap7/<unit>/base/`.
 
-The table comes from five `make pnr` runs on the final RTL, one per batch of units, with
-slack in ps. The last column is the verdict of `make equiv` on that routed netlist. An
-earlier run, before this round of fixes, also passed the whole group as one block
-(`make pnr PNR_UNITS=rbt_group`: 243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC,
-no DRC); the group was not laid out again.
+The table comes from `make pnr` runs on the final RTL, with slack in ps. The time base,
+capture group, derandomizer and trigger unit were laid out again after their last change,
+and the other eight units come from runs whose RTL has not changed since. The last column is
+the verdict of `make equiv` on that routed netlist. An earlier run, before the last two
+rounds of fixes, also passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`:
+243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC, no DRC); the group was not laid out
+again.
 
 | unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | reset pins timed | DRC | unrouted | copies kept | equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `rbt_reset_ctrl` | 78 | 13.5 | 903.5 | 52.8 | - | - | 1001.4 | 14.5 | - | - | 0/26 | 0 | 0 | 0/0 | yes |
-| `rbt_time_base` | 5,478 | 762.3 | 378.2 | 9.6 | 1045.4 | 9.6 | 894.9 | 9.0 | 1072.6 | 9.0 | 812/812 | 0 | 0 | 573/573 | yes |
-| `rbt_capture_group` | 80,286 | 11,501.4 | 524.6 | 29.4 | 538.3 | 75.7 | 825.2 | 5.2 | 825.2 | 35.9 | 3960/3960 | 0 | 0 | 1878/1878 | no |
-| `rbt_derandomizer` | 81,376 | 10,084.5 | 613.2 | 42.1 | 1412.6 | 97.9 | 1837.2 | 20.8 | 1841.6 | 56.2 | 3503/3503 | 0 | 0 | 654/654 | yes |
+| `rbt_time_base` | 7,916 | 1,108.3 | 456.0 | 23.4 | 970.9 | 23.4 | 879.1 | 17.3 | 1038.3 | 17.3 | 1260/1260 | 0 | 0 | 1005/1005 | yes |
+| `rbt_capture_group` | 79,792 | 11,423.3 | 495.5 | 29.7 | 574.7 | 131.3 | 816.5 | 5.0 | 851.8 | 56.6 | 3960/3960 | 0 | 0 | 1878/1878 | yes |
+| `rbt_derandomizer` | 76,123 | 9,547.6 | 1189.2 | 39.4 | 1565.1 | 68.8 | 1732.1 | 23.1 | 1912.9 | 39.4 | 3520/3520 | 0 | 0 | 654/654 | yes |
 | `rbt_calib` | 50,281 | 7,892.7 | 188.9 | 42.7 | 1440.6 | 169.6 | 1242.9 | 11.7 | 1852.4 | 93.0 | 5198/5198 | 0 | 0 | 4830/4830 | yes |
 | `rbt_l1_buffer` | 15,586 | 9,304.9 | 548.3 | 52.9 | 1758.9 | 135.1 | 905.2 | 17.3 | 1991.8 | 91.3 | 967/967 | 0 | 0 | 402/402 | yes |
 | `rbt_match_engine` | 25,979 | 3,661.6 | 358.9 | 36.4 | 1903.2 | 113.9 | 811.5 | 11.3 | 2081.6 | 61.6 | 799/799 | 0 | 0 | 780/780 | yes |
-| `rbt_trigger_unit` | 49,083 | 6,813.0 | 83.4 | 55.0 | 1566.2 | 105.9 | 696.0 | 12.1 | 1909.5 | 59.3 | 4801/4801 | 0 | 0 | 2733/2733 | yes |
+| `rbt_trigger_unit` | 48,923 | 6,783.9 | 102.9 | 49.9 | 1395.2 | 100.0 | 701.2 | 12.8 | 1830.4 | 60.4 | 4801/4801 | 0 | 0 | 2733/2733 | yes |
 | `rbt_event_builder` | 6,445 | 840.8 | 379.1 | 15.3 | 1808.4 | 35.9 | 832.7 | 8.5 | 2024.1 | 36.3 | 453/453 | 0 | 0 | 294/294 | yes |
 | `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 101/101 | 0 | 0 | 84/84 | yes |
 | `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 0 | 0 | 9/9 | yes |
@@ -200,26 +203,31 @@ no DRC); the group was not laid out again.
 
 ## Release
 
-This is the 1.0 candidate: README and the `VERSION` register (0x00010000, `RBT_VERSION_VALUE`
-in sw/rbt_regs.h) name version 1.0. It is not released, because `make synth` of the whole
-design misses both clocks (see Known issues). Every feature of the specification is built and
-runs in a top-level test against one reference model, and `.ci/run` passes. `make pnr`
-passes every unit at both corners with reset recovery and removal timed, every routed netlist
-is proved equal to its RTL, and the netlist test passes. No hang is known, and no hit is lost
-unflagged within the protection that doc/interface.rst (Errors, Upsets) states.
+This is release 1.0. README and the `VERSION` register (0x00010000, `RBT_VERSION_VALUE` in
+sw/rbt_regs.h) name it. Every feature of the specification is built and runs in a top-level
+test against one reference model, and `.ci/run` passes. `make synth` meets both clocks on
+the whole design, `make pnr` passes every unit at both corners with reset recovery and
+removal timed, every routed netlist is proved equal to its RTL, the routed netlists keep
+every triplicated copy and correct and flag every upset forced into one, and the netlist
+test passes from X. No hang is known, and no hit is lost or changed unflagged within the
+protection that doc/interface.rst (Errors, Upsets) states.
 
-What the candidate contains: every unit of the specification, in triggered and streaming
-mode, with calibration, triplication and SECDED; the proofs of `make formal`; layout,
-equivalence proofs, copy count and upset check of every unit; the netlist test of group 0 and
-the shared units.
+Release 1.0 contains every unit of the specification, in triggered and streaming mode, with
+calibration, triplication and SECDED, the C register header, the testbench with its
+reference model, the proofs of `make formal`, and the layout, equivalence proof, copy count
+and upset check of every unit.
 
-What it does not contain: the planned later work (time-walk correction, time-stamp
-compression, a redundant output lane, a coincidence trigger primitive, buffer scrubbing), a
-layout of the whole design or of one group as a block on the final RTL, and a netlist test
-of the whole design. The residual-INL target of 0.1 bin at 2^16 edges per channel is missed,
-for the statistical reason under Known issues, and `make gate-check` fails on one unit for a
-reason not yet traced. The release needs the two synthesis paths shortened in the RTL and
-`make synth` rerun.
+It does not contain the planned later work (time-walk correction, time-stamp compression, a
+redundant output lane, a coincidence trigger primitive, buffer scrubbing), a layout of the
+whole design or of one group as a block on the final RTL, or a netlist test of the whole
+design. The residual-INL target of 0.1 bin at 2^16 edges per channel is missed, for the
+statistical reason under Known issues, and it was measured on 16 of the 128 channels. Some
+ranges and review findings are tested below the top level only: histogram stops of 2^18 to
+2^20 edges and the largest glitch width (unit tests), the calibration engine's write path
+and a long fold wait, two begin-of-spill messages close together and the lost-run count's
+wrap at 2^17 (CR-1, no test reaches it). The rings are filled to their 2,048 hits one group
+at a time, never all eight together. The age-out rule is checked in full by the proofs and
+unit tests, and at the top level only as far as Known issues says.
 
 ## Known issues
 
@@ -244,14 +252,15 @@ Failing tests and missed targets:
   (`top_review_calib_ecc_rated`) lose no hit, and every entry's error is counted and written
   back within 200 µs.
 
-- `make synth` of the whole design misses both clocks by the synthesis tool's own timing
-  (ideal clocks, slow corner): clk_fast by 15.0 ps, in a capture slice from the voted channel
-  state to its output stage, and clk_core by 57.9 ps, in a derandomizer slice from the key of
-  its open leading edge to the mark of a loss at the capture hand-off queue. Its estimate of
-  the layout misses clk_fast by 139 ps, from the time base's coarse count to the trigger
-  FIFO's voted order state. Every unit meets both clocks in layout at both corners, where
-  each is synthesized and repaired alone, and the whole design was not laid out. The run
-  before this round of fixes met both clocks (+54 ps, +83 ps).
+- `make synth` meets both clocks on the whole design, but its estimate of a layout of the
+  whole design (wires, clock tree and port buffers on a rough placement) misses clk_fast by
+  49 ps, from a group's voted flush state to the hand-off waits of its 16 capture channels,
+  a net of about 90 fF. Every unit meets both clocks in layout at both corners, and the whole
+  design was not laid out. Of the three runs before it, the first two missed both clocks (by
+  15.0 and 57.9 ps, then by 46.9 and 50.9 ps) while the estimate found the core's time count
+  on one die-wide net, and the third missed clk_core by 36.5 ps behind the loads of the new
+  copies of that count. Each group and the trigger unit now reads a voted copy of its own,
+  loaded from a flip-flop of its own.
 
 Limits and weaknesses, each stated in doc/interface.rst where it shows at the ports:
 
@@ -267,7 +276,13 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   its 16-edge capture hand-off queue full. Each run of such losses is flagged with a loss mark
   that reaches 32 ticks past the last edge delivered and is counted once in `QUEUE_LOSSES` and
   `CHAN_LOSSES` (doc/interface.rst, Resets), so a run of several lost edges is undercounted.
-  `capture_reset_wait` and `derand_capture_loss` test it; no top-level test reaches it.
+  `capture_reset_wait` and `derand_capture_loss` test it, and `top_reset_capture_loss`
+  reaches it at the ports, where it shows when snapshots arrive one cycle after their period.
+- A channel pulsed every 2 ticks, the highest rate the shortest dead time allows and far
+  above the rated 2 MHz, loses hits at its derandomizer queue with or without a fast reset,
+  each flagged and counted. In `top_reset_capture_loss` 10 of 20, 6 of 14 and 24 of 32 such
+  pulses are lost in mid-run, and after a reset 10 hits of the 32-pulse channel past its
+  loss span.
 - The count that fills the events of unreadable lost runs wraps at 2^17: three consecutive
   full runs of 65,535 triggers, each read with a double-bit error, leave 131,072 events fewer
   (doc/interface.rst, Lost triggers). No test reaches the wrap.
@@ -317,12 +332,6 @@ Proofs, layout and netlists:
 - The gate check starts the RAM models of both copies from the same known contents, because
   a RAM holds some value at power-up and an X read from it would reach the voters of the
   register that latches it.
-- `make gate-check` fails on `rbt_trigger_unit`: in 10 of the first 200 traffic cycles after
-  reset its routed netlist raises the voter flag without an upset, in both copies alike. All
-  51 upsets of that unit are corrected and flagged. The gate simulation starts every
-  flip-flop at X. The likely source is the trigger FIFO's per-slot window starts, which have
-  no reset and reach the triplicated export and order state before they are first written,
-  but the cause was not traced.
 - The upset check compares each routed unit with an undisturbed copy of itself under random
   inputs. It shows that an upset changes no output and is flagged; the units' function rests
   on the equivalence proofs and the RTL tests.
