@@ -24,7 +24,7 @@ opt_merge -share_all
 opt_clean
 prove: select -set keep rbt_stream_framer_fv/u_frame_props.* rbt_stream_framer_fv/u_framer_props.* rbt_stream_framer_fv/FrameInsideSpill rbt_stream_framer_fv/BoundariesInStep rbt_stream_framer_fv/NowFollowsCount rbt_stream_framer_fv/ConfigInRange
 prove: chformal -assert -remove rbt_stream_framer_fv/t:$check @keep %d
-select -set ahead w:u_time_base.ahead_q %ci1 c:* %i
+select -set ahead w:u_time_base.ahead_q w:u_time_base.ahead_copy_q %u %ci1 c:* %i
 delete @ahead
 setundef -undriven -anyseq
 opt_clean

@@ -85,7 +85,7 @@ module rbt_stream_framer_fv
   end
 
   // The fast count runs two ticks a core cycle and restarts anywhere after a fast reset. The
-  // time base's own copy of it is cut by the proof script and driven from ahead_i, because
+  // time base's own copies of it are cut by the proof script and driven from ahead_i, because
   // the proof steps both clock domains together.
   assign running = !u_time_base.blocked_seen_q;
 
@@ -95,6 +95,7 @@ module rbt_stream_framer_fv
     if (!rst_ni) assume (ahead_i == '0);
     if (rst_ni && running && !fast_in_reset_i) assume (ahead_i == ahead_q + coarse_t'(2));
     assume (u_time_base.ahead_q == ahead_i);
+    assume (u_time_base.ahead_copy_q == ahead_i);
     assume (shadow_i.frame_length >= window_t'(FRAME_MIN));
     assume (shadow_i.frame_length <= window_t'(FRAME_MAX_FV));
     assume (shadow_i.mode inside {RUN_TRIGGERED, RUN_STREAMING});
