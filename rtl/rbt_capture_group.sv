@@ -98,10 +98,23 @@ module rbt_capture_group
       .mismatch_o(toggle_tmr_error)
   );
 
-  // Count still young after a fast reset
-  logic young;
+  // Drop edges of snapshots taken before the count advanced after a fast reset. Such a
+  // snapshot arrives up to MAX_TAP_DELAY periods late with the tag of a period before the
+  // advance, so it is keyed at C = 0 or just below, where no edge of a later snapshot lies
+  // until the count wraps.
+  logic fresh_q;
+  logic fresh_tmr_error;
 
-  assign young = now_fast_i < coarse_t'(FRESH_TICKS);
+  rbt_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_fresh (
+      .clk_i     (clk_fast_i),
+      .rst_ni    (rst_fast_ni),
+      .d_i       (fresh_q && now_fast_i < coarse_t'(FRESH_TICKS)),
+      .q_o       (fresh_q),
+      .mismatch_o(fresh_tmr_error)
+  );
 
   // Channels, each with its own phase tracker and flush flop to keep fan-out low
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
@@ -115,10 +128,8 @@ module rbt_capture_group
   logic       [GROUP_CHANNELS-1:0]      slice_tmr_error;
   logic       [GROUP_CHANNELS-1:0]      queue_tmr_error;
   logic       [GROUP_CHANNELS-1:0]      phase_tmr_error;
-  logic       [GROUP_CHANNELS-1:0]      fresh_tmr_error;
 
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : gen_channel
-    logic                       fresh_q;
     logic    [             1:0] edge_valid;
     edge_t   [             1:0] edges;
     logic    [             1:0] stale;
@@ -193,22 +204,6 @@ module rbt_capture_group
         .dead_drop_o   (slice_dead_drop[c]),
         .repair_o      (slice_repair[c]),
         .tmr_error_o   (slice_tmr_error[c])
-    );
-
-    // Drop edges of snapshots taken before the count advanced after a fast reset. Such a
-    // snapshot arrives up to MAX_TAP_DELAY periods late with the tag of a period before the
-    // advance, so it is keyed at C = 0 or just below, where no edge of a later snapshot lies
-    // until the count wraps. Each channel votes its own copy of the flag, as it keeps its own
-    // flush flop, so that one voter does not drive the pushes of every channel.
-    rbt_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(1'b1)
-    ) u_fresh (
-        .clk_i     (clk_fast_i),
-        .rst_ni    (rst_fast_ni),
-        .d_i       (fresh_q && young),
-        .q_o       (fresh_q),
-        .mismatch_o(fresh_tmr_error[c])
     );
 
     // Keep the pushes compact when only the second edge is kept
@@ -331,7 +326,7 @@ module rbt_capture_group
   logic tmr_seen_q;
   logic tmr_error_q;
 
-  assign tmr_any = toggle_tmr_error || (|fresh_tmr_error) || (|phase_tmr_error) || (|slice_tmr_error)
+  assign tmr_any = toggle_tmr_error || fresh_tmr_error || (|phase_tmr_error) || (|slice_tmr_error)
                  || (|queue_tmr_error);
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
