@@ -135,7 +135,7 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.289 LSB | `make test` (`top_calib_resolution`) |
 | RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated | | 0.543 and 0.408 LSB uncalibrated, 0.440 and 0.316 LSB calibrated | `make test` (`top_calib_resolution`) |
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make test` (`top_calib_rated`) |
-| worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +87 ps, +183 ps, measured before the last round of fixes and not rerun | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
+| worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +19.6 ps; clk_fast missed by 18.9 ps (see Known issues) | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
 | worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | +105.7 ps and +159.3 ps; the tool's estimate of a layout of the whole design misses clk_fast by 49 ps (see Known issues) | `make synth` |
 | size of the whole design | | 2,036,965 cells, 354,556 of them registers, 352,080 µm²; 86,487 triplicated register bits, none merged | `make synth` |
 | layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 12 of 12 units; worst setup +102.9 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
@@ -260,7 +260,13 @@ Failing tests and missed targets:
   15.0 and 57.9 ps, then by 46.9 and 50.9 ps) while the estimate found the core's time count
   on one die-wide net, and the third missed clk_core by 36.5 ps behind the loads of the new
   copies of that count. Each group and the trigger unit now reads a voted copy of its own,
-  loaded from a flip-flop of its own.
+  loaded from a flip-flop of its own. A later variant that voted the fresh-count flag in each
+  capture channel missed clk_core by 10.1 ps, from the merge's watermark to the calibration
+  table's change queue, and was not kept.
+- One group synthesized alone (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`) misses
+  clk_fast by 18.9 ps, from the capture group's voted fresh-count flag to the hand-off
+  queues of its 16 channels, and meets clk_core with 19.6 ps. The whole design meets both
+  clocks, and the capture group meets both in layout with 495.5 ps of setup slack at WC.
 
 Limits and weaknesses, each stated in doc/interface.rst where it shows at the ports:
 
