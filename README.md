@@ -227,7 +227,9 @@ ranges and review findings are tested below the top level only: histogram stops 
 and a long fold wait, two begin-of-spill messages close together and the lost-run count's
 wrap at 2^17 (CR-1, no test reaches it). The rings are filled to their 2,048 hits one group
 at a time, never all eight together. The age-out rule is checked in full by the proofs and
-unit tests, and at the top level only as far as Known issues says.
+unit tests, and at the top level only as far as Known issues says. One group synthesized
+alone misses clk_fast by 18.9 ps, and the synthesis tool's estimate of a layout of the whole
+design misses it by 49 ps (Known issues).
 
 ## Known issues
 
@@ -251,7 +253,6 @@ Failing tests and missed targets:
   overrun of this size. The same errors and window reads at the rated 2 MHz per channel
   (`top_review_calib_ecc_rated`) lose no hit, and every entry's error is counted and written
   back within 200 µs.
-
 - `make synth` meets both clocks on the whole design, but its estimate of a layout of the
   whole design (wires, clock tree and port buffers on a rough placement) misses clk_fast by
   49 ps, from a group's voted flush state to the hand-off waits of its 16 capture channels,
@@ -322,8 +323,8 @@ Proofs, layout and netlists:
   (depths 11 and 18) are bounded. The calibration proof ties flush to 0 and allows at most
   four waiting copies, so a fold is not proved. The framer proof leaves out the cycles after
   a fast-domain reset and long runs of frame marks (`formal:framer_hold_start`). No proof
-  covers the end of requests at a fast-domain reset, which `match_restart` and
-  `match_reset_expiry` test.
+  covers the end of requests at a fast-domain reset, which `match_restart`,
+  `match_reset_expiry`, `top_reset_fast_cr4` and `top_reset_fast_cr4_expiry` test.
 - The two chip reset pins of `rbt_reset_ctrl` are false paths in layout (see Layout). The
   minimum port delays are 2% of the period.
 - The equivalence proof of the matching engine takes the x of a read past the end of its
