@@ -21,4 +21,15 @@ if [ "$dut" != "-" ]; then
   args+=("--two-state=random:$seed" --two-state-module "$dut")
 fi
 
-poppy "${args[@]}" "$@" >"$build/log" 2>&1
+# Keep the head and the last lines of a long log. A failing test can print an error on
+# every cycle until its watchdog, gigabytes in a mutant run, and the verdict is the exit
+# status, which the filter keeps.
+poppy "${args[@]}" "$@" 2>&1 | awk -v limit="${LOG_LIMIT_BYTES:-4000000}" -v keep=400 '
+  written < limit { print; written += length($0) + 1; next }
+  { dropped++; tail[dropped % keep] = $0 }
+  END {
+    if (!dropped) exit
+    first = dropped > keep ? dropped - keep + 1 : 1
+    if (first > 1) print "[" first - 1 " lines of this log left out]"
+    for (line = first; line <= dropped; line++) print tail[line % keep]
+  }' >"$build/log"
