@@ -71,7 +71,8 @@ $(RUNTIME)/stamp: $(DONOR)/verilated
 	fi
 
 # Copy the runtime in after verilation, newer than the build's make file, then compile
-# the model under the caller's job server
+# the model under the caller's job server. The precompiled headers and objects are removed
+# once the model links, because together they take gigabytes.
 $(COVERAGE_DIR)/obj/%/sim: $(COVERAGE_DIR)/obj/%/verilated $(RUNTIME)/stamp
 	@cp $(RUNTIME)/verilated*.o $(@D)/
 	+@start=$$(date +%s); \
@@ -80,6 +81,7 @@ $(COVERAGE_DIR)/obj/%/sim: $(COVERAGE_DIR)/obj/%/verilated $(RUNTIME)/stamp
 	if $(SLOT) $(call COMPILE,$(@D)) -f $(CURDIR)/dv/coverage/model.mk LARGE_OBJS="$$large" \
 	  >$(@D)/compile.log 2>&1 && [ -x $@ ]; then \
 	  echo "$$(( $$(date +%s) - start ))" >$(@D)/compiled; \
+	  rm -f $(@D)/*.gch $(@D)/*.o; \
 	  echo "  compiled $* ($$(cat $(@D)/compiled) s)"; \
 	else \
 	  echo "  COMPILE FAILED $*: $$(grep -m1 -E 'error|Error' $(@D)/compile.log)"; \

@@ -66,6 +66,9 @@ PY
   else
     verdict survived "$id: SURVIVED ($unit $file:$line)"
   fi
+
+  # Drop the copy's compiled models and keep its logs
+  rm -rf "$work"/build/sim/*/cache
 }
 export -f mutate_one
 
