@@ -76,17 +76,20 @@ doc/design_review.rst holds the design review. The C register header is sw/rbt_r
 The flow needs Verilator, slang, SymbiYosys with Yosys, GNU make, Python 3 and the
 simulator, synthesis, layout and equivalence tools listed in tools/README.rst, which also
 says which tool runs each step. `.ci/run` installs make, Python 3, Perl, g++ and the core
-utilities from Debian if they are missing, and fails at once if another tool is missing.
-It then runs lint, elab, test, the mutants, the proofs and coverage side by side. The stages
+utilities from Debian if they are missing, and fails at once if another tool is missing. It
+then runs lint, elab, test, the mutants, the proofs and coverage side by side. The stages
 share one job slot per core (`dv/slot.sh`), so together they never run more simulations,
 model builds or proofs than the machine has cores, and coverage starts first because its
 top-level model takes the longest to build. Each process of a proof is limited to 2,400 s of
 processor time (`FORMAL_CPU_LIMIT`) rather than wall time, so a loaded machine slows a proof
 without failing it. A test has a wall-clock limit of 3,600 s in the simulator and 7,200 s
-under coverage, and the testbench's cycle watchdog still stops a hang. Each stage writes its
-output to `build/ci/STAGE.log`, its lines also reach the console prefixed with the stage's
-name, and the run ends with one line per stage and fails when any stage failed. Under
-coverage the testbench's own files carry no line or branch points
+under coverage, and the testbench's cycle watchdog still stops a hang. A simulator log keeps
+its first 4 MB and its last 400 lines, because a failing mutant can print an error on every
+cycle until the watchdog, and the verdict is the simulator's exit status. A mutant's
+compiled models and a coverage model's objects and precompiled headers are removed once
+used. Each stage writes its output to `build/ci/STAGE.log`, its lines also reach the console
+prefixed with the stage's name, and the run ends with one line per stage and fails when any
+stage failed. Under coverage the testbench's own files carry no line or branch points
 (`dv/coverage/testbench.vlt`), and the tests run longest first in the order of
 `dv/coverage/durations.txt`.
 
