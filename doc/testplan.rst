@@ -142,7 +142,8 @@ Features
        ``derand_capture_loss*`` (edges lost at a full hand-off queue after a fast reset),
        ``top_reset_capture_loss`` (the same at the ports), ``top_reset_core_cut`` (an event
        stalled on the output and cut by a core reset)
-     - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``
+     - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``, ``PushRefused``, ``LossCarried``,
+       ``EdgesHeldForCore``, ``LossFromCapture``, ``CaptureLossQueued``
    * - Core edges at which a fast-domain reset starts to count: a resync-failing trigger at
        each edge 0 to 5 after the pin falls, at four pin phases, an end-of-spill at each
        edge 0 to 4 in streaming mode, and a begin-of-spill at each edge from 2 before to 17
