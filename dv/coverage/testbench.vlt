@@ -11,3 +11,4 @@ coverage_off -file "*/rbt_checker.sv"
 coverage_off -file "*/scn_*"
 coverage_off -file "*/fakeram*"
 coverage_off -file "*/rbt_fakeram_model.sv"
+coverage_off -file "*/rbt_mon_*"

@@ -198,6 +198,7 @@ module tb_top;
   int unsigned tmr_widths     [$];
   string       ram_paths      [$];
   int unsigned ram_depths     [$];
+  int unsigned ring_peaks     [$];
   string       status_paths   [$];
   int unsigned status_depths  [$];
   int unsigned status_words_hit;
@@ -1278,6 +1279,24 @@ module tb_top;
     check(u_sink.jump_events > 0, $sformatf("%0d events flagged number_jump", u_sink.jump_events));
   endtask
 
+  // highest level-1 ring fill of any group since bring-up
+  task automatic report_ring_fill();
+    int unsigned peak;
+    int unsigned low;
+    if (ring_peaks.size() == 0) begin
+      $display("TARGET ring_fill not measured, no level-1 buffer in RTL");
+      return;
+    end
+    peak = 0;
+    low  = RING_DEPTH;
+    foreach (ring_peaks[g]) begin
+      if (ring_peaks[g] > peak) peak = ring_peaks[g];
+      if (ring_peaks[g] < low) low = ring_peaks[g];
+    end
+    $display("TARGET ring_fill peak=%0d lowest_group_peak=%0d depth=%0d groups=%0d", peak, low,
+             RING_DEPTH, ring_peaks.size());
+  endtask
+
   // rated load: loss, duplication and latency from window close to the first word
   task automatic run_target_rated();
     longint lost;
@@ -1285,10 +1304,12 @@ module tb_top;
     int counted;
     int measured;
     int events;
+    int latency;
     real worst_ns;
     real mean_ns;
     if (!$value$plusargs("events=%d", events)) events = 2000;
-    bring_up(7963, 62);
+    if (!$value$plusargs("latency=%d", latency)) latency = 7963;
+    bring_up(latency, 62);
     set_channels(0, NUM_CHANNELS, 1, MODE_PAIRED, 2, 0);
     start_run();
     clean_traffic();
@@ -1301,12 +1322,13 @@ module tb_top;
     wait_ns(2000.0);
     u_macro.set_rate(0, NUM_CHANNELS, 0.0);
     drain(40.0);
-    count_hits(0, u_sink.events.size(), 7963, lost, duplicated, counted);
-    measure_latency(0, u_sink.events.size(), 7963, 62, worst_ns, mean_ns, measured);
+    count_hits(0, u_sink.events.size(), latency, lost, duplicated, counted);
+    measure_latency(0, u_sink.events.size(), latency, 62, worst_ns, mean_ns, measured);
     $display("TARGET loss events=%0d lost_hits=%0d duplicated_hits=%0d", counted, lost,
              duplicated);
     $display("TARGET latency worst_ns=%0.1f mean_ns=%0.1f events=%0d", worst_ns, mean_ns,
              measured);
+    report_ring_fill();
     check(counted >= events && lost == 0 && duplicated == 0,
           "no hit lost or duplicated at rated load");
     check(u_sink.lost_events == 0, $sformatf("%0d events lost at rated load", u_sink.lost_events));

@@ -15,4 +15,5 @@ rbt_drv_upset_tmr.sv
 rbt_drv_upset_ram.sv
 rbt_drv_upset_status.sv
 rbt_drv_upset_frag.sv
+rbt_mon_ring_fill.sv
 tb_top.sv
