@@ -207,10 +207,12 @@ Targets and invariants
    * - Target or invariant
      - Test or proof
    * - No hit lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window and
-       12.8 µs latency over 2,000 events
-     - ``top_target_rated``
+       12.8 µs latency over 2,000 events, and the same at the longest latency of 25.6 µs
+     - ``top_target_rated``, ``top_target_rated_longest``
    * - First event word within 1 µs of its window closing at rated load
-     - ``top_target_rated``
+     - ``top_target_rated``, ``top_target_rated_longest``
+   * - Level-1 ring fill at rated load and the longest latency (about 820 of 2,048 hits)
+     - ``top_target_rated_longest`` (reports the highest fill of each group's ring)
    * - No hang and every loss flagged at every corner of the parameter range
      - ``top_corner_*``, with the cycle watchdog of every scenario
    * - Residual INL under 0.1 bin after 2^16 hits
