@@ -4,7 +4,7 @@
   int regs_wrong;
 
   //--------------------------------------------------------------------------------------
-  // Register helpers
+  // Register access tasks
   //--------------------------------------------------------------------------------------
 
   // Print the first few mismatches of a sweep and count them all

@@ -687,7 +687,7 @@ module rbt_capture_tb;
     end
   end
 
-  // Phase helpers
+  // Phase tasks
   task automatic set_all(int enable, edge_mode_e mode, int dead, int glitch_bins, int dmin,
                          int dmax);
     for (int c = 0; c < CH; c++) begin
