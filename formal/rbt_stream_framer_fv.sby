@@ -22,7 +22,7 @@ setattr -unset keep
 setattr -unset dont_touch
 opt_merge -share_all
 opt_clean
-prove: select -set keep rbt_stream_framer_fv/u_frame_props.* rbt_stream_framer_fv/u_framer_props.* rbt_stream_framer_fv/FrameInsideSpill rbt_stream_framer_fv/BoundariesInStep rbt_stream_framer_fv/NowFollowsCount rbt_stream_framer_fv/ConfigInRange
+prove: select -set keep rbt_stream_framer_fv/u_frame_props.* rbt_stream_framer_fv/u_framer_props.* rbt_stream_framer_fv/FrameInsideSpill rbt_stream_framer_fv/BoundariesInStep rbt_stream_framer_fv/NowFollowsCount rbt_stream_framer_fv/ConfigInRange rbt_stream_framer_fv/ClosedInBlock rbt_stream_framer_fv/NoMarkInBlock rbt_stream_framer_fv/JumpInBlock rbt_stream_framer_fv/EndedMarksGone
 prove: chformal -assert -remove rbt_stream_framer_fv/t:$check @keep %d
 select -set ahead w:u_time_base.ahead_q w:u_time_base.ahead_copy_q %u %ci1 c:* %i
 delete @ahead

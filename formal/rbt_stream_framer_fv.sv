@@ -91,9 +91,24 @@ module rbt_stream_framer_fv
 
   always_ff @(posedge clk_i) ahead_q <= ahead_i;
 
+  // The reset controller blocks the fast domain for five core cycles or more, its settle time
+  // and the cycle of the reset itself. Four are assumed.
+  localparam int unsigned BLOCK_MIN = 4;
+
+  logic [BLOCK_MIN-1:0] block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= '0;
+    end else begin
+      block_q <= {block_q[BLOCK_MIN-2:0], fast_in_reset_i};
+    end
+  end
+
   always_comb begin
     if (!rst_ni) assume (ahead_i == '0);
     if (rst_ni && running && !fast_in_reset_i) assume (ahead_i == ahead_q + coarse_t'(2));
+    if (rst_ni && block_q[0] && !fast_in_reset_i) assume (block_q == '1);
     assume (u_time_base.ahead_q == ahead_i);
     assume (u_time_base.ahead_copy_q == ahead_i);
     assume (shadow_i.frame_length >= window_t'(FRAME_MIN));
@@ -187,10 +202,11 @@ module rbt_stream_framer_fv
       .frame_open_start_i(frame_open_start),
       .request_valid_o   (request_valid),
       .request_o         (request),
+      .fifo_oldest_valid_i(fifo_oldest_valid_i),
+      .fifo_oldest_start_i(fifo_oldest_start_i),
       .oldest_valid_o    (oldest_valid),
       .oldest_start_o    (oldest_start),
-      .hold_count_i      (u_framer.state_q.hold_count),
-      .hold_start_i      (u_framer.state_q.hold_start)
+      .held_i            (u_framer.state_q.held)
   );
 
   // Reach a frame cut short by a begin-of-spill, with a clean start
@@ -199,6 +215,15 @@ module rbt_stream_framer_fv
       CutByBos :
       cover (frame_mark.valid && frame_mark.short_frame && !frame_mark.time_invalid &&
              frame_mark.length > window_t'(2) && u_frame_props.bos_2q);
+    end
+  end
+
+  // Reach a run of marks longer than the hold, and a jump of now with a mark still held
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      MarksInRun : cover (frame_mark.valid && u_framer_props.past_valid_q == '1);
+      HeldAcrossJump :
+      cover (u_framer_props.restart && u_framer_props.past_valid_q != '0);
     end
   end
 
@@ -222,6 +247,18 @@ module rbt_stream_framer_fv
               run_cfg_q.frame_length <= window_t'(FRAME_MAX_FV) &&
               (!copy_next_q || (copy_q.frame_length >= window_t'(FRAME_MIN) &&
                                 copy_q.frame_length <= window_t'(FRAME_MAX_FV))));
+    end
+  end
+
+  // A fast reset closes the frames and ends the marks for the whole block, and now jumps only
+  // around a block, so no frame opens while a mark from before a jump is still held
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      ClosedInBlock : assert (!(frame_open && block_q[0]));
+      NoMarkInBlock : assert (!(frame_mark.valid && block_q[0] && block_q[1]));
+      JumpInBlock : assert (!u_framer_props.restart || block_q[0] || block_q[1]);
+      EndedMarksGone :
+      assert (!frame_open || (u_framer_props.held_valid & ~u_framer_props.held_fresh) == '0);
     end
   end
 

@@ -33,15 +33,20 @@ module rbt_stream_framer
 
   // A frame request reaches the trigger FIFO one cycle after its mark, and the FIFO exports
   // its window start two cycles after the push. The mark's start is held over those cycles.
+  // Each mark keeps its own start, because marks come every cycle or two for as long as
+  // spill messages do, and the first start of such a run soon stands for no request.
   localparam int unsigned HOLD_CYCLES = 2;
 
-  typedef logic [$clog2(HOLD_CYCLES+1)-1:0] hold_count_t;
-
   typedef struct packed {
-    spill_num_t  spill;
-    hit_limit_t  hit_limit;
-    hold_count_t hold_count;
-    coarse_t     hold_start;
+    logic    valid;
+    coarse_t start;
+  } held_mark_t;
+
+  // held[0] is the mark of the last cycle, held[HOLD_CYCLES-1] the oldest
+  typedef struct packed {
+    spill_num_t                   spill;
+    hit_limit_t                   hit_limit;
+    held_mark_t [HOLD_CYCLES-1:0] held;
   } framer_state_t;
 
   // begin-of-spill in the two cycles after its sampling edge
@@ -60,6 +65,8 @@ module rbt_stream_framer
   request_t                    request_q;
   logic                        late_end;
   logic                        late_end_q;
+  logic                        held_any;
+  coarse_t                     held_oldest;
   logic                        hold_valid;
   coarse_t                     hold_start;
   logic          [Engines-1:0] fifo_older;
@@ -86,12 +93,9 @@ module rbt_stream_framer
       state_d.spill = bos_2q.spill;
       state_d.hit_limit = hit_limit_i;
     end
-    if (frame_mark_i.valid) begin
-      state_d.hold_count = hold_count_t'(HOLD_CYCLES);
-      if (state_q.hold_count == '0) state_d.hold_start = frame_mark_i.start;
-    end else if (state_q.hold_count != '0) begin
-      state_d.hold_count = state_q.hold_count - 1'b1;
-    end
+    for (int unsigned k = HOLD_CYCLES - 1; k > 0; k--) state_d.held[k] = state_q.held[k-1];
+    state_d.held[0].valid = frame_mark_i.valid;
+    state_d.held[0].start = frame_mark_i.start;
   end
 
   rbt_tmr_reg #(
@@ -152,13 +156,24 @@ module rbt_stream_framer
     end
   end
 
-  // Oldest frame start not yet exported by the FIFO: a request on its way there, then the
-  // frame that ends now, then the open frame. Each is older than the next.
-  assign hold_valid = state_q.hold_count != '0 || frame_mark_i.valid || frame_open_i;
+  // Oldest frame start not yet exported by the FIFO: the requests on their way there, then
+  // the frame that ends now, then the open frame. Each is older than the next. The held
+  // starts are chosen from registers alone, which keeps the mark and the open frame one
+  // select away from the merge.
+  always_comb begin
+    held_any = 1'b0;
+    held_oldest = state_q.held[0].start;
+    for (int unsigned k = 0; k < HOLD_CYCLES; k++) begin
+      held_any |= state_q.held[k].valid;
+      if (state_q.held[k].valid) held_oldest = state_q.held[k].start;
+    end
+  end
+
+  assign hold_valid = held_any || frame_mark_i.valid || frame_open_i;
 
   always_comb begin
-    if (state_q.hold_count != '0) begin
-      hold_start = state_q.hold_start;
+    if (held_any) begin
+      hold_start = held_oldest;
     end else if (frame_mark_i.valid) begin
       hold_start = frame_mark_i.start;
     end else begin
@@ -180,10 +195,9 @@ module rbt_stream_framer
   assign count_short_frame_o = frame_mark_i.valid && frame_mark_i.short_frame;
 
   // A request is held from its mark until the FIFO can export it
-  `RBT_ASSERT(RequestHeld, request_valid_q |-> state_q.hold_count == hold_count_t'(HOLD_CYCLES),
-              clk_i, rst_ni)
-  `RBT_ASSERT(HeldStartNotNewer, state_q.hold_count != '0 && frame_open_i |-> !time_before(
-                                 frame_open_start_i, state_q.hold_start), clk_i, rst_ni)
+  `RBT_ASSERT(RequestHeld, request_valid_q |-> state_q.held[0].valid, clk_i, rst_ni)
+  `RBT_ASSERT(HeldStartNotNewer, held_any && frame_open_i |-> !time_before(
+                                 frame_open_start_i, hold_start), clk_i, rst_ni)
   `RBT_ASSERT(MarkBeforeOpen,
               frame_mark_i.valid && frame_open_i && !frame_mark_i.time_invalid |-> time_before(
               frame_mark_i.start, frame_open_start_i), clk_i, rst_ni)
