@@ -698,6 +698,101 @@
     read_counter(CNT_DROPPED_EVENTS, value);
   endtask
 
+  // most logged rises in any span of a given number of ticks
+  function automatic longint peak_rises(longint span);
+    longint peak;
+    int low;
+    peak = 0;
+    low = 0;
+    for (int r = 0; r < u_macro.rise_log.size(); r++) begin
+      while (u_macro.rise_log[r].period - u_macro.rise_log[low].period >= span) low++;
+      if (longint'(r - low + 1) > peak) peak = longint'(r - low + 1);
+    end
+    return peak;
+  endfunction
+
+  // Begin-of-spill every second core cycle for a long run, each cutting a 4-tick frame. Every
+  // frame leaves or is lost soon after its end, so age-out must follow the run. The hits of
+  // one group, at a rate the ring drains easily once its frames are read, must not fill it.
+  task automatic run_stream_spill_run();
+    int run_cycles;
+    real rate_mhz;
+    int first_event;
+    int loss_events;
+    int counted;
+    longint bos_period[int];
+    longint start;
+    longint read_end;
+    longint span;
+    longint reach;
+    longint peak;
+    apb_data_t ring_losses;
+    apb_data_t value;
+    if (!$value$plusargs("run_cycles=%d", run_cycles)) run_cycles = 13_000;
+    if (!$value$plusargs("rate_mhz=%f", rate_mhz)) rate_mhz = 4.0;
+    bring_up(16, 62);
+    set_channels(0, GROUP_CHANNELS, 1, MODE_LEADING, 2, 0);
+    stream_mode(1, 128);
+    start_run();
+    clean_traffic();
+    u_macro.set_rate(0, GROUP_CHANNELS, rate_mhz);
+    u_sink.ready_percent = 100;
+    wait_ns(3000.0);
+    first_event = u_sink.events.size();
+
+    // cut the frames
+    $display("[%0.0f ns] begin-of-spill every second core cycle for %0d cycles, %0.1f MHz a channel",
+             $realtime / 1000.0, run_cycles, rate_mhz);
+    for (int k = 0; k < run_cycles / 2; k++) begin
+      u_timing.begin_spill();
+      wait_core(2);
+      if (k % 1000 == 999)
+        $display("[%0.0f ns] %0d begin-of-spill sent, %0d events", $realtime / 1000.0, k + 1,
+                 u_sink.events.size());
+    end
+    wait_ns(2000.0);
+    u_timing.end_spill();
+    wait_ns(1000.0);
+    u_macro.set_rate(0, GROUP_CHANNELS, 0.0);
+    stream_drain(100.0);
+
+    // Reach of the hold that Hit retention allows: a frame is pending at most from its start
+    // until the next event begins to leave, lost frames hold nothing, and age-out otherwise
+    // stays the latency and the 16-tick margin behind now. Two buckets cover the rounding.
+    foreach (u_timing.spill_log[i]) begin
+      if (u_timing.spill_log[i].taken && u_timing.spill_log[i].kind == MSG_BOS)
+        bos_period[int'(u_timing.spill_log[i].spill)] = period_at(u_timing.spill_log[i].sampled);
+    end
+    span = 0;
+    counted = 0;
+    loss_events = 0;
+    for (int e = first_event; e < u_sink.events.size(); e++) begin
+      if (u_sink.events[e].loss_mask != '0) loss_events++;
+      if (!u_sink.events[e].frame || u_sink.events[e].request_flags.lost ||
+          !bos_period.exists(int'(u_sink.events[e].spill)))
+        continue;
+      start = bos_period[int'(u_sink.events[e].spill)] + longint'(u_sink.events[e].spill_time);
+      read_end = e + 1 < u_sink.events.size() ? period_at(u_sink.events[e+1].first_word) :
+          period_at($realtime);
+      if (read_end - start > span) span = read_end - start;
+      counted++;
+    end
+    reach = span + 16 + 16 + 2 * 64;
+    peak = peak_rises(reach);
+    $display("frames read %0d, longest pending %0d ticks, most rises in %0d ticks %0d",
+             counted, span, reach, peak);
+    check(counted >= 10, $sformatf("%0d frames read", counted));
+    check(peak < longint'(RING_DEPTH) / 2,
+          $sformatf("at most %0d hits held by the pending frames, half the ring or less", peak));
+
+    read_counter(CNT_RING_LOSSES, ring_losses);
+    check(ring_losses == 0, $sformatf("RING_LOSSES %0d", ring_losses));
+    check(loss_events == 0, $sformatf("%0d events with a loss mask", loss_events));
+    read_counter(CNT_FRAMES, value);
+    read_counter(CNT_LOST_TRIGGERS, value);
+    read_counter(CNT_DROPPED_EVENTS, value);
+  endtask
+
   task automatic dispatch_stream(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -711,6 +806,7 @@
       "stream_reset_core": run_stream_reset_core();
       "stream_reset_fast": run_stream_reset_fast();
       "stream_overflow": run_stream_overflow();
+      "stream_spill_run": run_stream_spill_run();
       default: found = 1'b0;
     endcase
   endtask
