@@ -192,6 +192,12 @@ module rbt_checker
     return model.handoff_reach(channel, model.handoff_origin + coarse);
   endfunction
 
+  // Key at a given C after the last fast reset lies where the channel runs near the highest edge
+  // rate, so the hit may have been lost at its derandomizer queue
+  function automatic bit overrun_in_reach(int channel, longint coarse);
+    return model.overrun_reach(channel, model.handoff_origin + coarse);
+  endfunction
+
   function automatic int handoff_possible_spans(int channel);
     return model.handoff_possible[channel].size();
   endfunction

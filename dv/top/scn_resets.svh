@@ -568,6 +568,7 @@
     int delivered;
     int missing;
     int behind;
+    int queue_lost;
     longint key;
     int repeated;
     int count;
@@ -674,12 +675,14 @@
       delivered = 0;
       repeated = 0;
       behind = 0;
+      queue_lost = 0;
       for (int k = 0; k < loss_pulses[i]; k++) begin
         key = loss_modes[i] == MODE_TRAILING ? 2 + 2 * k : 1 + 2 * k;
         count = loss_hits_at(covering, start, loss_dense[i], key);
         if (count > 0) delivered++;
         if (count > 1) repeated++;
         if (count == 0 && !(with_reset && u_checker.handoff_in_span(loss_dense[i], key))) behind++;
+        else if (count == 0 && u_checker.overrun_in_reach(loss_dense[i], key)) queue_lost++;
       end
       missing = loss_pulses[i] - delivered;
       lost_here = missing > 0;
@@ -708,10 +711,14 @@
         check(count == 0, $sformatf("CHAN_LOSSES of channel %0d unchanged without a loss (+%0d)",
                                     loss_dense[i], count));
       end
-      // hits lost outside the loss span found the derandomizer queue full and count one each
-      check(longint'(count - behind) >= low && longint'(count - behind) <= high,
-            $sformatf("CHAN_LOSSES of channel %0d +%0d, %0d of them for hits lost outside the loss span, model allows %0d to %0d for the capture loss",
-                      loss_dense[i], count, behind, low, high));
+      // Hits lost outside the loss span found the derandomizer queue full and count one each.
+      // A hit lost inside the span near the highest edge rate can also have been lost at the
+      // derandomizer queue and then counts one more, and every count past a run's first is a
+      // lost hit.
+      check(longint'(count - behind) >= low && longint'(count - behind) <= high + queue_lost &&
+            longint'(count - behind) <= longint'(missing - behind) + high / 2,
+            $sformatf("CHAN_LOSSES of channel %0d +%0d, %0d of them for hits lost outside the loss span, model allows %0d to %0d for the capture loss and up to %0d for hits of the span lost at the derandomizer queue",
+                      loss_dense[i], count, behind, low, high, queue_lost));
     end
 
     // quiet channels: the directed pulse once, nothing counted
