@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Fail when a tool of the flow is missing
 set -euo pipefail
-for cmd in verilator verilator_coverage slang poppy gatesyn sby yosys; do
+for cmd in verilator verilator_coverage slang verible-verilog-format poppy gatesyn sby yosys; do
   command -v "$cmd" >/dev/null || {
     echo "missing tool: $cmd"
     exit 1
