@@ -14,11 +14,11 @@ PNR_UNITS ?= rbt_reset_ctrl rbt_time_base rbt_capture_group rbt_derandomizer rbt
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth pnr gate-check equiv netlist-test mutants coverage formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab synth pnr gate-check equiv netlist-test mutants coverage formal clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 # Lint every shipped build, waivers with reasons in rtl/lint.vlt
 lint-verilator:
@@ -26,6 +26,10 @@ lint-verilator:
 
 lint-slang:
 	slang --top $(TOP) -F $(FILELIST) -F dv/models/models.f
+
+# Check that the RTL keeps Verible's default format
+lint-format:
+	verible-verilog-format --verify --inplace $(wildcard rtl/*.sv rtl/*.svh)
 
 # Run the unit and top-level tests from dv/lists
 test:

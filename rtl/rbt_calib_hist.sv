@@ -482,8 +482,8 @@ module rbt_calib_hist
       ecc_uncorrectable_o <= 1'b0;
       tmr_error_o         <= 1'b0;
     end else begin
-      skip_o              <= (counting && queue_full) ? {edge_paired_i, 1'b1} : 2'b00;
-      ecc_corrected_o     <= read_q && read_filled && decoded_corrected;
+      skip_o <= (counting && queue_full) ? {edge_paired_i, 1'b1} : 2'b00;
+      ecc_corrected_o <= read_q && read_filled && decoded_corrected;
       ecc_uncorrectable_o <= read_uncorrectable;
       tmr_error_o         <= run_mismatch || filled_mismatch || queue_mismatch || apb_mismatch ||
           window_mismatch;

@@ -282,7 +282,7 @@ module rbt_calib_table
       change.state.valid = done_left;
     end
     merge = control_d.count == change_count_t'(CHANGES);
-    fold = (cfg_copy_i || bos_i) && merge;
+    fold  = (cfg_copy_i || bos_i) && merge;
     if (cfg_copy_i || bos_i) begin
       for (int i = 0; i < CHANGES; i++) begin
         if ((merge && i == CHANGES - 1) || (!merge && change_count_t'(i) == control_d.count)) begin
@@ -598,8 +598,7 @@ module rbt_calib_table
       end
     end
 
-    placed = !lookup_candidate.valid ||
-        overwritten(lookup_candidate.bank, lookup_candidate.addr) ||
+    placed = !lookup_candidate.valid || overwritten(lookup_candidate.bank, lookup_candidate.addr) ||
         held(lookup_candidate.bank, lookup_candidate.addr);
     for (int i = 0; i < WRITEBACKS; i++) begin
       if (!placed && !writeback_d[i].valid) begin
@@ -613,9 +612,11 @@ module rbt_calib_table
     for (int i = 0; i < WRITEBACKS; i++) begin
       if (writeback_d[i].valid) empty = 1'b0;
     end
-    if (empty && window_candidate.valid &&
-        !overwritten(window_candidate.bank, window_candidate.addr) &&
-        !held(window_candidate.bank, window_candidate.addr)) begin
+    if (empty && window_candidate.valid && !overwritten(
+            window_candidate.bank, window_candidate.addr
+        ) && !held(
+            window_candidate.bank, window_candidate.addr
+        )) begin
       writeback_d[0] = window_candidate;
     end
   end
@@ -649,12 +650,11 @@ module rbt_calib_table
       ecc_uncorrectable_o <= '0;
       tmr_error_o         <= 1'b0;
     end else begin
-      swap_o              <= swap_now;
-      fold_o              <= fold;
-      ecc_corrected_o     <= 2'(lead_corrected || trail_corrected) + 2'(apb_corrected);
+      swap_o <= swap_now;
+      fold_o <= fold;
+      ecc_corrected_o <= 2'(lead_corrected || trail_corrected) + 2'(apb_corrected);
       ecc_uncorrectable_o <= 2'(lead_uncorrectable || trail_uncorrectable) + 2'(apb_uncorrectable);
-      tmr_error_o         <= control_mismatch || apb_mismatch || writeback_mismatch ||
-          window_mismatch;
+      tmr_error_o <= control_mismatch || apb_mismatch || writeback_mismatch || window_mismatch;
     end
   end
 

@@ -129,8 +129,8 @@ module rbt_capture_slice
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      snapshot_t        away;
-      logic [TAPS-1:0] away_pair;
+      snapshot_t            away;
+      logic      [TAPS-1:0] away_pair;
       away = s1_snap_q ^ {TAPS{l[0]}};
       away_pair = {1'b0, away[TAPS-1:1] & away[TAPS-2:0]};
       for (int p = 0; p < PARTS; p++) begin
@@ -248,7 +248,7 @@ module rbt_capture_slice
       s3_pos0_q <= s2_last_q ? pos_t'(TAPS - 1) : s2_one_q ? level_taps : first;
       s3_pos1_q <= last + pos_t'(2);
     end
-    s3_lag_q    <= LAG_W'(s2_lag_q) + LAG_W'(LAG_STAGE4);
+    s3_lag_q <= LAG_W'(s2_lag_q) + LAG_W'(LAG_STAGE4);
   end
 
   // Stage 4: coarse stamp, in-period width, hold span of the rising edge
@@ -528,20 +528,20 @@ module rbt_capture_slice
   assign ta_far = (ta_age_q >> REACH_W) != '0;
 
   // Stage 8: dead time. The pulse decided in the last cycle, if accepted, is the new t_a.
-  logic          dead_prev;
-  logic          dead_ta;
-  logic          in_dead;
-  logic          accept;
-  logic    [1:0] pass;
-  logic          dead_drop;
-  logic          armed_d;
+  logic       dead_prev;
+  logic       dead_ta;
+  logic       in_dead;
+  logic       accept;
+  logic [1:0] pass;
+  logic       dead_drop;
+  logic       armed_d;
 
   // Both compares come from registers, and the voted state only selects between them
   assign dead_prev = (s7_since_prev_q[COARSE_W-1:DEAD_TIME_W] == '0)
                    && (s7_since_prev_q[DEAD_TIME_W-1:0] < dead_time_i);
   assign dead_ta   = (s7_since_ta_q[COARSE_W-1:DEAD_TIME_W] == '0)
                    && (s7_since_ta_q[DEAD_TIME_W-1:0] < dead_time_i);
-  assign in_dead   = state_q.armed && (state_q.accepted ? dead_prev : dead_ta);
+  assign in_dead = state_q.armed && (state_q.accepted ? dead_prev : dead_ta);
   assign accept = s7_rise_q && !in_dead;
 
   // Disarm once now is 128 ticks past t_a, so that the modular compare cannot match again after
@@ -648,10 +648,10 @@ module rbt_capture_slice
   end
 `endif
 
-  `RBT_ASSERT(TapDelayInRange,
-              s1_valid_q && cycles_since_reset > MAX_TAP_DELAY + 1 |->
-              lag_now >= TAP_CYCLE_W'(LAG_MIN) && lag_now <= TAP_CYCLE_W'(LAG_MAX),
-              clk_i, rst_ni)
+  `RBT_ASSERT(
+      TapDelayInRange,
+      s1_valid_q && cycles_since_reset > MAX_TAP_DELAY + 1 |-> lag_now >= TAP_CYCLE_W'(LAG_MIN) && lag_now <= TAP_CYCLE_W'(LAG_MAX),
+      clk_i, rst_ni)
 
   // Edges alternate: a falling edge ends a pulse, a rising edge starts one
   `RBT_ASSERT(FallInsidePulse, s5_valid_q[0] && !s5_rising_q |-> state_q.pulse != PULSE_IDLE,

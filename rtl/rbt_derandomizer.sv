@@ -69,7 +69,7 @@ module rbt_derandomizer
   assign clear = flush_i || (warm_q != '0);
 
   // Register the capture bound beside the slices' lanes, one copy per group
-  (* keep = "true", dont_touch = "true" *) coarse_t now_bound_q;
+  (* keep = "true", dont_touch = "true" *)coarse_t now_bound_q;
   coarse_t now_bound_d;
 
   assign now_bound_d = now_i - coarse_t'(CAPTURE_BOUND);
@@ -155,36 +155,36 @@ module rbt_derandomizer
     rbt_pair_slice #(
         .SLICE(slice_t'(c))
     ) u_slice (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .flush_i            (clear),
-        .lanes_i            (lanes_i[c]),
-        .now_bound_i        (now_bound_q),
-        .now_bound_next_i   (now_bound_d),
-        .cfg_i              (slice_cfg),
-        .orphan_timeout_i   (cfg_q.orphan_timeout),
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .flush_i              (clear),
+        .lanes_i              (lanes_i[c]),
+        .now_bound_i          (now_bound_q),
+        .now_bound_next_i     (now_bound_d),
+        .cfg_i                (slice_cfg),
+        .orphan_timeout_i     (cfg_q.orphan_timeout),
         .orphan_timeout_next_i(orphan_timeout_i),
-        .hit_valid_o        (hit_valid),
-        .hit_o              (hit),
-        .extra_valid_o      (extra_valid),
-        .extra_o            (extra),
-        .open_valid_o       (open_valid),
-        .open_key_o         (open_key),
-        .loss_valid_o       (capture_loss),
-        .loss_key_o         (capture_loss_key),
-        .loss_last_o        (capture_loss_last),
-        .orphan_o           (orphan_o[c]),
-        .unpaired_trailing_o(unpaired_trailing_o[c])
+        .hit_valid_o          (hit_valid),
+        .hit_o                (hit),
+        .extra_valid_o        (extra_valid),
+        .extra_o              (extra),
+        .open_valid_o         (open_valid),
+        .open_key_o           (open_key),
+        .loss_valid_o         (capture_loss),
+        .loss_key_o           (capture_loss_key),
+        .loss_last_o          (capture_loss_last),
+        .orphan_o             (orphan_o[c]),
+        .unpaired_trailing_o  (unpaired_trailing_o[c])
     );
 
     // A lost hit leaves a loss mark that waits here, behind the queue, until the
     // queue has room. Hits lost while it waits join the mark, which keeps the key
     // of the first of them and the coarse time of the last. A hit lost in the
     // cycle the mark enters the queue starts the next mark.
-    assign mark_push   = loss_valid_q && !full;
-    assign hit_push    = hit_valid && !loss_valid_q && !full && !capture_loss;
-    assign push        = mark_push || direct_mark || hit_push;
-    assign hit_lost    = hit_valid && !hit_push;
+    assign mark_push = loss_valid_q && !full;
+    assign hit_push  = hit_valid && !loss_valid_q && !full && !capture_loss;
+    assign push      = mark_push || direct_mark || hit_push;
+    assign hit_lost  = hit_valid && !hit_push;
 
     always_comb begin
       if (mark_push) begin
@@ -326,7 +326,8 @@ module rbt_derandomizer
     `RBT_ASSERT(MarkSpanFits, loss_valid_q |-> loss_span < coarse_t'(1 << SPAN_W), clk_i, rst_ni)
     `RBT_ASSERT(CaptureSpanFits,
                 capture_loss |-> coarse_t'(capture_loss_last - capture_loss_key.coarse)
-                                 < coarse_t'(1 << SPAN_W), clk_i, rst_ni)
+                                 < coarse_t'(1 << SPAN_W),
+                clk_i, rst_ni)
     `RBT_COVER(CaptureLossQueued, direct_mark, clk_i, rst_ni)
     `RBT_ASSERT(LossCountKept, loss_total <= 3'd4, clk_i, rst_ni)
     `RBT_COVER(QueueOverflow, hit_lost, clk_i, rst_ni)

@@ -261,12 +261,11 @@ module rbt_l1_ageout
 
   // A window that has not lost its first bucket keeps it while its request is pending and
   // above the floor, whatever the latency did meanwhile
-  `RBT_ASSERT(
-      PendingWindowKept,
-      apply_o && oldest_valid_i && fresh_q && !flush_i && !bucket_before(
-      oldest_start_i, {freed_bucket_i, BUCKET_SHIFT'(0)}) && !time_before(
-      oldest_start_i, now_i - coarse_t'(FLOOR_TICKS)) |-> !bucket_before(
-      oldest_start_i, {apply_bucket_o, BUCKET_SHIFT'(0)}), clk_i, rst_ni)
+  `RBT_ASSERT(PendingWindowKept,
+              apply_o && oldest_valid_i && fresh_q && !flush_i && !bucket_before(
+              oldest_start_i, {freed_bucket_i, BUCKET_SHIFT'(0)}) && !time_before(
+              oldest_start_i, now_i - coarse_t'(FLOOR_TICKS)) |-> !bucket_before(
+              oldest_start_i, {apply_bucket_o, BUCKET_SHIFT'(0)}), clk_i, rst_ni)
 `endif
 
   `RBT_ASSERT_INIT(FloorInRange, FLOOR_TICKS < (1 << (COARSE_W - 1)))

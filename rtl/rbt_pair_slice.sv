@@ -70,7 +70,7 @@ module rbt_pair_slice
   // Check the open edge against the timeout a cycle ahead, from the open edge, the bound and
   // the timeout that the next cycle holds, so that the subtraction does not sit in front of the
   // walk below and the loss marks behind it.
-  assign open_age  = now_bound_next_i - open_key_d.coarse;
+  assign open_age = now_bound_next_i - open_key_d.coarse;
   assign expired_d = open_valid_d && !open_age[COARSE_W-1]
                    && (open_age[COARSE_W-2:0] > (COARSE_W - 1)'(orphan_timeout_next_i));
 
@@ -237,8 +237,10 @@ module rbt_pair_slice
   // The timeout compare taken a cycle ahead equals the one on this cycle's values
   coarse_t check_age;
   assign check_age = now_bound_i - open_key_q.coarse;
-  `RBT_ASSERT(ExpiredFromAge, expired == (open_valid_q && !check_age[COARSE_W-1]
-              && (check_age[COARSE_W-2:0] > (COARSE_W - 1)'(orphan_timeout_i))), clk_i, rst_ni)
+  `RBT_ASSERT(
+      ExpiredFromAge,
+      expired == (open_valid_q && !check_age[COARSE_W-1] && (check_age[COARSE_W-2:0] > (COARSE_W - 1)'(orphan_timeout_i))),
+      clk_i, rst_ni)
 `endif
   `RBT_ASSERT(ExpiredEdgeLeaves, expired && !flush_i |=> !open_valid_q || open_key_q != $past
                                  (open_key_q), clk_i, rst_ni)

@@ -67,13 +67,13 @@ module rbt_regs_calib
 
   // one CALIB_DATA transfer: its state, the access sent to a group and the answer held
   typedef struct packed {
-    data_state_e   state;
-    logic          merge;
-    wait_count_t   waited;
+    data_state_e           state;
+    logic                  merge;
+    wait_count_t           waited;
     calib_access_t access;
-    group_t        group;
-    apb_data_t     answer_rdata;
-    logic          answer_error;
+    group_t                group;
+    apb_data_t             answer_rdata;
+    logic                  answer_error;
   } transfer_t;
 
   function automatic apb_data_t pointer_word(pointer_t pointer);
@@ -328,14 +328,14 @@ module rbt_regs_calib
   `RBT_ASSERT(StateKnown, transfer_q.state inside {DATA_IDLE, DATA_WAIT, DATA_DONE}, clk_i, rst_ni)
   `RBT_ASSERT(AccessOnePulse, transfer_q.access.valid |=> !transfer_q.access.valid || $past
                               (answer.done), clk_i, rst_ni)
-  `RBT_ASSERT(AnswerOnlyWhenAsked,
-              |answer_done |-> transfer_q.state == DATA_WAIT &&
-                  answer_done == NUM_GROUPS'(1) << transfer_q.group, clk_i, rst_ni)
+  `RBT_ASSERT(
+      AnswerOnlyWhenAsked,
+      |answer_done |-> transfer_q.state == DATA_WAIT && answer_done == NUM_GROUPS'(1) << transfer_q.group,
+      clk_i, rst_ni)
   `RBT_ASSERT(AnswerInTime,
               transfer_q.state == DATA_WAIT |-> transfer_q.waited <= wait_count_t'(ANSWER_BOUND),
               clk_i, rst_ni)
-  `RBT_ASSERT(HeldWhileWaiting, transfer_q.state == DATA_WAIT |-> psel_i && sel_data, clk_i,
-              rst_ni)
+  `RBT_ASSERT(HeldWhileWaiting, transfer_q.state == DATA_WAIT |-> psel_i && sel_data, clk_i, rst_ni)
   `RBT_ASSERT(HistogramNeverWritten,
               transfer_q.access.valid |-> !(transfer_q.access.write && transfer_q.access.histogram),
               clk_i, rst_ni)

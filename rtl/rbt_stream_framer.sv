@@ -196,8 +196,9 @@ module rbt_stream_framer
 
   // A request is held from its mark until the FIFO can export it
   `RBT_ASSERT(RequestHeld, request_valid_q |-> state_q.held[0].valid, clk_i, rst_ni)
-  `RBT_ASSERT(HeldStartNotNewer, held_any && frame_open_i |-> !time_before(
-                                 frame_open_start_i, hold_start), clk_i, rst_ni)
+  `RBT_ASSERT(HeldStartNotNewer, held_any && frame_open_i |-> !time_before(frame_open_start_i,
+                                                                           hold_start), clk_i,
+              rst_ni)
   `RBT_ASSERT(MarkBeforeOpen,
               frame_mark_i.valid && frame_open_i && !frame_mark_i.time_invalid |-> time_before(
               frame_mark_i.start, frame_open_start_i), clk_i, rst_ni)

@@ -14,10 +14,10 @@ module rbt_time_phase #(
 );
 
   typedef struct packed {
-    logic [2:0] known;
-    logic       toggle;
-    logic       sample;
-    logic       edge_next;
+    logic [2:0]   known;
+    logic         toggle;
+    logic sample;
+    logic         edge_next;
   } phase_t;
 
   phase_t phase_d;
@@ -25,15 +25,15 @@ module rbt_time_phase #(
   logic   toggle;
 
   // Realign a retimed toggle to the core edges
-  assign phase_d.toggle    = core_toggle_i;
-  assign toggle            = RETIMED ? phase_q.toggle : core_toggle_i;
+  assign phase_d.toggle = core_toggle_i;
+  assign toggle         = RETIMED ? phase_q.toggle : core_toggle_i;
 
   // Trust the sample only once it and the flop feeding the toggle in were loaded after the
   // reset, so no reset value passes for a core edge
   logic known;
 
-  assign phase_d.known = {phase_q.known[1:0], 1'b1};
-  assign known         = RETIMED ? phase_q.known[2] : phase_q.known[1];
+  assign phase_d.known     = {phase_q.known[1:0], 1'b1};
+  assign known             = RETIMED ? phase_q.known[2] : phase_q.known[1];
 
   // The toggle differs from its last sample only during the second half of a core cycle, so the
   // coming fast edge is then also a core edge.

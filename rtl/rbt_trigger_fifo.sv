@@ -120,15 +120,15 @@ module rbt_trigger_fifo
   logic      [   IndexW-1:0] write_index;
   logic      [CONSUMERS-1:0] pop;
 
-  coarse_t                   window_start_q     [    DEPTH];
-  coarse_t                   order_start_q      [    DEPTH];
+  coarse_t                   window_start_q      [    DEPTH];
+  coarse_t                   order_start_q       [    DEPTH];
   coarse_t                   push_order_start;
   coarse_t                   last_start;
   coarse_t                   store_order_start_q;
   logic      [    DEPTH-1:0] is_run_q;
   logic      [  Engines-1:0] oldest_valid_d;
-  coarse_t                   oldest_start_d     [  Engines];
-  coarse_t                   head_start         [  Engines];
+  coarse_t                   oldest_start_d      [  Engines];
+  coarse_t                   head_start          [  Engines];
   logic                      push_reads;
   logic                      push_out_of_order;
   order_t                    order_d;
@@ -139,7 +139,7 @@ module rbt_trigger_fifo
   logic                      restart_tmr_error;
   logic      [  Engines-1:0] stale;
   logic      [  Engines-1:0] oldest_valid_q;
-  coarse_t                   oldest_start_q     [  Engines];
+  coarse_t                   oldest_start_q      [  Engines];
   logic      [    DEPTH-1:0] expired_q;
   logic      [    DEPTH-1:0] old_q;
   logic                      store_old_q;
@@ -164,7 +164,7 @@ module rbt_trigger_fifo
   heads_t                    heads_q;
   logic                      heads_tmr_error;
   logic      [CONSUMERS-1:0] head_valid_q;
-  request_t                  head_q             [CONSUMERS];
+  request_t                  head_q              [CONSUMERS];
   logic      [CONSUMERS-1:0] in_flight_q;
   logic      [CONSUMERS-1:0] needs;
   logic                      read_issue;
@@ -206,7 +206,7 @@ module rbt_trigger_fifo
   // Take a pop only at a valid head. A stray pop would move the read position past the write
   // position, and the age-out export would then load the window start of a slot that was never
   // written and has no reset.
-  assign pop = req_pop_i & head_valid_q;
+  assign pop  = req_pop_i & head_valid_q;
 
   // advance pointers
   always_comb begin
@@ -414,7 +414,7 @@ module rbt_trigger_fifo
   always_ff @(posedge clk_i) begin
     if (store_q) begin
       window_start_q[store_index_q] <= store_entry_q.window_start;
-      order_start_q[store_index_q] <= store_order_start_q;
+      order_start_q[store_index_q]  <= store_order_start_q;
     end
   end
 
@@ -442,8 +442,9 @@ module rbt_trigger_fifo
       now_i - coarse_t'(START_REACH) : order_q.last_start;
   assign push_reads = reads_hits(push_entry_i.is_run, push_entry_i.flags.time_invalid);
   assign push_order_start = push_reads ? push_entry_i.window_start : last_start;
-  assign push_out_of_order = push_reads
-      && time_before(push_entry_i.window_start, order_q.last_start);
+  assign push_out_of_order = push_reads && time_before(
+      push_entry_i.window_start, order_q.last_start
+  );
 
   // An engine's out-of-order start is moved up to now - STALE_TICKS in the same way, because
   // a stalled engine can keep it for longer than the counter takes to turn.
@@ -453,20 +454,20 @@ module rbt_trigger_fifo
     order_d = order_q;
     order_d.last_start = push_i ? push_order_start : last_start;
     for (int unsigned g = 0; g < Engines; g++) begin
-      logic    reached;
-      logic    queued;
-      logic    keep;
+      logic reached;
+      logic queued;
+      logic keep;
       if (coarse_t'(now_i - order_q.engine[g].start) > coarse_t'(STALE_TICKS)) begin
         order_d.engine[g].start = stale_start;
       end
       reached = order_q.engine[g].valid && pointers_q.read[g] == order_q.engine[g].stop;
       queued = pointers_q.read[g] != pointers_q.write;
-      keep = order_q.engine[g].valid && !reached
-          && time_before(order_q.engine[g].start, push_entry_i.window_start);
+      keep = order_q.engine[g].valid && !reached &&
+          time_before(order_q.engine[g].start, push_entry_i.window_start);
       if (reached) order_d.engine[g].valid = 1'b0;
       if (push_i && push_out_of_order && queued) begin
         order_d.engine[g].valid = 1'b1;
-        order_d.engine[g].stop = pointers_q.write + 1'b1;
+        order_d.engine[g].stop  = pointers_q.write + 1'b1;
         if (!keep) order_d.engine[g].start = push_entry_i.window_start;
       end
       if (restart_i) order_d.engine[g].valid = 1'b0;
@@ -534,9 +535,8 @@ module rbt_trigger_fifo
       end
       oldest_valid_d[g] = stale[g] ? restart_q[g].stop != pointers_q.write :
           pointers_q.read[g] != pointers_q.write;
-      oldest_start_d[g] = order_q.engine[g].valid
-          && time_before(order_q.engine[g].start, head_start[g]) ?
-          order_q.engine[g].start : head_start[g];
+      oldest_start_d[g] = order_q.engine[g].valid && time_before(
+          order_q.engine[g].start, head_start[g]) ? order_q.engine[g].start : head_start[g];
     end
   end
 
@@ -546,7 +546,7 @@ module rbt_trigger_fifo
   logic                  export_tmr_error;
 
   for (genvar g = 0; g < Engines; g++) begin : gen_export
-    assign export_d[g]       = '{
+    assign export_d[g] = '{
             valid: oldest_valid_d[g],
             start: oldest_valid_d[g] ? oldest_start_d[g] : '0
         };
@@ -581,7 +581,7 @@ module rbt_trigger_fifo
     end
     if (store_q) begin
       marks_d.expired[store_index_q] = 1'b0;
-      marks_d.stale[store_index_q] = 1'b0;
+      marks_d.stale[store_index_q]   = 1'b0;
     end
     if (restart_i) begin
       marks_d.old = '1;
@@ -628,7 +628,7 @@ module rbt_trigger_fifo
   // Mark the slots whose start is older than STALE_TICKS. Lost runs are marked too, as they
   // also take part in the export.
   rbt_trigger_sweep #(
-      .DEPTH(DEPTH),
+      .DEPTH (DEPTH),
       .EXPIRY(STALE_TICKS)
   ) u_stale_sweep (
       .clk_i,
@@ -698,7 +698,8 @@ module rbt_trigger_fifo
   for (genvar g = 0; g < Engines; g++) begin : gen_restart_check
     `RBT_ASSERT(StaleEndInsideQueue,
                 restart_q[g].valid |-> pointer_t'(restart_q[g].stop - pointers_q.read[g])
-                <= pointer_t'(pointers_q.write - pointers_q.read[g]), clk_i, rst_ni)
+                <= pointer_t'(pointers_q.write - pointers_q.read[g]),
+                clk_i, rst_ni)
   end
   `RBT_COVER(StaleEntryShown, |(stale & head_valid_q[Engines-1:0]), clk_i, rst_ni)
 
@@ -717,8 +718,10 @@ module rbt_trigger_fifo
           && !(stale[g]
           && {1'b0, offset} < pointer_t'(restart_q[g].stop - pointers_q.read[g]));
       assign live = !expired_q[k] && coarse_t'(now_i - order_start_q[k]) <= coarse_t'(EXPIRY_TICKS);
-      `RBT_ASSERT(QueuedStartExported, queued && live |-> oldest_valid_q[g] && !time_before(
-                  order_start_q[k], oldest_start_q[g]), clk_i, rst_ni)
+      `RBT_ASSERT(
+          QueuedStartExported,
+          queued && live |-> oldest_valid_q[g] && !time_before(order_start_q[k], oldest_start_q[g]),
+          clk_i, rst_ni)
     end
   end
 

@@ -216,8 +216,10 @@ module rbt_trigger_runs
   `RBT_ASSERT(DirectOnlyWithoutRuns, push_trigger |-> queue_empty && !open_q.valid, clk_i, rst_ni)
   `RBT_ASSERT(QueueDrainsWithRoom, !queue_empty |-> push_queued || fifo_full_i, clk_i, rst_ni)
   `RBT_ASSERT(OneCommitSource, $onehot0({queue_push, push_open, push_trigger}), clk_i, rst_ni)
-  `RBT_ASSERT(ShortFrameAlone, open_q.valid && open_q.entry.flags.short_frame |->
-              open_q.entry.run_count == run_count_t'(1), clk_i, rst_ni)
+  `RBT_ASSERT(
+      ShortFrameAlone,
+      open_q.valid && open_q.entry.flags.short_frame |-> open_q.entry.run_count == run_count_t'(1),
+      clk_i, rst_ni)
   `RBT_COVER(RunJoined, lost && follows, clk_i, rst_ni)
   `RBT_COVER(ShortFrameOpensRun, new_run && !drop && trigger_i.flags.short_frame && open_stays,
              clk_i, rst_ni)
