@@ -578,6 +578,10 @@ key times ``64b`` to ``64b + 63``. A hit is lost when its channel's queue is ful
 derandomizer, when its edges are lost at a full capture hand-off queue (see Resets), or when
 the ring is full. Bit ``g`` of the loss mask is set when a hit of group ``g`` was lost in any
 bucket that the window touches. The hits of a group whose loss bit is clear are complete.
+A channel's derandomizer queue takes one write per core cycle, a hit or a loss mark. While a
+loss mark waits for that write, a hit of the channel is lost as well, also when the queue
+has room, so a channel with a hit in every core cycle loses its hits until a cycle without
+one. Each such hit counts as a queue loss.
 
 Data flags in detail:
 
