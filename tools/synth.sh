@@ -17,4 +17,13 @@ gatesyn tools/synth.tcl "$top" "$filelist" "${SDC:-syn/rbt_top.sdc}" "$out" 2>&1
 copies=$(grep -cE 'copy[012]_q' "$out/removed.txt" || true)
 merged=$(grep -E 'copy[012]_q' "$out/removed.txt" | grep -cw spare || true)
 echo "synth: $copies triplicated register bits, $merged merged"
-[ "$copies" -gt 0 ] && [ "$merged" -eq 0 ]
+
+# Both clocks must be met in the tool's own timing
+slack=$(awk '$1 == "worst" && $2 == "slack" { print $3; exit }' "$out/synth.log")
+[ -n "$slack" ] || {
+  echo "synth: no worst slack in the log"
+  exit 1
+}
+met=$(awk -v s="$slack" 'BEGIN { print (s + 0 >= 0) ? 1 : 0 }')
+echo "synth: worst setup slack $slack ps"
+[ "$copies" -gt 0 ] && [ "$merged" -eq 0 ] && [ "$met" -eq 1 ]
