@@ -105,7 +105,7 @@ stages.
 | command | what it does |
 |---|---|
 | `make test` | every unit and top-level test in the simulator, from a random initial state, assertions on; ends with `N passed, N failed` |
-| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/rbt_top.f`), waivers in `rtl/lint.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/rbt_top.f`), waivers in `rtl/lint.vlt`, and a check that the RTL keeps Verible's default format |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their tests (`MUTANT_JOBS` rows at once) |
 | `make coverage` | RTL line and branch coverage of every listed test in Verilator, against 90% per file, with the RTL cover points |
@@ -128,7 +128,9 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
 | window close to first event word at that load, worst and mean | 1 µs | 376 ns worst, 78 ns mean | `make test` (`top_target_rated`) |
-| every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make test` (`top_corner_*`) |
+| the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 311.9 ns worst, 82.2 ns mean | `make test` (`top_target_rated_longest`) |
+| peak level-1 ring fill at that load | 2,048 hits per ring | 904 hits (lowest group peak 870) | `make test` (`top_target_rated_longest`) |
+| every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make test` (`top_corner_l*`) |
 | streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,051 frames | no loss | 0 lost, 0 duplicated, 0.847 words per core cycle, no busy | `make test` (`top_stream_rated`) |
 | frame end to first frame word at that load, worst and mean | | 238 ns worst, 146 ns mean | `make test` (`top_stream_rated`) |
 | residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.186 bin worst, 0.110 bin median, 9 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
@@ -138,11 +140,11 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated | | 0.543 and 0.408 LSB uncalibrated, 0.440 and 0.316 LSB calibrated | `make test` (`top_calib_resolution`) |
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make test` (`top_calib_rated`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +19.6 ps; clk_fast missed by 18.9 ps (see Known issues) | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | +105.7 ps and +159.3 ps; the tool's estimate of a layout of the whole design misses clk_fast by 49 ps (see Known issues) | `make synth` |
-| size of the whole design | | 2,036,965 cells, 354,556 of them registers, 352,080 µm²; 86,487 triplicated register bits, none merged | `make synth` |
-| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 12 of 12 units; worst setup +102.9 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | -33.3 ps and +97.3 ps, clk_fast missed (see Known issues); the tool's estimate of a layout of the whole design meets both with 8.3 ps | `make synth` |
+| size of the whole design | | 2,036,736 cells, 354,604 of them registers, 352,057 µm²; 86,535 triplicated register bits, none merged | `make synth` |
+| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 12 of 12 units; worst setup +67.2 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
 | routed unit netlists proved equal to their RTL | every unit | 12 of 12 routed netlists of the layout table | `make equiv` |
-| triplicated copies kept in the routed unit netlists | all | 26,583 of 26,583 in 12 units | `make gate-check` |
+| triplicated copies kept in the routed unit netlists | all | 26,631 of 26,631 in 12 units | `make gate-check` |
 | upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,509 of 1,509 in 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 199 ns; control outputs known at 35,021 of 35,021 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 51 of 53 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
@@ -183,7 +185,10 @@ run at once and `NUM_CORES` (3) the cores of each. The results of each unit are 
 The table comes from `make pnr` runs on the final RTL, with slack in ps. The time base,
 capture group, derandomizer and trigger unit were laid out again after their last change,
 and the other eight units come from runs whose RTL has not changed since. The last column is
-the verdict of `make equiv` on that routed netlist. An earlier run, before the last two
+the verdict of `make equiv` on that routed netlist. The gate check figures under Results
+join two runs of `make gate-check`. The trigger unit's come from a run on its new layout, and
+those of the other eleven units from the run before it, because the second run read an older
+capture group layout and failed on that unit alone. An earlier run, before the last two
 rounds of fixes, also passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`:
 243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC, no DRC); the group was not laid out
 again.
@@ -197,7 +202,7 @@ again.
 | `rbt_calib` | 50,281 | 7,892.7 | 188.9 | 42.7 | 1440.6 | 169.6 | 1242.9 | 11.7 | 1852.4 | 93.0 | 5198/5198 | 0 | 0 | 4830/4830 | yes |
 | `rbt_l1_buffer` | 15,586 | 9,304.9 | 548.3 | 52.9 | 1758.9 | 135.1 | 905.2 | 17.3 | 1991.8 | 91.3 | 967/967 | 0 | 0 | 402/402 | yes |
 | `rbt_match_engine` | 25,979 | 3,661.6 | 358.9 | 36.4 | 1903.2 | 113.9 | 811.5 | 11.3 | 2081.6 | 61.6 | 799/799 | 0 | 0 | 780/780 | yes |
-| `rbt_trigger_unit` | 48,923 | 6,783.9 | 102.9 | 49.9 | 1395.2 | 100.0 | 701.2 | 12.8 | 1830.4 | 60.4 | 4801/4801 | 0 | 0 | 2733/2733 | yes |
+| `rbt_trigger_unit` | 49,117 | 6,811.6 | 67.2 | 51.7 | 1510.7 | 138.6 | 685.5 | 12.3 | 1885.2 | 68.9 | 4849/4849 | 0 | 0 | 2781/2781 | yes |
 | `rbt_event_builder` | 6,445 | 840.8 | 379.1 | 15.3 | 1808.4 | 35.9 | 832.7 | 8.5 | 2024.1 | 36.3 | 453/453 | 0 | 0 | 294/294 | yes |
 | `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 101/101 | 0 | 0 | 84/84 | yes |
 | `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 0 | 0 | 9/9 | yes |
@@ -208,11 +213,12 @@ again.
 This is release 1.0. README and the `VERSION` register (0x00010000, `RBT_VERSION_VALUE` in
 sw/rbt_regs.h) name it. Every feature of the specification is built and runs in a top-level
 test against one reference model. In the last `.ci/run` every stage passed but coverage,
-whose one unlisted failure is now a listed known issue (Build and test). `make synth` meets
-both clocks on the whole design, `make pnr` passes every unit at both corners with reset
+whose one unlisted failure is now a listed known issue (Build and test). `make pnr` passes every unit at both corners with reset
 recovery and removal timed, every routed netlist is proved equal to its RTL, the routed
 netlists keep every triplicated copy and correct and flag every upset forced into one, and
-the netlist test passes from X. No hang is known, and no hit is lost or changed unflagged
+the netlist test passes from X. `make synth` misses clk_fast on the final RTL by 33.3 ps in
+the synthesis tool's own timing, while its estimate of a layout meets both clocks (Known
+issues). No hang is known, and no hit is lost or changed unflagged
 within the protection that doc/interface.rst (Errors, Upsets) states.
 
 Release 1.0 contains every unit of the specification, in triggered and streaming mode, with
@@ -256,21 +262,35 @@ Failing tests and missed targets:
   overrun of this size. The same errors and window reads at the rated 2 MHz per channel
   (`top_review_calib_ecc_rated`) lose no hit, and every entry's error is counted and written
   back within 200 µs.
-- `make synth` meets both clocks on the whole design, but its estimate of a layout of the
-  whole design (wires, clock tree and port buffers on a rough placement) misses clk_fast by
-  49 ps, from a group's voted flush state to the hand-off waits of its 16 capture channels,
-  a net of about 90 fF. Every unit meets both clocks in layout at both corners, and the whole
-  design was not laid out. Of the three runs before it, the first two missed both clocks (by
-  15.0 and 57.9 ps, then by 46.9 and 50.9 ps) while the estimate found the core's time count
-  on one die-wide net, and the third missed clk_core by 36.5 ps behind the loads of the new
-  copies of that count. Each group and the trigger unit now reads a voted copy of its own,
-  loaded from a flip-flop of its own. A later variant that voted the fresh-count flag in each
-  capture channel missed clk_core by 10.1 ps, from the merge's watermark to the calibration
-  table's change queue, and was not kept.
+- `top_stream_spill_run_dense` runs group 0 at 8 MHz per channel, four times the rated
+  2 MHz, in streaming mode with a begin-of-spill every second core cycle, and loses 1,009
+  hits at the full ring, each counted in `RING_LOSSES`, where the specification keeps the
+  ring under a quarter full. The trigger FIFO fills with lost frames, and each lost entry
+  keeps the start of the last entry that reads hits, so the FIFO's age-out export stays at a
+  frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
+  the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
+  about 1,640 hits and none is lost.
+- `make synth` on the final RTL misses clk_fast by 33.3 ps in the synthesis tool's own
+  timing and meets clk_core with 97.3 ps. The path runs from a capture channel's flush
+  flip-flop to its slice's edge register, through nets of 24 and 28 pins that the tool
+  drives with x1 inverters and leaves to layout to buffer. Its estimate of a layout of the
+  whole design (wires, clock tree and port buffers on a rough placement), which counts those
+  buffers, meets both clocks with 8.3 ps, and the capture group meets both clocks in layout
+  with 495.5 ps of setup slack at WC. The whole design was not laid out. The run before it,
+  on RTL that differed only in the trigger unit's framer, met both clocks (+105.7 and
+  +159.3 ps), and its estimate missed clk_fast by 49 ps from a group's voted flush state to
+  the hand-off waits of its 16 capture channels. Of the three runs before that, the first two
+  missed both clocks (by 15.0 and 57.9 ps, then by 46.9 and 50.9 ps) while the estimate found
+  the core's time count on one die-wide net, and the third missed clk_core by 36.5 ps behind
+  the loads of the new copies of that count. Each group and the trigger unit now reads a
+  voted copy of its own, loaded from a flip-flop of its own. A variant that voted the
+  fresh-count flag in each capture channel missed clk_core by 10.1 ps, from the merge's
+  watermark to the calibration table's change queue, and was not kept. `make synth` now
+  fails on a negative worst slack, so it fails on the final RTL.
 - One group synthesized alone (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`) misses
   clk_fast by 18.9 ps, from the capture group's voted fresh-count flag to the hand-off
-  queues of its 16 channels, and meets clk_core with 19.6 ps. The whole design meets both
-  clocks, and the capture group meets both in layout with 495.5 ps of setup slack at WC.
+  queues of its 16 channels, and meets clk_core with 19.6 ps. The capture group meets both
+  clocks in layout with 495.5 ps of setup slack at WC.
 
 Limits and weaknesses, each stated in doc/interface.rst where it shows at the ports:
 
@@ -299,6 +319,9 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
 - The count that fills the events of unreadable lost runs wraps at 2^17: three consecutive
   full runs of 65,535 triggers, each read with a double-bit error, leave 131,072 events fewer
   (doc/interface.rst, Lost triggers). No test reaches the wrap.
+- A channel's derandomizer queue takes one write per core cycle, a hit or a loss mark. A hit
+  that arrives while a loss mark waits for that write is lost even when the queue has room,
+  and is counted as a queue loss (doc/interface.rst, Loss mask).
 - A pulse or gap shorter than one period that ends in the last bin is decoded without its
   ending edge, and the tracked level is repaired at the channel's next snapshot (counted in
   `DECODE_REPAIRS`); that hit's time can be several ticks off.
@@ -323,12 +346,18 @@ Proofs, layout and netlists:
   accounting, frame tiling with the begin-of-spill cut and the framer's age-out hold, and the
   calibration bank swap by key time with no unwritten table used are proved by induction.
   Age-out safety (depth 20, and depth 20 with the trigger FIFO in front and the latency free
-  every cycle), "every queued start at or after the export" (depth 11), "at most once and
-  never outside the window" (depth 14), "every hit in the window exactly once" (depth 17,
+  every cycle), a held hit kept in the ring within its segment (depth 15), age-out reading
+  only written index entries (depth 16), "every queued start at or after the export"
+  (depth 11), "at most once and never outside the window" and fragments in order (depth 14),
+  no error flag without an upset (depth 14), "every hit in the window exactly once" (depth 17,
   with the latency held still and hit kind and ToT fixed) and the trigger FIFO's ordering
   (depths 11 and 18) are bounded. The calibration proof ties flush to 0 and allows at most
-  four waiting copies, so a fold is not proved. The framer proof leaves out the cycles after
-  a fast-domain reset and long runs of frame marks (`formal:framer_hold_start`). No proof
+  four waiting copies, so a fold is not proved. The framer proof checks the age-out hold in every
+  cycle, through runs of frame marks of any length, and proves that it names only a start
+  that still stands for a request. It takes a fast-domain reset to block the fast domain for
+  at least four core cycles, as the reset control does for five or more, and from the jump
+  of the count on it no longer asks for the marks made before the reset, whose requests the
+  reset ends. No proof
   covers the end of requests at a fast-domain reset, which `match_restart`,
   `match_reset_expiry`, `top_reset_fast_cr4` and `top_reset_fast_cr4_expiry` test.
 - The two chip reset pins of `rbt_reset_ctrl` are false paths in layout (see Layout). The
@@ -342,6 +371,10 @@ Proofs, layout and netlists:
   15 GB. The trigger unit's head, grant, index and message registers now have a reset, and
   `trigger_unit_x` and `regs_x` run their unit tests from X, checking that every output is
   known from reset on.
+- Each group's triplicated flush count (`u_flush_tail` in `rbt_group`, 4 bits) lies outside
+  every laid-out unit, so no routed netlist holds it and no upset is forced into it there.
+  `make synth` counts its copies, and the gate check upsets the same register module
+  (`rbt_tmr_reg`) as the lone register.
 - The gate check starts the RAM models of both copies from the same known contents, because
   a RAM holds some value at power-up and an X read from it would reach the voters of the
   register that latches it.
