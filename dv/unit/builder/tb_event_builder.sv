@@ -8,9 +8,16 @@ module tb_event_builder;
   import rbt_reg_pkg::*;
 
   localparam int unsigned WatchdogCycles = 300_000;
+  localparam int unsigned WrapWatchdogCycles = 8_000_000;
   localparam int unsigned RandomRequests = 400;
   // core cycles per event of an unreadable run once the builder has taken every request
   localparam int unsigned DrainCycles = 6;
+  // triggers of a full lost run, and the modulus of the events owed by a row of unreadable
+  // requests
+  localparam int unsigned FullRun = 65_535;
+  localparam int unsigned OwedModulus = 131_072;
+  // cycles without an output word, while words are expected, after which a wait gives up
+  localparam int unsigned StallCycles = 10_000;
 
   logic                       clk;
   logic                       rst_n;
@@ -118,7 +125,7 @@ module tb_event_builder;
 
   initial begin
     int unsigned limit;
-    limit = WatchdogCycles;
+    limit = $test$plusargs("WRAP_ONLY") ? WrapWatchdogCycles : WatchdogCycles;
     repeat (limit) @(posedge clk);
     $fatal(1, "watchdog: test did not finish in %0d cycles", limit);
   end
@@ -162,8 +169,12 @@ module tb_event_builder;
   event_type_t    m_last_type;
   spill_num_t     m_last_spill;
   request_flags_t m_last_flags;
+  // events owed after the first event of each request in the current row of unreadable
+  // requests, not yet scripted
+  int unsigned    m_owed;
   int unsigned seen_events, seen_truncated, seen_status_errors, seen_corrected, seen_uncorrectable;
   int unsigned words_out, events_out;
+  int unsigned last_word_cycle, mismatches;
   int unsigned seen_tmr, upsets;
   int unsigned words_before_reset;
   bit          in_reset;
@@ -241,8 +252,7 @@ module tb_event_builder;
 
   // The other events an unreadable request stood for, numbered on from the last one. The
   // builder sends them before the next readable request, or as soon as it has taken every
-  // request pushed. They are scripted right after the request's own event, which gives the
-  // same words as long as no second unreadable request with other data flags follows at once.
+  // request pushed.
   task automatic expect_fill(int unsigned count);
     header0_word_t h0;
     header1_word_t h1;
@@ -264,6 +274,14 @@ module tb_event_builder;
     end
   endtask
 
+  // Script the events owed by the row of unreadable requests just ended. A row owes the
+  // events after the first of each request, counted modulo 2^17, and they follow the first
+  // events of the whole row.
+  task automatic flush_owed();
+    expect_fill(m_owed % OwedModulus);
+    m_owed = 0;
+  endtask
+
   // Script the engine streams and the expected words of one request. An unreadable request
   // gives the number of events it stood for in pushed, as its fields read wrong.
   task automatic add_request(request_t r, share_t shares[NUM_GROUPS], int unsigned pushed = 0);
@@ -276,6 +294,7 @@ module tb_event_builder;
     bit renumbered;
 
     if (pushed == 0) pushed = r.run_count;
+    if (!(r.uncorrectable && m_counted)) flush_owed();
     if (!r.uncorrectable) r.event_index = script_events;
     script_events += event_count_t'(pushed);
     req_script.push_back(r);
@@ -415,7 +434,7 @@ module tb_event_builder;
       if (event_flags.truncated) m_truncated++;
       if (event_flags.status_mismatch || event_flags.fragment_error) m_status_errors++;
     end
-    if (renumbered) expect_fill(pushed - 1);
+    if (renumbered) m_owed += pushed - 1;
   endtask
 
   function automatic request_t base_request(event_num_t number);
@@ -473,19 +492,25 @@ module tb_event_builder;
 
       // sink
       if (tvalid && tready) begin
+        // report the first mismatches only, as a lost or extra event shifts every later word
         if (expected.size() == 0) begin
-          $error("cycle %0d: unexpected word %h", cycle, tdata);
+          if (mismatches < 20) $error("cycle %0d: unexpected word %h", cycle, tdata);
+          mismatches++;
           errors++;
         end else begin
           word_t w;
           w = expected.pop_front();
           if (tdata !== w.data || tlast !== w.last) begin
-            $error("cycle %0d word %0d: got %h last %b, expected %h last %b", cycle, words_out,
-                   tdata, tlast, w.data, w.last);
+            if (mismatches < 20) begin
+              $error("cycle %0d word %0d: got %h last %b, expected %h last %b", cycle, words_out,
+                     tdata, tlast, w.data, w.last);
+            end
+            mismatches++;
             errors++;
           end
         end
         words_out++;
+        last_word_cycle = cycle;
         if (tlast) begin
           events_out++;
           trailer_cycles.push_back(cycle);
@@ -558,11 +583,23 @@ module tb_event_builder;
 
   task automatic wait_drained();
     int unsigned quiet;
+    flush_owed();
     quiet = 0;
+    last_word_cycle = cycle;
     while (quiet < 50) begin
       @(negedge clk);
-      if (expected.size() == 0 && req_script.size() == 0 && req_shown.size() == 0) quiet++;
+      if (expected.size() == 0 && req_script.size() == 0 && req_shown.size() == 0 &&
+          cycle - last_word_cycle > 2)
+        quiet++;
       else quiet = 0;
+
+      // give up on words that do not come, and drop them so the next phase starts clean
+      if (expected.size() != 0 && cycle - last_word_cycle > StallCycles) begin
+        $error("cycle %0d: no word for %0d cycles, %0d words expected", cycle, StallCycles,
+               expected.size());
+        errors++;
+        expected = {};
+      end
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (stream[g].size() != 0 || frag_shown[g].size() != 0 || status_shown[g].size() != 0) begin
@@ -573,7 +610,10 @@ module tb_event_builder;
     end
   endtask
 
+  // The builder sends the owed events of a row as soon as it has taken every request, so
+  // they are scripted before any pause.
   task automatic idle_cycles(int unsigned cycles);
+    flush_owed();
     repeat (cycles) @(negedge clk);
   endtask
 
@@ -584,6 +624,139 @@ module tb_event_builder;
   endtask
 
   event_num_t number;
+
+  // Event numbers that the sink's header words carry, the last one of each event
+  event_num_t last_number_out;
+  always @(posedge clk) begin
+    if (rst_n && tvalid && tready && tdata[63:60] == TAG_HEADER0) begin
+      header0_word_t h0;
+      h0 = tdata;
+      last_number_out <= h0.event_num;
+    end
+  end
+
+  // One row of unreadable lost runs with the given trigger counts after a readable event P,
+  // then two readable requests. The row leaves r + ((E - r) mod 2^17) events numbered on from
+  // P, either before the next request or, when drained is set, from the count of the events
+  // committed before any later request arrives.
+  task automatic wrap_row(int unsigned counts[$], bit drained);
+    share_t      shares[NUM_GROUPS];
+    request_t    r;
+    event_num_t  first;
+    int unsigned total;
+    int unsigned left;
+    int unsigned events_before;
+    int unsigned counted_before;
+    int unsigned truncated_before;
+    int unsigned status_before;
+
+    // compute the events the row leaves
+    total = 0;
+    foreach (counts[i]) total += counts[i];
+    left = counts.size() + ((total - counts.size()) % OwedModulus);
+    $display("[%0d] row of %0d unreadable runs, %0d triggers, %0d events expected%s", cycle,
+             counts.size(), total, left, drained ? ", drained" : "");
+
+    // send event P, whose fields the row takes
+    r = base_request(number++);
+    r.flags.number_jump = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 1);
+    add_request(r, shares);
+    wait_drained();
+    first = number;
+    events_before = events_out;
+    counted_before = seen_events;
+    truncated_before = seen_truncated;
+    status_before = seen_status_errors;
+
+    // queue the runs, each read with a double-bit error
+    foreach (counts[i]) begin
+      r = base_request(number);
+      number += event_num_t'(counts[i]);
+      r.is_run = 1'b1;
+      r.run_count = run_count_t'(counts[i]);
+      r.spill_time = '0;
+      r.window_len = '0;
+      r.uncorrectable = 1'b1;
+      r.event_num = event_num_t'($urandom());
+      r.run_count = run_count_t'($urandom());
+      r.event_type = event_type_t'($urandom());
+      r.spill_num = spill_num_t'($urandom());
+      r.is_run = 1'($urandom());
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+      add_request(r, shares, counts[i]);
+    end
+
+    // check the row alone when it drains, and the pace of its events
+    if (drained) begin
+      int unsigned span;
+      wait_drained();
+      check_row("drained row", events_before, counted_before, left);
+      if (last_number_out != first + event_num_t'(left - 1)) begin
+        $error("drained row: last event %0d, expected %0d", last_number_out,
+               first + event_num_t'(left - 1));
+        errors++;
+      end
+      if (trailer_cycles.size() >= events_before + left) begin
+        span = trailer_cycles[events_before+left-1] - trailer_cycles[events_before];
+        $display("  drained row: last event %0d cycles after the first", span);
+        if (span > DrainCycles * (left - 1)) begin
+          $error("drained row: %0d events took %0d cycles after the first, bound %0d", left,
+                 span, DrainCycles * (left - 1));
+          errors++;
+        end
+      end
+    end
+
+    // follow with readable requests that carry their own numbers
+    for (int n = 0; n < 2; n++) begin
+      r = base_request(number++);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 2);
+      add_request(r, shares);
+    end
+    wait_drained();
+    check_row("row and two requests", events_before, counted_before, left + 2);
+    if (last_number_out != number - 1'b1) begin
+      $error("last event %0d, expected %0d", last_number_out, number - 1'b1);
+      errors++;
+    end
+    if (seen_truncated != truncated_before || seen_status_errors != status_before) begin
+      $error("row counted %0d truncated and %0d status errors, expected none",
+             seen_truncated - truncated_before, seen_status_errors - status_before);
+      errors++;
+    end
+  endtask
+
+  // Compare the events sent and counted since a mark with the number the rule gives
+  task automatic check_row(string what, int unsigned events_before, int unsigned counted_before,
+                           int unsigned expected_events);
+    $display("  %s: %0d events sent, %0d counted, %0d expected", what,
+             events_out - events_before, seen_events - counted_before, expected_events);
+    if (events_out - events_before != expected_events ||
+        seen_events - counted_before != expected_events) begin
+      $error("%s: %0d events sent and %0d counted, expected %0d", what,
+             events_out - events_before, seen_events - counted_before, expected_events);
+      errors++;
+    end
+  endtask
+
+  // Rows of unreadable full runs around the 2^17 wrap of the owed events
+  task automatic wrap_rows();
+    $display("[%0d] unreadable full runs and the wrap of the owed events", cycle);
+
+    // one and two full runs leave all their events
+    wrap_row('{FullRun}, 0);
+    wrap_row('{FullRun, FullRun}, 0);
+
+    // three full runs leave 131,072 fewer, across the wrap of the event number
+    number = event_num_t'(24'hFF_FFFF - 40_000);
+    wrap_row('{FullRun, FullRun, FullRun}, 0);
+    wrap_row('{FullRun, FullRun, FullRun}, 1);
+
+    // two full runs and a run of 4 owe 131,071 and leave all, a run of 5 wraps to none owed
+    wrap_row('{FullRun, FullRun, 4}, 0);
+    wrap_row('{FullRun, FullRun, 5}, 0);
+  endtask
 
   initial begin
     share_t   shares[NUM_GROUPS];
@@ -610,6 +783,27 @@ module tb_event_builder;
       errors++;
     end
     rst_n = 1'b1;
+
+    // +WRAP_ONLY runs the rows of unreadable full runs alone
+    if ($test$plusargs("WRAP_ONLY")) begin
+      wrap_rows();
+      $display("[%0d] final checks", cycle);
+      if (seen_events != m_events || seen_truncated != 0 || seen_status_errors != 0) begin
+        $error("counters: events %0d/%0d truncated %0d status errors %0d", seen_events,
+               m_events, seen_truncated, seen_status_errors);
+        errors++;
+      end
+      if (seen_tmr != 0 || seen_corrected != 0 || seen_uncorrectable != 0) begin
+        $error("%0d TMR disagreements, readout ECC %0d corrected %0d uncorrectable", seen_tmr,
+               seen_corrected, seen_uncorrectable);
+        errors++;
+      end
+      $display("  %0d events, %0d words, %0d words wrong or unexpected", events_out, words_out,
+               mismatches);
+      if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+      $display("PASS: event builder, unreadable full runs");
+      $finish;
+    end
 
     // Groups in order, empty groups, and a window holding no hit at all
     $display("[%0d] phase 1: group order and empty groups", cycle);
@@ -997,6 +1191,7 @@ module tb_event_builder;
     m_truncated = seen_truncated;
     m_status_errors = seen_status_errors;
     m_counted = 1'b0;
+    m_owed = 0;
     script_tag = '0;
     script_events = '0;
     m_commit_tag = '1;
