@@ -193,8 +193,10 @@ Third review
        trigger opens a new run. The ``ecc_error`` text gives the events left by a row of
        unreadable requests, and shows that one or two full runs leave all of theirs and
        three consecutive full runs leave 131,072 fewer.
-     - ``trigger_unit`` (a run of 65,535 lost triggers closes and the next opens a run). No
-       test reaches the wrap of the fill count.
+     - ``trigger_unit`` (a run of 65,535 lost triggers closes and the next opens a run);
+       ``event_builder_wrap`` (rows of one, two and three unreadable full runs, and of two
+       full runs with a run of 4 or 5, each before readable requests, and three full runs
+       drained before any request follows)
    * - CR-2
      - Streaming with ``FRAME_LENGTH`` 1,991 and ``LATENCY`` 16, and a begin-of-spill at
        T = 1,000 opens frame 0 over [1,000, 2,991). At C = 1,200 no request is pending, so

@@ -275,7 +275,7 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - SR-5
      - ``event_builder``, ``top_status_error``, ``top_number_jumps``
    * - CR-1
-     - ``trigger_unit``
+     - ``trigger_unit``, ``event_builder_wrap``
    * - CR-2
      - ``top_stream_tiling_*``, ``rbt_stream_framer_fv``
    * - CR-3
