@@ -234,7 +234,7 @@ statistical reason under Known issues, and it was measured on 16 of the 128 chan
 ranges and review findings are tested below the top level only: histogram stops of 2^18 to
 2^20 edges and the largest glitch width (unit tests), the calibration engine's write path
 and a long fold wait, two begin-of-spill messages close together and the lost-run count's
-wrap at 2^17 (CR-1, no test reaches it). The rings are filled to their 2,048 hits one group
+wrap at 2^17 (CR-1, unit test `event_builder_wrap`). The rings are filled to their 2,048 hits one group
 at a time, never all eight together. The age-out rule is checked in full by the proofs and
 unit tests, and at the top level only as far as Known issues says. One group synthesized
 alone misses clk_fast by 18.9 ps, and the synthesis tool's estimate of a layout of the whole
@@ -318,7 +318,8 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   loss span.
 - The count that fills the events of unreadable lost runs wraps at 2^17: three consecutive
   full runs of 65,535 triggers, each read with a double-bit error, leave 131,072 events fewer
-  (doc/interface.rst, Lost triggers). No test reaches the wrap.
+  (doc/interface.rst, Lost triggers). The unit test `event_builder_wrap` reaches the wrap,
+  and no top-level test does.
 - A channel's derandomizer queue takes one write per core cycle, a hit or a loss mark. A hit
   that arrives while a loss mark waits for that write is lost even when the queue has room,
   and is counted as a queue loss (doc/interface.rst, Loss mask).
