@@ -78,8 +78,8 @@ Features
        ``top_review_calib_ecc_rated``, ``top_review_calib_ecc`` (3.9 times the rated load)
      - ``WriteBackDone``, ``WriteBackWaits``, ``TwoWriteBacksHeld``, ``EccCarried``
    * - Level-1 ring of 2,048 hits with SECDED and overflow marking
-     - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_ecc_single``,
-       ``top_ecc_double_ring``
+     - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_rings_full``,
+       ``top_ecc_single``, ``top_ecc_double_ring``
      - ``HitEntersRing``, ``RingFullDrop``, ``WriteWaitsRead``, ``LossSpanCrossesBucket``
    * - Age-out that never frees a hit a pending request can reach, across latency changes
      - ``l1_buffer*``, ``l1_dr4_orphan_hold``, ``l1_index_error_ageout``,
@@ -213,6 +213,10 @@ Targets and invariants
      - ``top_target_rated``, ``top_target_rated_longest``
    * - Level-1 ring fill at rated load and the longest latency (about 820 of 2,048 hits)
      - ``top_target_rated_longest`` (reports the highest fill of each group's ring)
+   * - All eight rings near their depth at once with no hit lost: every channel at 4.8 MHz,
+       the longest latency and 1 MHz triggers over 60 events, every hit exact and each ring's
+       highest fill at 1,800 hits or more
+     - ``top_rings_full`` (reports the highest fill of each group's ring)
    * - No hang and every loss flagged at every corner of the parameter range
      - ``top_corner_*``, with the cycle watchdog of every scenario
    * - Residual INL under 0.1 bin after 2^16 hits

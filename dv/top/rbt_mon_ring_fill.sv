@@ -18,6 +18,7 @@ module rbt_mon_ring_fill #(
   initial begin
     id = tb_top.ring_peaks.size();
     tb_top.ring_peaks.push_back(0);
+    tb_top.ring_paths.push_back($sformatf("%m"));
   end
 
   // keep the highest fill seen out of reset

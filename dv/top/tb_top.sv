@@ -199,6 +199,7 @@ module tb_top;
   string       ram_paths      [$];
   int unsigned ram_depths     [$];
   int unsigned ring_peaks     [$];
+  string       ring_paths     [$];
   string       status_paths   [$];
   int unsigned status_depths  [$];
   int unsigned status_words_hit;
@@ -1279,22 +1280,44 @@ module tb_top;
     check(u_sink.jump_events > 0, $sformatf("%0d events flagged number_jump", u_sink.jump_events));
   endtask
 
-  // highest level-1 ring fill of any group since bring-up
-  task automatic report_ring_fill();
+  // group of a ring fill monitor, from its instance path
+  function automatic int ring_group(int unsigned id);
+    string path;
+    int group;
+    path = ring_paths[id];
+    for (int i = 0; i + 10 <= path.len(); i++) begin
+      if (path.substr(i, i + 9) == "gen_group[") begin
+        group = 0;
+        for (int j = i + 10; j < path.len() && path[j] >= "0" && path[j] <= "9"; j++)
+          group = group * 10 + (path[j] - "0");
+        return group;
+      end
+    end
+    return id;
+  endfunction
+
+  // highest level-1 ring fill of each group since bring-up
+  task automatic report_ring_fill(output int unsigned low);
     int unsigned peak;
-    int unsigned low;
+    int unsigned by_group[int];
+    string line;
+    low = 0;
     if (ring_peaks.size() == 0) begin
       $display("TARGET ring_fill not measured, no level-1 buffer in RTL");
       return;
     end
     peak = 0;
     low  = RING_DEPTH;
-    foreach (ring_peaks[g]) begin
-      if (ring_peaks[g] > peak) peak = ring_peaks[g];
-      if (ring_peaks[g] < low) low = ring_peaks[g];
+    foreach (ring_peaks[id]) begin
+      if (ring_peaks[id] > peak) peak = ring_peaks[id];
+      if (ring_peaks[id] < low) low = ring_peaks[id];
+      by_group[ring_group(id)] = ring_peaks[id];
     end
     $display("TARGET ring_fill peak=%0d lowest_group_peak=%0d depth=%0d groups=%0d", peak, low,
              RING_DEPTH, ring_peaks.size());
+    line = "";
+    foreach (by_group[g]) line = {line, $sformatf(" g%0d=%0d", g, by_group[g])};
+    $display("TARGET ring_fill group_peaks%s", line);
   endtask
 
   // rated load: loss, duplication and latency from window close to the first word
@@ -1305,15 +1328,20 @@ module tb_top;
     int measured;
     int events;
     int latency;
+    real rate;
+    int unsigned peak_min;
+    int unsigned low;
     real worst_ns;
     real mean_ns;
     if (!$value$plusargs("events=%d", events)) events = 2000;
     if (!$value$plusargs("latency=%d", latency)) latency = 7963;
+    if (!$value$plusargs("rate=%f", rate)) rate = 2.0;
+    if (!$value$plusargs("ring_peak_min=%d", peak_min)) peak_min = 0;
     bring_up(latency, 62);
     set_channels(0, NUM_CHANNELS, 1, MODE_PAIRED, 2, 0);
     start_run();
     clean_traffic();
-    u_macro.set_rate(0, NUM_CHANNELS, 2.0);
+    u_macro.set_rate(0, NUM_CHANNELS, rate);
     u_sink.keep_hits = 1;
     wait_ns(13_000.0);
     u_timing.source(1.0, 1);
@@ -1328,11 +1356,15 @@ module tb_top;
              duplicated);
     $display("TARGET latency worst_ns=%0.1f mean_ns=%0.1f events=%0d", worst_ns, mean_ns,
              measured);
-    report_ring_fill();
+    report_ring_fill(low);
     check(counted >= events && lost == 0 && duplicated == 0,
-          "no hit lost or duplicated at rated load");
-    check(u_sink.lost_events == 0, $sformatf("%0d events lost at rated load", u_sink.lost_events));
+          $sformatf("no hit lost or duplicated at %0.2f MHz per channel", rate));
+    check(u_sink.lost_events == 0, $sformatf("%0d events lost", u_sink.lost_events));
     check(worst_ns <= TargetLatencyNs, "first word within 1 us of window close");
+    if (peak_min > 0) begin
+      check(ring_peaks.size() == NUM_GROUPS && low >= peak_min,
+            $sformatf("every ring reached %0d hits (lowest group peak %0d)", peak_min, low));
+    end
   endtask
 
   // scenario groups, each with its own dispatch task
