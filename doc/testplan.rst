@@ -79,7 +79,7 @@ Features
      - ``WriteBackDone``, ``WriteBackWaits``, ``TwoWriteBacksHeld``, ``EccCarried``
    * - Level-1 ring of 2,048 hits with SECDED and overflow marking
      - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_rings_full``,
-       ``top_ecc_single``, ``top_ecc_double_ring``
+       ``top_rings_overfill``, ``top_ecc_single``, ``top_ecc_double_ring``
      - ``HitEntersRing``, ``RingFullDrop``, ``WriteWaitsRead``, ``LossSpanCrossesBucket``
    * - Age-out that never frees a hit a pending request can reach, across latency changes
      - ``l1_buffer*``, ``l1_dr4_orphan_hold``, ``l1_index_error_ageout``,
@@ -169,6 +169,17 @@ Corner cases
        queue); ``top_lost_run_close``
    * - Buffer overflow in the middle of a window
      - ``top_ring_overflow``
+   * - All eight rings overfilled together at the longest latency: every channel at 4.5 MHz
+       until the rings hold about 1,750 hits, then at 9 MHz for 7 µs, quiet for 14 µs and at
+       2 MHz for 12 µs. Overlapping windows of 1,000 ticks are placed over every span in which
+       a ring was nearly full, and sparser ones over the 2 MHz traffic. Every hit missing from
+       a window must carry its group's loss bit and be missing from every other window that
+       holds it, ``RING_LOSSES`` and ``QUEUE_LOSSES`` together and each channel's
+       ``CHAN_LOSSES`` must equal the hits lost in the windows, every loss bit needs a lost hit
+       of its group near the window, and every window after the last loss must be exact. The
+       count is exact only when no key outside the windows arrived at a ring that could have
+       been full, which the test proves from the model's hits and the age-out bound
+     - ``top_rings_overfill``
    * - A leading edge whose trailing edge never comes
      - ``top_orphan``; ``top_dr4_orphan_hold`` (latency 16, no trigger pending)
    * - Edges lost at a full capture hand-off queue after a fast-domain reset: one channel
@@ -217,6 +228,9 @@ Targets and invariants
        the longest latency and 1 MHz triggers over 60 events, every hit exact and each ring's
        highest fill at 1,800 hits or more
      - ``top_rings_full`` (reports the highest fill of each group's ring)
+   * - Every hit lost at a full ring counted and flagged while all eight rings overflow, and
+       exact events once the load drops
+     - ``top_rings_overfill`` (see Corner cases)
    * - No hang and every loss flagged at every corner of the parameter range
      - ``top_corner_*``, with the cycle watchdog of every scenario
    * - Residual INL under 0.1 bin after 2^16 hits

@@ -19,12 +19,15 @@ module rbt_mon_ring_fill #(
     id = tb_top.ring_peaks.size();
     tb_top.ring_peaks.push_back(0);
     tb_top.ring_paths.push_back($sformatf("%m"));
+    tb_top.ring_now.push_back(0);
   end
 
-  // keep the highest fill seen out of reset
+  // keep the present and the highest fill seen out of reset
   always @(posedge clk_i) begin
-    if (rst_ni === 1'b1 && !$isunknown(occupancy_i) && occupancy_i > tb_top.ring_peaks[id])
-      tb_top.ring_peaks[id] = occupancy_i;
+    if (rst_ni === 1'b1 && !$isunknown(occupancy_i)) begin
+      tb_top.ring_now[id] = occupancy_i;
+      if (occupancy_i > tb_top.ring_peaks[id]) tb_top.ring_peaks[id] = occupancy_i;
+    end
   end
 
 endmodule

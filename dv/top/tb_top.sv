@@ -200,6 +200,7 @@ module tb_top;
   int unsigned ram_depths     [$];
   int unsigned ring_peaks     [$];
   string       ring_paths     [$];
+  int unsigned ring_now       [$];
   string       status_paths   [$];
   int unsigned status_depths  [$];
   int unsigned status_words_hit;
@@ -1377,6 +1378,7 @@ module tb_top;
   `include "scn_resets.svh"
   `include "scn_release.svh"
   `include "scn_review_late.svh"
+  `include "scn_rings.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1441,6 +1443,7 @@ module tb_top;
         if (!found) dispatch_resets(scenario, found);
         if (!found) dispatch_release(scenario, found);
         if (!found) dispatch_review_late(scenario, found);
+        if (!found) dispatch_rings(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
