@@ -1332,6 +1332,8 @@ module tb_top;
     real rate;
     int unsigned peak_min;
     int unsigned low;
+    apb_data_t queue_losses;
+    apb_data_t ring_losses;
     real worst_ns;
     real mean_ns;
     if (!$value$plusargs("events=%d", events)) events = 2000;
@@ -1358,6 +1360,12 @@ module tb_top;
     $display("TARGET latency worst_ns=%0.1f mean_ns=%0.1f events=%0d", worst_ns, mean_ns,
              measured);
     report_ring_fill(low);
+
+    // the windows sample the hits, and the loss counters cover the rest
+    read_counter(CNT_QUEUE_LOSSES, queue_losses);
+    read_counter(CNT_RING_LOSSES, ring_losses);
+    check(queue_losses == 0 && ring_losses == 0,
+          $sformatf("QUEUE_LOSSES %0d, RING_LOSSES %0d", queue_losses, ring_losses));
     check(counted >= events && lost == 0 && duplicated == 0,
           $sformatf("no hit lost or duplicated at %0.2f MHz per channel", rate));
     check(u_sink.lost_events == 0, $sformatf("%0d events lost", u_sink.lost_events));
