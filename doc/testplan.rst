@@ -225,8 +225,8 @@ Targets and invariants
    * - Level-1 ring fill at rated load and the longest latency (about 820 of 2,048 hits)
      - ``top_target_rated_longest`` (reports the highest fill of each group's ring)
    * - All eight rings near their depth at once with no hit lost: every channel at 4.8 MHz,
-       the longest latency and 1 MHz triggers over 60 events, every hit exact and each ring's
-       highest fill at 1,800 hits or more
+       the longest latency and 1 MHz triggers over 60 events, every hit of the windows exact,
+       no loss counted and each ring's highest fill at 1,800 hits or more
      - ``top_rings_full`` (reports the highest fill of each group's ring)
    * - Every hit lost at a full ring counted and flagged while all eight rings overflow, and
        exact events once the load drops
