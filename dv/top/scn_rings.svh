@@ -10,6 +10,7 @@
   // Fill at which the stimulus starts to place windows, a little under the depth
   localparam int unsigned RingsHighMark = RING_DEPTH - 48;
   localparam longint RingsNever = 64'sh3fff_ffff_ffff_ffff;
+  localparam longint RingsBucket = longint'(BUCKET_TICKS);
 
   // highest ring fill of any group, sampled every 16 core cycles, against the model's tick
   longint      rings_fill_tick[$];
@@ -346,16 +347,16 @@
       high = covered_first.size();
       while (low < high) begin
         middle = (low + high) / 2;
-        if (covered_first[middle] <= start[i] - BUCKET_TICKS) low = middle + 1;
+        if (covered_first[middle] <= start[i] - RingsBucket) low = middle + 1;
         else high = middle;
       end
-      if (low == 0 || finish[i] + BUCKET_TICKS - 1 > covered_last[low-1]) continue;
+      if (low == 0 || finish[i] + RingsBucket - 1 > covered_last[low-1]) continue;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (!u_sink.events[e].loss_mask[g]) continue;
         found = 0;
         for (int j = 0; j < lost_keys[g].size(); j++) begin
-          if (lost_keys[g][j] >= start[i] - BUCKET_TICKS &&
-              lost_keys[g][j] < finish[i] + BUCKET_TICKS) begin
+          if (lost_keys[g][j] >= start[i] - RingsBucket &&
+              lost_keys[g][j] < finish[i] + RingsBucket) begin
             found = 1;
             break;
           end
@@ -373,7 +374,7 @@
     flagged_after = 0;
     foreach (index[i]) begin
       e = index[i];
-      if (start[i] < rings_recovery_first || start[i] <= last_lost + 2 * BUCKET_TICKS) continue;
+      if (start[i] < rings_recovery_first || start[i] <= last_lost + 2 * RingsBucket) continue;
       if (u_sink.events[e].data_flags == 0 && u_sink.events[e].loss_mask == 0 &&
           u_sink.events[e].hit_count > 0)
         exact_events++;
