@@ -130,6 +130,8 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | window close to first event word at that load, worst and mean | 1 µs | 376 ns worst, 78 ns mean | `make test` (`top_target_rated`) |
 | the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 311.9 ns worst, 82.2 ns mean | `make test` (`top_target_rated_longest`) |
 | peak level-1 ring fill at that load | 2,048 hits per ring | 904 hits (lowest group peak 870) | `make test` (`top_target_rated_longest`) |
+| all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,853 to 1,965 of 2,048 | `make test` (`top_rings_full`) |
+| all eight rings overrun together (9 MHz per channel for 7 µs at the longest latency) | every loss counted and flagged | 808 hits lost, 808 in `RING_LOSSES` and in `CHAN_LOSSES`, each under its group's loss bit, windows after the overrun exact | `make test` (`top_rings_overfill`) |
 | every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make test` (`top_corner_l*`) |
 | streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,051 frames | no loss | 0 lost, 0 duplicated, 0.847 words per core cycle, no busy | `make test` (`top_stream_rated`) |
 | frame end to first frame word at that load, worst and mean | | 238 ns worst, 146 ns mean | `make test` (`top_stream_rated`) |
@@ -234,8 +236,7 @@ statistical reason under Known issues, and it was measured on 16 of the 128 chan
 ranges and review findings are tested below the top level only: histogram stops of 2^18 to
 2^20 edges and the largest glitch width (unit tests), the calibration engine's write path
 and a long fold wait, two begin-of-spill messages close together and the lost-run count's
-wrap at 2^17 (CR-1, unit test `event_builder_wrap`). The rings are filled to their 2,048 hits one group
-at a time, never all eight together. The age-out rule is checked in full by the proofs and
+wrap at 2^17 (CR-1, unit test `event_builder_wrap`). The age-out rule is checked in full by the proofs and
 unit tests, and at the top level only as far as Known issues says. One group synthesized
 alone misses clk_fast by 18.9 ps, and the synthesis tool's estimate of a layout of the whole
 design misses it by 49 ps (Known issues).
