@@ -18,13 +18,20 @@ OPT_SLOW ?= -O0
 OPT_GLOBAL ?= -O1
 LARGE_MB ?= 8
 
-# The control file must come ahead of the sources to apply to them
+# The control file must come ahead of the sources to apply to them. Gate deduplication is
+# off, because it took 60% of the top-level verilation and merged nothing in any model.
 VERILATOR_FLAGS := --cc --exe --main --timing --assert \
   --coverage-line --coverage-user \
   --x-assign unique --x-initial unique \
   --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
+  -fno-dedup \
   --output-groups 0 -o sim \
   $(CURDIR)/dv/coverage/testbench.vlt
+
+# Flags of one build, named by its folder. The top-level model keeps no dead delayed
+# assignment, and the search for them took another 6% of its verilation. The unit models
+# do lose some, so they keep the step.
+FLAGS_tb_top__dv_top_top := -fno-life-post
 
 COMPILE = $(MAKE) -C $(1) -f V$$(cat $(1)/top).mk OBJCACHE= \
   OPT_FAST='$(OPT_FAST)' OPT_SLOW='$(OPT_SLOW)' OPT_GLOBAL='$(OPT_GLOBAL)'
@@ -46,7 +53,7 @@ models: $(foreach build,$(BUILDS),$(COVERAGE_DIR)/obj/$(build)/sim)
 $(COVERAGE_DIR)/obj/%/verilated:
 	@rm -f $@ $(@D)/sim $(@D)/compiled
 	@start=$$(date +%s); \
-	if $(SLOT) $(VERILATOR) $(VERILATOR_FLAGS) --top-module $$(cat $(@D)/top) \
+	if $(SLOT) $(VERILATOR) $(VERILATOR_FLAGS) $(FLAGS_$*) --top-module $$(cat $(@D)/top) \
 	  -F $$(cat $(@D)/filelist) -Mdir $(@D) >$(@D)/verilate.log 2>&1; then \
 	  echo "$$(( $$(date +%s) - start ))" >$@; \
 	  echo "  verilated $* ($$(cat $@) s)"; \
