@@ -86,7 +86,7 @@ $(COVERAGE_DIR)/obj/%/sim: $(COVERAGE_DIR)/obj/%/verilated $(RUNTIME)/stamp
 	large=$$(find $(@D) -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +$(LARGE_MB)M \
 	  -printf '%f ' | sed 's/\.cpp /.o /g'); \
 	if $(SLOT) $(call COMPILE,$(@D)) -f $(CURDIR)/dv/coverage/model.mk LARGE_OBJS="$$large" \
-	  >$(@D)/compile.log 2>&1 && [ -x $@ ]; then \
+	  model >$(@D)/compile.log 2>&1 && [ -x $@ ]; then \
 	  echo "$$(( $$(date +%s) - start ))" >$(@D)/compiled; \
 	  rm -f $(@D)/*.gch $(@D)/*.o; \
 	  echo "  compiled $* ($$(cat $(@D)/compiled) s)"; \

@@ -4,6 +4,12 @@
 .PHONY: runtime
 runtime: $(VK_GLOBAL_OBJS)
 
+# The model, largest files first. Make started an object whose header was still being
+# precompiled only after every other object, so the largest file, which takes minutes,
+# ran alone at the end. Both headers are now built before any object.
+.PHONY: model
+model: $(VK_PCH_H).fast.gch $(VK_PCH_H).slow.gch .WAIT $(LARGE_OBJS) sim
+
 # Compile the largest generated files as the slow path, without optimization. They hold
 # the testbench's run block, one coroutine with every scenario inlined, which takes GCC
 # many minutes at -O1. Their header must be the one precompiled at the same level.
