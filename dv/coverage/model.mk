@@ -10,6 +10,10 @@ runtime: $(VK_GLOBAL_OBJS)
 .PHONY: model
 model: $(VK_PCH_H).fast.gch $(VK_PCH_H).slow.gch .WAIT $(LARGE_OBJS) sim
 
+# Make before 4.4 reads .WAIT as a file and stops for want of a rule. This empty rule lets
+# it build the model, only without the wait.
+.WAIT:
+
 # Compile the largest generated files as the slow path, without optimization. They hold
 # the testbench's run block, one coroutine with every scenario inlined, which takes GCC
 # many minutes at -O1. Their header must be the one precompiled at the same level.
