@@ -4,9 +4,9 @@
 .PHONY: runtime
 runtime: $(VK_GLOBAL_OBJS)
 
-# The model, largest files first. Make started an object whose header was still being
-# precompiled only after every other object, so the largest file, which takes minutes,
-# ran alone at the end. Both headers are now built before any object.
+# Build both headers before any object, so that the largest files start first. They need
+# both headers, and without the wait make queued the objects of whichever header was ready
+# first ahead of them. The largest file takes minutes and could then end the build alone.
 .PHONY: model
 model: $(VK_PCH_H).fast.gch $(VK_PCH_H).slow.gch .WAIT $(LARGE_OBJS) sim
 
