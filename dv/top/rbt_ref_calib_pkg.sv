@@ -31,6 +31,13 @@ package rbt_ref_calib_pkg;
   localparam longint COPY_WAIT_MIN = 32;
   localparam longint COPY_WAIT_MAX = 1100;
   localparam int COPY_SLOTS = 4;
+  // Ticks until a swap's cleared CALIB_DONE bits show in a read
+  localparam longint DONE_CLEAR_SETTLE = 4;
+  // Ticks a hit passes through the lookup at least, one core cycle
+  localparam longint LOOKUP_TICKS = 2;
+  // Hits held this many ticks or more before they leave capture are kept as holds
+  localparam longint HOLD_RECORD = 64;
+  localparam longint HOLD_REACH = 8192;
 
   // Bin center in 1/16 bin, integer form with a shift
   function automatic int center_integer(longint below, longint count, int log2_hits);
@@ -81,18 +88,33 @@ package rbt_ref_calib_pkg;
     longint bank_unsure_until[NUM_GROUPS];
     rbt_calib_epoch epochs[NUM_GROUPS][$];
 
-    // active CALIB_ENABLE by key
-    longint enable_from  [$];
-    bit     enable_value [$];
+    // active CALIB_ENABLE by key in each group, and as the register reads
+    longint enable_from  [NUM_GROUPS][$];
+    bit     enable_value [NUM_GROUPS][$];
+    bit     enable_active;
 
     // copies that may still wait, folds, and the keys a possible fold leaves in doubt
-    longint copy_ticks   [$];
+    longint copy_ticks   [NUM_GROUPS][$];
     longint folds_sure;
     longint folds_maybe;
-    longint doubt_from   [$];
-    longint doubt_to     [$];
+    longint doubt_from   [NUM_GROUPS][$];
+    longint doubt_to     [NUM_GROUPS][$];
     longint refold_from;
     longint refold_to;
+    bit     fold_marked;
+
+    // leading edges that held a group's stream, the keys behind them, and the edges open now
+    longint hold_key     [NUM_GROUPS][$];
+    longint hold_release [NUM_GROUPS][$];
+    longint key_log      [NUM_GROUPS][$];
+    longint open_rise    [NUM_GROUPS];
+    longint open_end     [NUM_GROUPS];
+
+    // swaps and folds by tick, for the counters
+    longint swap_log     [$];
+    longint fold_log     [$];
+    bit     fold_log_sure[$];
+    longint cleared_until[NUM_GROUPS];
 
     // registers
     bit     enable_shadow;
@@ -117,6 +139,13 @@ package rbt_ref_calib_pkg;
       swaps = 0;
       folds_sure = 0;
       folds_maybe = 0;
+      fold_marked = 1'b0;
+      refold_from = 0;
+      refold_to = 0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        open_rise[g] = NEVER;
+        open_end[g] = -NEVER;
+      end
       for (int g = 0; g < NUM_GROUPS; g++) begin
         for (int b = 0; b < CALIB_BANKS; b++) begin
           for (int s = 0; s < GROUP_CHANNELS; s++) begin
@@ -158,72 +187,123 @@ package rbt_ref_calib_pkg;
         active_bank[g] = 0;
         group_certain[g] = 1'b1;
         swap_tick[g] = -NEVER;
+        cleared_until[g] = -NEVER;
         bank_unsure_until[g] = now + STATE_SETTLE;
         epochs[g].delete();
         add_epoch(g, now, 1'b1, 1'b1);
+        enable_from[g].delete();
+        enable_value[g].delete();
+        enable_from[g].push_back(-NEVER);
+        enable_value[g].push_back(1'b0);
+        copy_ticks[g].delete();
+        doubt_from[g].delete();
+        doubt_to[g].delete();
+        hold_key[g].delete();
+        hold_release[g].delete();
+        key_log[g].delete();
       end
-      enable_from.delete();
-      enable_value.delete();
-      copy_ticks.delete();
-      doubt_from.delete();
-      doubt_to.delete();
-      enable_from.push_back(-NEVER);
-      enable_value.push_back(1'b0);
+      enable_active = 1'b0;
       enable_shadow = 1'b0;
       hits_shadow = CALIB_HITS_RESET;
       window_address = '0;
       bos_tick = -NEVER;
     endfunction
 
-    // Histograms in progress stop, as an abort does
+    // Histograms in progress stop, as an abort does, and every waiting copy applies
     function void reset_fast(longint now);
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (running[c]) stop(c, now);
       end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        copy_ticks[g].delete();
+        hold_key[g].delete();
+        hold_release[g].delete();
+      end
+    endfunction
+
+    // Hits of the group keyed from one tick up to another
+    function longint keys_between(int g, longint from, longint to);
+      longint count;
+      count = 0;
+      for (int i = 0; i < key_log[g].size(); i++) if (key_log[g][i] >= from && key_log[g][i] < to) count++;
+      return count;
+    endfunction
+
+    // A copy surely waits while a leading edge keyed before it is open, and after a hold
+    // while the hits keyed between pass the lookup one a core cycle
+    function bit copy_surely_waits(int g, longint key, longint now);
+      if (now < key + COPY_WAIT_MIN) return 1'b1;
+      if (open_rise[g] < key && now < open_end[g]) return 1'b1;
+      for (int i = 0; i < hold_key[g].size(); i++) begin
+        if (hold_key[g][i] < key &&
+            now < hold_release[g][i] + LOOKUP_TICKS * (keys_between(g, hold_key[g][i], key) - 1))
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // The longest a copy can wait; an edge open behind it keeps it waiting
+    function longint copy_latest(int g, longint key);
+      longint latest;
+      latest = key + COPY_WAIT_MAX;
+      if (open_rise[g] < key) return NEVER;
+      for (int i = 0; i < hold_key[g].size(); i++) begin
+        if (hold_key[g][i] < key && hold_release[g][i] + COPY_WAIT_MAX +
+            2 * LOOKUP_TICKS * keys_between(g, hold_key[g][i], key) > latest)
+          latest = hold_release[g][i] + COPY_WAIT_MAX + 2 * LOOKUP_TICKS * keys_between(g, hold_key[g][i], key);
+      end
+      return latest;
     endfunction
 
     // Shadow copy at begin-of-spill or APPLY; a core reset sends reset_values
     function void copy(bit reset_values, longint now);
       int surely_waiting;
-      int maybe_waiting;
+      longint newest;
+      fold_marked = 1'b0;
       if (reset_values) begin
         reset_core(now);
         return;
       end
 
-      // A fifth copy while four wait folds into the newest one, which then takes effect
-      // here. Copies newer than the least wait surely wait, older than the most never do.
-      while (copy_ticks.size() > 0 && copy_ticks[0] <= now - COPY_WAIT_MAX)
-        void'(copy_ticks.pop_front());
-      surely_waiting = 0;
-      foreach (copy_ticks[i]) if (copy_ticks[i] > now - COPY_WAIT_MIN) surely_waiting++;
-      maybe_waiting = copy_ticks.size();
-      if (maybe_waiting >= COPY_SLOTS) begin
-        refold_from = copy_ticks[$];
-        refold_to   = now;
-        if (surely_waiting >= COPY_SLOTS) begin
-          folds_sure += NUM_GROUPS;
-          if (enable_from.size() > 1 && enable_from[$] == copy_ticks[$]) enable_from[$] = now;
-          void'(copy_ticks.pop_back());
-        end else begin
-          folds_maybe += NUM_GROUPS;
-          doubt_from.push_back(copy_ticks[$]);
-          doubt_to.push_back(now);
+      // In each group, a fifth copy while four wait folds into the newest one, which then
+      // takes effect here. Copies past their longest wait are gone.
+      refold_from = now;
+      refold_to = now;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int i = copy_ticks[g].size() - 1; i >= 0; i--)
+          if (copy_latest(g, copy_ticks[g][i]) <= now) copy_ticks[g].delete(i);
+        if (copy_ticks[g].size() >= COPY_SLOTS) begin
+          surely_waiting = 0;
+          for (int i = 0; i < copy_ticks[g].size(); i++) surely_waiting += copy_surely_waits(g, copy_ticks[g][i], now);
+          newest = copy_ticks[g][$];
+          if (newest < refold_from) refold_from = newest;
+          fold_log.push_back(now);
+          fold_log_sure.push_back(surely_waiting >= COPY_SLOTS);
+          if (surely_waiting >= COPY_SLOTS) begin
+            folds_sure++;
+            fold_marked = 1'b1;
+            if (enable_from[g].size() > 1 && enable_from[g][$] == newest) enable_from[g][$] = now;
+            void'(copy_ticks[g].pop_back());
+          end else begin
+            folds_maybe++;
+            doubt_from[g].push_back(newest);
+            doubt_to[g].push_back(now);
+          end
+          if (group_certain[g] && (swap_tick[g] > now - COPY_WAIT_MAX || swap_tick[g] + 4 >= copy_ticks[g][0]))
+            set_unsure(g, now);
         end
-        for (int g = 0; g < NUM_GROUPS; g++)
-          if (swap_tick[g] > now - COPY_WAIT_MAX && group_certain[g]) set_unsure(g, now);
+        copy_ticks[g].push_back(now);
+        if (enable_shadow != enable_value[g][$]) begin
+          enable_from[g].push_back(now);
+          enable_value[g].push_back(enable_shadow);
+        end
       end
-      copy_ticks.push_back(now);
-
-      if (enable_shadow != enable_value[$]) begin
-        enable_from.push_back(now);
-        enable_value.push_back(enable_shadow);
-      end
+      enable_active = enable_shadow;
     endfunction
 
-    function bit enable_at(longint key);
-      for (int i = enable_value.size() - 1; i >= 0; i--) begin
-        if (key >= enable_from[i]) return enable_value[i];
+    function bit enable_at(int g, longint key);
+      for (int i = enable_value[g].size() - 1; i >= 0; i--) begin
+        if (key >= enable_from[g][i]) return enable_value[g][i];
       end
       return 1'b0;
     endfunction
@@ -319,8 +399,9 @@ package rbt_ref_calib_pkg;
       rbt_calib_epoch epoch;
       int s;
       s = c % GROUP_CHANNELS;
-      foreach (doubt_from[i]) if (key >= doubt_from[i] && key < doubt_to[i]) certain = 1'b0;
-      if (!enable_at(key)) return pos * 16 + 8;
+      for (int i = 0; i < doubt_from[c/GROUP_CHANNELS].size(); i++)
+        if (key >= doubt_from[c/GROUP_CHANNELS][i] && key < doubt_to[c/GROUP_CHANNELS][i]) certain = 1'b0;
+      if (!enable_at(c / GROUP_CHANNELS, key)) return pos * 16 + 8;
       epoch = epoch_at(c / GROUP_CHANNELS, key);
       if (!epoch.certain || (epoch.valid[s] && !epoch.known[s])) begin
         certain = 1'b0;
@@ -331,10 +412,23 @@ package rbt_ref_calib_pkg;
       return epoch.fine[s][pos];
     endfunction
 
-    // Count a hit's edges and give it its fine value and ToT; false when the model cannot tell
-    function bit take(ref ref_hit_t hit, input longint now);
+    // Count a hit's edges and give it its fine value and ToT; false when the model cannot tell.
+    // Freed is the earliest tick at which the design can have let the hit go.
+    function bit take(ref ref_hit_t hit, input longint now, input longint freed);
       int c;
+      int g;
       c = hit.channel;
+      g = c / GROUP_CHANNELS;
+      while (key_log[g].size() > 0 && key_log[g][0] < now - HOLD_REACH) void'(key_log[g].pop_front());
+      key_log[g].push_back(hit.key);
+      while (hold_release[g].size() > 0 && hold_release[g][0] < now - HOLD_REACH) begin
+        void'(hold_key[g].pop_front());
+        void'(hold_release[g].pop_front());
+      end
+      if (freed - hit.key >= HOLD_RECORD) begin
+        hold_key[g].push_back(hit.key);
+        hold_release[g].push_back(freed);
+      end
       if (running[c] && hit.key >= start_tick[c]) begin
         count_edge(c, hit.pos, now);
         if (hit.kind == KIND_PAIRED && running[c]) count_edge(c, hit.trail_pos, now);
@@ -377,12 +471,17 @@ package rbt_ref_calib_pkg;
       bos_tick = now;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (!group_certain[g]) continue;
+
+        // one that comes while the group's swap is still in progress keeps the banks
+        if (now < swap_tick[g] + COPY_WAIT_MIN) continue;
         any_done = 1'b0;
         all_done = 1'b1;
         unsure = 1'b0;
         for (int s = 0; s < GROUP_CHANNELS; s++) begin
           c = g * GROUP_CHANNELS + s;
-          if (now < unsure_until[c]) unsure = 1'b1;
+
+          // the swap cleared CALIB_DONE at the edge that took it, only reads lag
+          if (now < unsure_until[c] && unsure_until[c] != cleared_until[g]) unsure = 1'b1;
           if (done[c]) any_done = 1'b1;
           if (chan_before[c].enable && !done[c]) all_done = 1'b0;
         end
@@ -398,10 +497,12 @@ package rbt_ref_calib_pkg;
           c = g * GROUP_CHANNELS + s;
           epochs[g][$].valid[s] = done[c];
           done[c] = 1'b0;
-          unsure_until[c] = now + STATE_SETTLE;
+          unsure_until[c] = now + DONE_CLEAR_SETTLE;
         end
         swap_tick[g] = now;
+        cleared_until[g] = now + DONE_CLEAR_SETTLE;
         bank_unsure_until[g] = now + SWAP_SETTLE;
+        swap_log.push_back(now);
         swaps++;
       end
     endfunction
@@ -479,7 +580,7 @@ package rbt_ref_calib_pkg;
         return;
       end
       if (addr == ADDR_CALIB_ENABLE) expected = apb_data_t'(enable_shadow);
-      else if (addr == ADDR_CALIB_ENABLE + ACTIVE_OFFSET) expected = apb_data_t'(enable_value[$]);
+      else if (addr == ADDR_CALIB_ENABLE + ACTIVE_OFFSET) expected = apb_data_t'(enable_active);
       else if (addr == ADDR_CALIB_HITS) expected = apb_data_t'(hits_shadow);
       else if (addr < ADDR_CALIB_RUNNING) expected = '0;
       else if (addr < ADDR_CALIB_BANK) status_word(addr, now, expected, mask, rdata);
@@ -591,6 +692,31 @@ package rbt_ref_calib_pkg;
         if (!group_certain[g]) unsure_until[c] = NEVER;
       end
       window_address[11:0] = window_address[11:0] + 1;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Counters
+
+    // Bounds of CALIB_SWAPS since a clear; false when a group's swaps cannot be told
+    function bit swap_bounds(longint cleared, longint now, output longint low, output longint high);
+      low = 0;
+      high = 0;
+      foreach (group_certain[g]) if (!group_certain[g]) return 1'b0;
+      foreach (swap_log[i]) begin
+        if (swap_log[i] > cleared + STATE_SETTLE && swap_log[i] <= now - SWAP_SETTLE) low++;
+        if (swap_log[i] >= cleared - STATE_SETTLE) high++;
+      end
+      return 1'b1;
+    endfunction
+
+    function void fold_bounds(longint cleared, longint now, output longint low, output longint high);
+      low = 0;
+      high = 0;
+      foreach (fold_log[i]) begin
+        if (fold_log_sure[i] && fold_log[i] > cleared + STATE_SETTLE && fold_log[i] <= now - STATE_SETTLE)
+          low++;
+        if (fold_log[i] >= cleared - STATE_SETTLE) high++;
+      end
     endfunction
 
     // ------------------------------------------------------------------

@@ -94,6 +94,7 @@ package rbt_ref_model_pkg;
   localparam int STICKY_TIME_INVALID = 11;
   localparam int STICKY_STATUS = 12;
   localparam int STICKY_DECODE_REPAIR = 14;
+  localparam int STICKY_CALIB_FOLD = 15;
   localparam int STICKY_BITS = 16;
 
   // IEEE CRC-32 of one word, eight bytes, least significant first
@@ -506,12 +507,25 @@ package rbt_ref_model_pkg;
       group = channel / GROUP_CHANNELS;
       while (channels[channel].out.size() > 0) begin
         hit   = channels[channel].out.pop_front();
-        if (!calib.take(hit, tick)) channels[channel].add_soft(hit.key, hit.key + 1);
+        if (!calib.take(hit, tick, hit_release(hit))) channels[channel].add_soft(hit.key, hit.key + 1);
         errors += calib.take_errors();
         place = store[group].size();
         while (place > 0 && hit_before(hit, store[group][place-1])) place--;
         store[group].insert(place, hit);
       end
+    endfunction
+
+    // Earliest tick at which the design can let a hit out of capture
+    function longint hit_release(ref_hit_t hit);
+      longint timed_out;
+      case (hit.kind)
+        KIND_PAIRED: return hit.trail_key;
+        KIND_ORPHAN: begin
+          timed_out = hit.key + longint'(channels[hit.channel].rise_timeout);
+          return timed_out < tick - SETTLE_TICKS - 4 ? timed_out : tick - SETTLE_TICKS - 4;
+        end
+        default: return hit.key;
+      endcase
     endfunction
 
     static function bit hit_before(ref_hit_t a, ref_hit_t b);
@@ -820,7 +834,21 @@ package rbt_ref_model_pkg;
       old    = regs.active;
       if (reset_values) regs.reset();
       else regs.copy();
+
+      // leading edges open now in each group, for how long a copy waits
+      foreach (calib.open_rise[g]) begin
+        calib.open_rise[g] = FOREVER;
+        calib.open_end[g] = -FOREVER;
+      end
+      foreach (channels[c]) begin
+        if (channels[c].in_pulse && !channels[c].decided && channels[c].rise_cfg.mode == MODE_PAIRED &&
+            channels[c].rise_tick < calib.open_rise[c/GROUP_CHANNELS]) begin
+          calib.open_rise[c/GROUP_CHANNELS] = channels[c].rise_tick;
+          calib.open_end[c/GROUP_CHANNELS] = channels[c].rise_tick + longint'(channels[c].rise_timeout);
+        end
+      end
       calib.copy(reset_values, tick);
+      if (calib.fold_marked) mark_sticky(STICKY_CALIB_FOLD, cycle);
       copy_cycle = cycle;
 
       // a fold moves a copy's key, so hits already taken between the two copies change
@@ -1238,6 +1266,14 @@ package rbt_ref_model_pkg;
             default: orphans.bounds(cycle, 4 * READ_SETTLE, low, high);
           endcase
           check_range($sformatf("%0d", index), value, low, high + pending_pulses);
+        end
+        CNT_CALIB_SWAPS: begin
+          if (calib.swap_bounds(counters_cleared_tick, tick, low, high))
+            check_range("CALIB_SWAPS", value, low, high);
+        end
+        CNT_CALIB_FOLDS: begin
+          calib.fold_bounds(counters_cleared_tick, tick, low, high);
+          check_range("CALIB_FOLDS", value, low, high);
         end
         default: check_stream_counter(index, value);
       endcase
