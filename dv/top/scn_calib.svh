@@ -78,7 +78,7 @@
   endtask
 
   // wait until every selected channel shows CALIB_DONE
-  task automatic calib_wait_done(bit selected[NUM_CHANNELS], real limit_us);
+  task automatic calib_wait_done(bit selected[NUM_CHANNELS], real limit_us, real poll_us = 25.0);
     bit done[NUM_CHANNELS];
     int missing;
     realtime deadline;
@@ -93,7 +93,7 @@
         check(0, $sformatf("%0d channels not done after %0.0f us", missing, limit_us));
         return;
       end
-      wait_ns(25_000.0);
+      wait_ns(poll_us * 1000.0);
     end
   endtask
 
@@ -847,6 +847,312 @@
                     lost, duplicated));
   endtask
 
+  // one channel's table into a bank over the window, entry i holding i * 16 + offset
+  task automatic calib_load_table(int channel, int bank, int offset);
+    calib_addr_reg_t address;
+    address = '0;
+    address.bank = bank[0];
+    address.channel = channel_t'(channel);
+    u_apb.write_ok(ADDR_CALIB_ADDR, apb_data_t'(address));
+    for (int i = 0; i < CalibCodes; i++) u_apb.write_ok(ADDR_CALIB_DATA, apb_data_t'(i * 16 + offset));
+  endtask
+
+  // key tick of a collected hit, -1 when its trigger is unknown
+  function automatic longint calib_hit_key(int index, int latency);
+    int trigger;
+    trigger = find_trigger(calib_hits[index].number);
+    if (trigger < 0) return -1;
+    return period_at(u_timing.sent[trigger].sampled) - longint'(latency) +
+        longint'(calib_hits[index].rel_coarse);
+  endfunction
+
+  // Paired pulses taking the group's channels in turn, one every spacing ticks. Steady
+  // pulses fill the histogram near its rate of one edge every other core cycle without the
+  // bursts of Poisson traffic. The stop flag is a module variable for the reason given in
+  // calib_resolution.
+  bit calib_feed_stop;
+
+  task automatic calib_feed(int group, real spacing);
+    calib_feed_stop = 1'b0;
+    fork
+      begin
+        int turn;
+        turn = 0;
+        while (!calib_feed_stop) begin
+          void'(u_macro.inject(group * GROUP_CHANNELS + turn % GROUP_CHANNELS, 4.0 + 0.9 * uniform_real(),
+                               3.0 + 2.0 * uniform_real()));
+          turn++;
+          wait_ns(spacing * TickNs);
+        end
+      end
+    join_none
+  endtask
+
+  task automatic calib_wait_period(longint period);
+    while (u_macro.period < period) @(negedge clk_core_i);
+  endtask
+
+  // Two begin-of-spill messages a few core cycles apart once every channel of group 0 is
+  // done. Old tables are loaded over the window, so hits keyed before the first message show
+  // entries of the form i * 16 + 3, and the histograms' tables follow from it on.
+  task automatic run_calib_swap_twice();
+    bit selected[NUM_CHANNELS];
+    bit done_bits[NUM_CHANNELS];
+    apb_data_t value;
+    apb_data_t swaps_before;
+    longint first_bos;
+    longint second_bos;
+    longint start_period;
+    longint key;
+    longint uncertain_before;
+    longint calibrated_before;
+    int gap;
+    int still_done;
+    int before_total;
+    int before_old;
+    int between_total;
+    int between_new;
+    int after_total;
+    int after_new;
+
+    if (!$value$plusargs("bos_gap=%d", gap)) gap = 1;
+    foreach (selected[c]) selected[c] = c < GROUP_CHANNELS;
+    bring_up(2000, 1990);
+    set_channels(0, GROUP_CHANNELS, 1, MODE_PAIRED, 2, 0);
+    u_apb.write_ok(ADDR_CALIB_HITS, 32'd12);
+    u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd1);
+    start_run();
+    clean_traffic();
+
+    // old tables over the window, swapped in
+    $display("[%0.0f ns] old tables loaded into bank 1 of group 0", $realtime / 1000.0);
+    for (int c = 0; c < GROUP_CHANNELS; c++) calib_load_table(c, 1, 3);
+    wait_ns(500.0);
+    begin_spill();
+    wait_ns(3000.0);
+    u_apb.read_ok(ADDR_CALIB_BANK, value);
+    check(value[0] && value[16], $sformatf("group 0 uses the loaded tables (CALIB_BANK 0x%08h)", value));
+
+    // new tables from histograms of every channel of group 0
+    $display("[%0.0f ns] histograms of N = 12 on the 16 channels of group 0", $realtime / 1000.0);
+    calib_mask_write(ADDR_CALIB_START, selected);
+    calib_feed(0, 8.5);
+    calib_wait_done(selected, 1000.0, 5.0);
+    calib_feed_stop = 1'b1;
+    read_counter(CNT_CALIB_SKIPS, value);
+    check(value == 0, $sformatf("no edge skipped (CALIB_SKIPS %0d)", value));
+    wait_ns(3000.0);
+    read_counter(CNT_CALIB_SWAPS, swaps_before);
+    uncertain_before = u_checker.model.calib.hits_uncertain;
+    calibrated_before = u_checker.model.calib.hits_calibrated;
+
+    // pulses on every channel, two rising in each tick around the messages
+    calib_hits.delete();
+    calib_collect = 1'b1;
+    u_macro.set_rate(0, GROUP_CHANNELS, 1.0);
+    wait_ns(2000.0);
+    @(negedge clk_core_i);
+    start_period = u_macro.period;
+    for (int j = 0; j < 6; j++) begin
+      for (int s = 0; s < GROUP_CHANNELS; s++)
+        void'(u_macro.inject(s, 6.0 + 8.0 * j + 0.5 * s + 0.45 * uniform_real(), 3.0 + 2.0 * uniform_real()));
+    end
+
+    // the messages, gap core cycles apart, near the middle of the pulses
+    calib_wait_period(start_period + 26);
+    u_timing.begin_spill();
+    repeat (gap) @(negedge clk_core_i);
+    u_timing.begin_spill();
+    while (u_timing.pending() > 0) wait_core(1);
+    wait_core(2);
+    first_bos = period_at(u_timing.spill_log[$-1].sampled);
+    second_bos = period_at(u_timing.spill_log[$].sampled);
+    $display("[%0.0f ns] begin-of-spill messages at periods %0d and %0d", $realtime / 1000.0,
+             first_bos, second_bos);
+    check(second_bos - first_bos == 2 * gap,
+          $sformatf("messages %0d core cycles apart", (second_bos - first_bos) / 2));
+    calib_mask_read(ADDR_CALIB_DONE, done_bits);
+    still_done = 0;
+    foreach (selected[c]) still_done += selected[c] && done_bits[c];
+    check(still_done == 0, $sformatf("CALIB_DONE clear on group 0 after the messages (%0d set)", still_done));
+
+    // windows from 995 ticks before the first message to 2,985 ticks after it
+    calib_wait_period(first_bos - 995 + 2000 - 3);
+    u_timing.trigger();
+    calib_wait_period(first_bos + 995 + 2000 - 3);
+    u_timing.trigger();
+    wait_ns(2000.0);
+    u_macro.set_rate(0, GROUP_CHANNELS, 0.0);
+    drain(40.0);
+    calib_collect = 1'b0;
+
+    read_counter(CNT_CALIB_SWAPS, value);
+    check(value == swaps_before + 1, $sformatf("CALIB_SWAPS up by %0d", value - swaps_before));
+    u_apb.read_ok(ADDR_CALIB_BANK, value);
+    check(!value[0] && value[16], $sformatf("group 0 on bank 0 with valid tables (CALIB_BANK 0x%08h)", value));
+
+    // hits keyed before the first message use the old tables, the rest the new ones
+    before_total = 0;
+    before_old = 0;
+    between_total = 0;
+    between_new = 0;
+    after_total = 0;
+    after_new = 0;
+    foreach (calib_hits[h]) begin
+      key = calib_hit_key(h, 2000);
+      if (key < 0 || calib_hits[h].channel >= GROUP_CHANNELS) continue;
+      if (key < first_bos) begin
+        before_total++;
+        before_old += calib_hits[h].fine % 16 == 3;
+      end else if (key < second_bos) begin
+        between_total++;
+        between_new += calib_hits[h].fine % 16 != 3;
+      end else begin
+        after_total++;
+        after_new += calib_hits[h].fine % 16 != 3;
+      end
+    end
+    $display("  hits keyed before the first message %0d (%0d on old tables), between %0d (%0d off them), after the second %0d (%0d off them)",
+             before_total, before_old, between_total, between_new, after_total, after_new);
+    check(before_total > 20 && before_old == before_total, "hits keyed before the first message use the old tables");
+    check(between_total > 0, "hits keyed between the two messages");
+    check(after_total > 20 && after_new > after_total / 2, "hits keyed after the second message use the new tables");
+    check(u_checker.model.calib.hits_uncertain == uncertain_before,
+          $sformatf("the model decides every hit (%0d uncertain)", u_checker.model.calib.hits_uncertain - uncertain_before));
+    check(u_checker.model.calib.hits_calibrated > calibrated_before + 40,
+          $sformatf("%0d calibrated hits compared with the model", u_checker.model.calib.hits_calibrated - calibrated_before));
+  endtask
+
+  // Five configuration copies 276 ticks apart while a leading edge on channel 0 stays open
+  // for the 1,023-tick orphan timeout with 75 hits of group 0 queued behind it. CALIB_ENABLE
+  // alternates 1, 0, 1, 0, 1, so the fourth copy folds into the fifth in group 0 alone.
+  task automatic run_calib_fold_long();
+    localparam int Copies = 5;
+    localparam longint Spacing = 276;
+    apb_data_t value;
+    apb_data_t folds_before;
+    longint rise;
+    longint copies[Copies];
+    longint key;
+    longint sure_before;
+    longint maybe_before;
+    longint uncertain_before;
+    int interval;
+    int group;
+    int total[2][Copies+1];
+    int calibrated[2][Copies+1];
+    bit expect_calibrated[2][Copies+1];
+
+    bring_up(2000, 1990, 2047, 1023);
+    set_channels(0, GROUP_CHANNELS, 1, MODE_PAIRED, 2, 0);
+    set_channels(GROUP_CHANNELS, 2, 1, MODE_PAIRED, 2, 0);
+    start_run();
+    clean_traffic();
+
+    // tables over the window in groups 0 and 1, swapped in, CALIB_ENABLE still 0
+    for (int c = 0; c < GROUP_CHANNELS + 2; c++) calib_load_table(c, 1, 3);
+    wait_ns(500.0);
+    begin_spill();
+    wait_ns(5000.0);
+    u_apb.read_ok(ADDR_CALIB_BANK, value);
+    check(value[0] && value[1] && value[16] && value[17],
+          $sformatf("groups 0 and 1 use the loaded tables (CALIB_BANK 0x%08h)", value));
+    read_counter(CNT_CALIB_FOLDS, folds_before);
+    u_apb.read_ok(ADDR_STICKY, value);
+    check(!value[15], "calib_fold clear before the copies");
+    sure_before = u_checker.model.calib.folds_sure;
+    maybe_before = u_checker.model.calib.folds_maybe;
+    uncertain_before = u_checker.model.calib.hits_uncertain;
+    calib_hits.delete();
+    calib_collect = 1'b1;
+
+    // the long pulse, the hits queued behind it, and hits between and after the copies
+    @(negedge clk_core_i);
+    rise = u_macro.period + 10;
+    void'(u_macro.inject(0, 10.3, 1500.0 * TickNs));
+    for (int j = 0; j < 5; j++) begin
+      for (int s = 1; s < GROUP_CHANNELS; s++)
+        void'(u_macro.inject(s, 13.0 + 6.0 * j + 0.35 * s + 0.3 * uniform_real(), 2.5 + 2.0 * uniform_real()));
+    end
+    for (int s = 1; s < 6; s++) begin
+      void'(u_macro.inject(s, 130.0 + 10.0 * s + uniform_real(), 3.0));
+      void'(u_macro.inject(s + 5, 410.0 + 10.0 * s + uniform_real(), 3.0));
+      void'(u_macro.inject(s + 10, 690.0 + 10.0 * s + uniform_real(), 3.0));
+    end
+    for (int s = 1; s < GROUP_CHANNELS; s++) begin
+      void'(u_macro.inject(s, 910.0 + 9.0 * s + uniform_real(), 3.0));
+      void'(u_macro.inject(s, 1510.0 + 8.0 * s + uniform_real(), 3.0));
+    end
+    for (int k = 0; k <= Copies; k++) begin
+      for (int s = 0; s < 2; s++)
+        void'(u_macro.inject(GROUP_CHANNELS + s, 40.0 + Spacing * k - 110.0 + 20.0 * s + uniform_real(), 3.0));
+    end
+
+    // the copies, each at a begin-of-spill
+    for (int k = 0; k < Copies; k++) begin
+      u_apb.write_ok(ADDR_CALIB_ENABLE, (k % 2 == 0) ? 32'd1 : 32'd0);
+      calib_wait_period(rise + 42 + Spacing * k);
+      u_timing.begin_spill();
+      while (u_timing.pending() > 0) wait_core(1);
+      wait_core(1);
+      copies[k] = period_at(u_timing.spill_log[$].sampled);
+      $display("[%0.0f ns] copy %0d at period %0d, %0d ticks after the leading edge, CALIB_ENABLE %0d",
+               $realtime / 1000.0, k + 1, copies[k], copies[k] - rise, k % 2 == 0);
+    end
+
+    // one window over all of it
+    calib_wait_period(rise - 100 + 2000 - 3);
+    u_timing.trigger();
+    drain(40.0);
+    calib_collect = 1'b0;
+
+    read_counter(CNT_CALIB_FOLDS, value);
+    check(value == folds_before + 1, $sformatf("CALIB_FOLDS up by %0d, one fold in group 0", value - folds_before));
+    check(u_checker.model.calib.folds_sure - sure_before == 1 && u_checker.model.calib.folds_maybe == maybe_before,
+          $sformatf("the model is sure of %0d fold, unsure of %0d", u_checker.model.calib.folds_sure - sure_before,
+                    u_checker.model.calib.folds_maybe - maybe_before));
+    u_apb.read_ok(ADDR_STICKY, value);
+    check(value[15], $sformatf("calib_fold set (STICKY 0x%08h)", value));
+    read_counter(CNT_QUEUE_LOSSES, value);
+    check(value == 0, $sformatf("no hit lost behind the open edge (QUEUE_LOSSES %0d)", value));
+
+    // Group 0 keys between the fourth and fifth copy keep the third copy's CALIB_ENABLE of
+    // 1, group 1 takes the fourth copy's 0 there.
+    foreach (total[g, i]) begin
+      total[g][i] = 0;
+      calibrated[g][i] = 0;
+      expect_calibrated[g][i] = i % 2 == 1;
+    end
+    expect_calibrated[0][4] = 1'b1;
+    foreach (calib_hits[h]) begin
+      key = calib_hit_key(h, 2000);
+      group = calib_hits[h].channel / GROUP_CHANNELS;
+      if (key < 0 || group > 1 || (group == 0 && calib_hits[h].channel == 0)) continue;
+      interval = 0;
+      for (int k = 0; k < Copies; k++) if (key >= copies[k]) interval = k + 1;
+      total[group][interval]++;
+      calibrated[group][interval] += calib_hits[h].fine % 16 == 3;
+    end
+    for (int g = 0; g < 2; g++) begin
+      for (int i = 0; i <= Copies; i++) begin
+        $display("  group %0d, keys %s: %0d hits, %0d calibrated", g,
+                 i == 0 ? "before the copies" : $sformatf("from copy %0d", i), total[g][i], calibrated[g][i]);
+      end
+    end
+    check(total[0][4] >= 10 && calibrated[0][4] == total[0][4],
+          "group 0 keys between the fourth and fifth copy keep CALIB_ENABLE of the third");
+    check(total[1][4] >= 2 && calibrated[1][4] == 0, "group 1 keys there take the fourth copy's CALIB_ENABLE");
+    for (int g = 0; g < 2; g++) begin
+      for (int i = 0; i <= Copies; i++) begin
+        if (i == 4 || total[g][i] == 0) continue;
+        check(calibrated[g][i] == (expect_calibrated[g][i] ? total[g][i] : 0),
+              $sformatf("group %0d keys %s follow their copy", g, i == 0 ? "before the copies" : $sformatf("from copy %0d", i)));
+      end
+    end
+    check(u_checker.model.calib.hits_uncertain == uncertain_before,
+          $sformatf("the model decides every hit (%0d uncertain)", u_checker.model.calib.hits_uncertain - uncertain_before));
+  endtask
+
   task automatic dispatch_calib(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -857,6 +1163,8 @@
       "calib_resolution": run_calib_resolution();
       "calib_resets": run_calib_resets();
       "calib_dr1": run_calib_dr1();
+      "calib_swap_twice": run_calib_swap_twice();
+      "calib_fold_long": run_calib_fold_long();
       default: found = 1'b0;
     endcase
   endtask
