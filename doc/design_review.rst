@@ -283,7 +283,11 @@ Third review
      - The interface specification gives the wait as at least 32 ticks, longer behind an open
        leading edge and a queued backlog, and drops the promise. Every fold is counted and
        flagged, as before.
-     - ``calib_fold`` (folds counted and flagged). The long-wait case itself is not run.
+     - ``calib_fold`` (folds counted and flagged); ``top_calib_fold_long``, the long wait at
+       the top level: five copies 276 ticks apart behind a leading edge on channel 0 that
+       stays open for the 1,023-tick orphan timeout with 75 hits queued behind it. Group 0
+       alone folds, ``CALIB_FOLDS`` goes up by one, ``calib_fold`` is set, and hits of group 0
+       keyed between the fourth and fifth copy keep the third copy's ``CALIB_ENABLE``.
    * - CR-9
      - Every channel done, begin-of-spill messages at ``T`` and ``T`` + 4. The specification
        did not say whether ``CALIB_DONE`` clears at the first message or when the swap takes
@@ -294,7 +298,10 @@ Third review
        takes no swap while one is in progress, so the second message keeps the banks. The
        interface specification now states this.
      - ``calib_swap_twice`` (messages two core cycles apart, ``CALIB_DONE`` clear in the next
-       cycle, one swap)
+       cycle, one swap); ``top_calib_swap_twice`` and ``top_calib_swap_twice_3`` (every
+       channel of group 0 histogrammed to ``CALIB_DONE``, messages one and three core cycles
+       apart, ``CALIB_SWAPS`` up by one, ``CALIB_DONE`` clear, and hits keyed before the first
+       message on the old tables, those from it on on the new ones)
    * - CR-10
      - A begin-of-spill switches from streaming to triggered after short frame 412, and the
        first trigger request of the new spill is read with a double-bit error. Its

@@ -67,10 +67,11 @@ Features
      - ``CenterClamped``, ``EngineRestarted``
    * - Double-buffered correction tables, swap at begin-of-spill, lookup of both edges
      - ``calib_*``, ``calib_swap_twice``; ``rbt_calib_table_fv``, ``calib_swap_props``;
-       ``top_calib_rated``, ``top_calib_dr1``, ``top_calib_window``
+       ``top_calib_rated``, ``top_calib_dr1``, ``top_calib_window``, ``top_calib_swap_twice``,
+       ``top_calib_swap_twice_3``
      - ``SwapTaken``, ``HitUsesPendingState``, ``LookupWaits``
    * - Folded configuration copies, counted and flagged
-     - ``calib_fold``; ``top_review_calib_folds``
+     - ``calib_fold``; ``top_review_calib_folds``, ``top_calib_fold_long``
      - ``ChangesFolded``
    * - Table write-back within eight core cycles, two held at once
      - ``calib_writeback``, ``calib_writeback_2``, ``calib_writeback_pair``,
@@ -292,9 +293,12 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - CR-7
      - ``calib_writeback_swap``
    * - CR-8
-     - ``calib_fold``
+     - ``calib_fold``; ``top_calib_fold_long`` (five copies 276 ticks apart behind a leading
+       edge open for the 1,023-tick orphan timeout with 75 hits queued behind it)
    * - CR-9
-     - ``calib_swap_twice``
+     - ``calib_swap_twice``; ``top_calib_swap_twice``, ``top_calib_swap_twice_3`` (every
+       channel of group 0 histogrammed, then two begin-of-spill messages one or three core
+       cycles apart with hits before, between and after them)
    * - CR-10
      - ``event_builder``, ``trigger_unit``
    * - CR-11
