@@ -141,6 +141,8 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.289 LSB | `make test` (`top_calib_resolution`) |
 | RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated | | 0.543 and 0.408 LSB uncalibrated, 0.440 and 0.316 LSB calibrated | `make test` (`top_calib_resolution`) |
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make test` (`top_calib_rated`) |
+| two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make test` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
+| five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +19.6 ps; clk_fast missed by 18.9 ps (see Known issues) | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
 | worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | -33.3 ps and +97.3 ps, clk_fast missed (see Known issues); the tool's estimate of a layout of the whole design meets both with 8.3 ps | `make synth` |
 | size of the whole design | | 2,036,736 cells, 354,604 of them registers, 352,057 µm²; 86,535 triplicated register bits, none merged | `make synth` |
@@ -235,8 +237,7 @@ design. The residual-INL target of 0.1 bin at 2^16 edges per channel is missed, 
 statistical reason under Known issues, and it was measured on 16 of the 128 channels. Some
 ranges and review findings are tested below the top level only: histogram stops of 2^18 to
 2^20 edges and the largest glitch width (unit tests), the calibration engine's write path
-and a long fold wait, two begin-of-spill messages close together and the lost-run count's
-wrap at 2^17 (CR-1, unit test `event_builder_wrap`). The age-out rule is checked in full by the proofs and
+and the lost-run count's wrap at 2^17 (CR-1, unit test `event_builder_wrap`). The age-out rule is checked in full by the proofs and
 unit tests, and at the top level only as far as Known issues says. One group synthesized
 alone misses clk_fast by 18.9 ps, and the synthesis tool's estimate of a layout of the whole
 design misses it by 49 ps (Known issues).
