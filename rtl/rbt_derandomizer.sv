@@ -336,7 +336,10 @@ module rbt_derandomizer
     `RBT_COVER(TwoLossesOneCycle, hit_lost && extra_valid, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-    // Entries of one channel are queued in key order
+    // Entries of one channel are queued in key order. The last key is forgotten a quarter
+    // turn of the count after it, because the next key of a channel quiet for half a turn
+    // compares as before it.
+    localparam coarse_t ORDER_REACH = coarse_t'(1) << (COARSE_W - 2);
     key_t last_push_q;
     logic last_push_valid_q;
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,6 +351,8 @@ module rbt_derandomizer
       end else if (push) begin
         last_push_valid_q <= 1'b1;
         last_push_q       <= push_entry.hit.key;
+      end else if (coarse_t'(now_i - last_push_q.coarse) >= ORDER_REACH) begin
+        last_push_valid_q <= 1'b0;
       end
     end
     `RBT_ASSERT(QueueInKeyOrder,

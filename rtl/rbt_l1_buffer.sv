@@ -439,7 +439,9 @@ module rbt_l1_buffer
   `RBT_COVER(WriteWaitsRead, ring_rd_req_i && ring_write, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Ring writes in key order
+  // Ring writes in key order. The last key is forgotten a quarter turn of the count after
+  // it, because the next key of a group quiet for half a turn compares as before it.
+  localparam coarse_t ORDER_REACH = coarse_t'(1) << (COARSE_W - 2);
   key_t last_key_q;
   logic last_key_valid_q;
 
@@ -451,6 +453,8 @@ module rbt_l1_buffer
     end else if (ring_write) begin
       last_key_valid_q <= 1'b1;
       last_key_q       <= beat_key_q;
+    end else if (coarse_t'(now_i - last_key_q.coarse) >= ORDER_REACH) begin
+      last_key_valid_q <= 1'b0;
     end
   end
 
