@@ -98,6 +98,7 @@ package rbt_ref_capture_pkg;
     bit decided;
     bit accepted;
     longint rise_tick;
+    longint fall_rise_tick;
     int rise_pos;
     chan_cfg_reg_t rise_cfg;
     int rise_timeout;
@@ -241,11 +242,13 @@ package rbt_ref_capture_pkg;
         end
       end
 
-      // close an uncertain span at the first falling edge past it; a pulse that rose past
-      // the span is clean, otherwise dead time can still carry the doubt one bucket on
+      // Close an uncertain span at the first falling edge past it. A pulse that rose past the
+      // span is clean, otherwise dead time can still carry the doubt one bucket on. The rise
+      // is that of the pulse the falling edge ended, not of one that starts after it in the
+      // same snapshot.
       if (soft_open && saw_fall && period > soft_zone_end) begin
         soft_low.push_back(soft_from);
-        soft_high.push_back(rise_tick > soft_zone_end ? rise_tick : period + BUCKET);
+        soft_high.push_back(fall_rise_tick > soft_zone_end ? fall_rise_tick : period + BUCKET);
         soft_open = 1'b0;
       end
     endfunction
@@ -266,6 +269,7 @@ package rbt_ref_capture_pkg;
         return;
       end
 
+      fall_rise_tick = rise_tick;
       if (!in_pulse) return;
       in_pulse = 1'b0;
       if (decided) begin
