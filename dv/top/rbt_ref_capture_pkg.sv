@@ -99,6 +99,7 @@ package rbt_ref_capture_pkg;
     bit accepted;
     longint rise_tick;
     longint fall_rise_tick;
+    longint edge_tick;
     int rise_pos;
     chan_cfg_reg_t rise_cfg;
     int rise_timeout;
@@ -147,6 +148,7 @@ package rbt_ref_capture_pkg;
       accepted   = 1'b0;
       last_valid = 1'b0;
       drop_backlog = 0;
+      edge_tick  = -FOREVER;
     endfunction
 
     // Mark keys from 'from' on as uncertain until a clean falling edge after zone_end
@@ -254,6 +256,7 @@ package rbt_ref_capture_pkg;
     endfunction
 
     function void edge_in(bit rising, longint tick, int pos, chan_cfg_reg_t cfg, int timeout);
+      edge_tick = tick;
       if (cfg.enable) edges.push_back('{period: tick, rising: rising});
       if (rising) begin
         in_pulse     = 1'b1;

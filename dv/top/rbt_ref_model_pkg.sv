@@ -221,6 +221,9 @@ package rbt_ref_model_pkg;
     rbt_ref_tally          repairs_tally;
     longint                counters_cleared;
     longint                counters_cleared_tick;
+    longint                filter_doubt_tick;
+    longint                change_from[NUM_CHANNELS];
+    longint                change_to[NUM_CHANNELS];
     longint                lost_since_clear;
     longint                dropped_since_clear;
     longint                expired_since_clear;
@@ -324,6 +327,11 @@ package rbt_ref_model_pkg;
       time_invalid_at   = FOREVER;
       copy_cycle        = -FOREVER;
       counters_cleared  = -FOREVER;
+      filter_doubt_tick = -FOREVER;
+      foreach (change_from[c]) begin
+        change_from[c] = FOREVER;
+        change_to[c]   = -FOREVER;
+      end
       mask_change_cycle = -FOREVER;
       void'($value$plusargs("rbt_allow_upsets=%d", allow_upsets));
       void'($value$plusargs("rbt_checker_verbose=%d", verbose));
@@ -482,6 +490,9 @@ package rbt_ref_model_pkg;
         );
       repairs = channels[channel].repairs;
       channels[channel].snapshot(period, taps, regs.chan_active[channel], timeout);
+      if (channels[channel].edge_tick >= change_from[channel] &&
+          channels[channel].edge_tick <= change_to[channel])
+        filter_doubt_tick = tick;
       overrun_track(channel);
       handoff_arrive(channel);
       take_hits(channel);
@@ -841,11 +852,16 @@ package rbt_ref_model_pkg;
           if (channels[c].in_pulse && channels[c].rise_tick < tick)
             channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, tick + SOFT_ZONE);
           else channels[c].open_soft(tick - SOFT_MARGIN, tick + SOFT_ZONE);
+          if (!reset_values)
+            filter_doubt(c, (channels[c].in_pulse && channels[c].rise_tick < tick ?
+                             channels[c].rise_tick : tick) - SOFT_MARGIN, tick + SOFT_ZONE);
         end
       end
       if (old.orphan_timeout != regs.active.orphan_timeout) begin
-        foreach (channels[c])
-        channels[c].open_soft(tick - ORPHAN_REACH - SOFT_MARGIN, tick + SOFT_MARGIN);
+        foreach (channels[c]) begin
+          channels[c].open_soft(tick - ORPHAN_REACH - SOFT_MARGIN, tick + SOFT_MARGIN);
+          if (!reset_values) filter_doubt(c, tick - ORPHAN_REACH - SOFT_MARGIN, tick + SOFT_MARGIN);
+        end
       end
       if (regs.active.latency > old.latency && tick - longint'(old.latency) + FLOOR_MARGIN > incomplete_floor)
         incomplete_floor = tick - longint'(old.latency) + FLOOR_MARGIN;
@@ -853,6 +869,14 @@ package rbt_ref_model_pkg;
         latency_ticks.push_back(tick);
         latency_values.push_back(regs.active.latency);
       end
+    endfunction
+
+    // A pulse with an edge near a channel change may be filtered under either configuration,
+    // and the counters keep that doubt until they are cleared
+    function void filter_doubt(int c, longint from, longint to);
+      if (from < change_from[c] || change_to[c] < tick - SOFT_ZONE) change_from[c] = from;
+      if (to > change_to[c]) change_to[c] = to;
+      if (channels[c].in_pulse || channels[c].edge_tick >= from) filter_doubt_tick = tick;
     endfunction
 
     function void mark_sticky(int bit_index, longint cause);
@@ -1192,8 +1216,10 @@ package rbt_ref_model_pkg;
       longint pending_pulses;
       bit uncertain;
 
+      // A channel change under traffic leaves the filter counts open until the next clear,
+      // also once its keys have aged out of the soft spans
       pending_pulses = 0;
-      uncertain = 1'b0;
+      uncertain = filter_doubt_tick > counters_cleared_tick;
       foreach (channels[c]) begin
         if (channels[c].in_pulse && !channels[c].decided) pending_pulses++;
         if (channels[c].soft_since(counters_cleared_tick)) uncertain = 1'b1;
