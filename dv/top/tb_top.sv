@@ -1345,6 +1345,7 @@ module tb_top;
   `include "scn_resets.svh"
   `include "scn_release.svh"
   `include "scn_review_late.svh"
+  `include "scn_random.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1409,6 +1410,7 @@ module tb_top;
         if (!found) dispatch_resets(scenario, found);
         if (!found) dispatch_release(scenario, found);
         if (!found) dispatch_review_late(scenario, found);
+        if (!found) dispatch_random(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
