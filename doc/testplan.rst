@@ -12,6 +12,20 @@ have testbenches of their own, and the invariants are proved at small sizes with
 SymbiYosys (``make formal``), each proof property also running as a concurrent assertion
 in simulation.
 
+The constrained-random runs (``top_random_*``) draw a new configuration for each of up to
+six spills, within the ranges of the register map: triggered or streaming mode, latency,
+window, frame length, hit limit, orphan timeout, resync offset, busy thresholds, interrupt
+mask, rate gate, calibration enable, and each channel's enable, edge mode, dead time and
+glitch width. They also draw the pulse rates, widths, gaps and bubbles, the macro delay,
+trigger rates, bursts up to the trigger FIFO's depth and clusters of overlapping windows,
+malformed messages, number jumps and resync errors, the serializer's backpressure, and how
+the configuration becomes active: by ``CTRL.APPLY`` after an end-of-spill, at a
+begin-of-spill after one, or at a begin-of-spill inside the open spill. Some spills clear
+the counters and ``STICKY`` after their APPLY. The model decides every event, flag,
+counter, sticky bit and the interrupt, and at the end the counters are compared with the
+stimulus since the last clear. The short runs end within half a turn of the coarse count
+(52.7 µs), and the long ones run past its rollover.
+
 Tests are listed in ``dv/lists/``, where each line gives the test's name, file list, top
 module, seed, the module started from a random state and its plusargs. ``make test`` runs
 them in the simulator and ``make coverage`` runs them again in Verilator, where the cover
@@ -169,6 +183,8 @@ Corner cases
        queue); ``top_lost_run_close``
    * - Buffer overflow in the middle of a window
      - ``top_ring_overflow``
+   * - A channel quiet for more than half a turn of the coarse count between two hits
+     - ``top_random_quiet_channel``, ``top_random_long_*``
    * - A leading edge whose trailing edge never comes
      - ``top_orphan``; ``top_dr4_orphan_hold`` (latency 16, no trigger pending)
    * - Edges lost at a full capture hand-off queue after a fast-domain reset: one channel
