@@ -98,6 +98,8 @@ package rbt_ref_capture_pkg;
     bit decided;
     bit accepted;
     longint rise_tick;
+    longint fall_rise_tick;
+    longint edge_tick;
     int rise_pos;
     chan_cfg_reg_t rise_cfg;
     int rise_timeout;
@@ -146,6 +148,7 @@ package rbt_ref_capture_pkg;
       accepted   = 1'b0;
       last_valid = 1'b0;
       drop_backlog = 0;
+      edge_tick  = -FOREVER;
     endfunction
 
     // Mark keys from 'from' on as uncertain until a clean falling edge after zone_end
@@ -241,16 +244,19 @@ package rbt_ref_capture_pkg;
         end
       end
 
-      // close an uncertain span at the first falling edge past it; a pulse that rose past
-      // the span is clean, otherwise dead time can still carry the doubt one bucket on
+      // Close an uncertain span at the first falling edge past it. A pulse that rose past the
+      // span is clean, otherwise dead time can still carry the doubt one bucket on. The rise
+      // is that of the pulse the falling edge ended, not of one that starts after it in the
+      // same snapshot.
       if (soft_open && saw_fall && period > soft_zone_end) begin
         soft_low.push_back(soft_from);
-        soft_high.push_back(rise_tick > soft_zone_end ? rise_tick : period + BUCKET);
+        soft_high.push_back(fall_rise_tick > soft_zone_end ? fall_rise_tick : period + BUCKET);
         soft_open = 1'b0;
       end
     endfunction
 
     function void edge_in(bit rising, longint tick, int pos, chan_cfg_reg_t cfg, int timeout);
+      edge_tick = tick;
       if (cfg.enable) edges.push_back('{period: tick, rising: rising});
       if (rising) begin
         in_pulse     = 1'b1;
@@ -266,6 +272,7 @@ package rbt_ref_capture_pkg;
         return;
       end
 
+      fall_rise_tick = rise_tick;
       if (!in_pulse) return;
       in_pulse = 1'b0;
       if (decided) begin

@@ -1387,6 +1387,7 @@ module tb_top;
   `include "scn_release.svh"
   `include "scn_review_late.svh"
   `include "scn_rings.svh"
+  `include "scn_random.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1452,6 +1453,7 @@ module tb_top;
         if (!found) dispatch_release(scenario, found);
         if (!found) dispatch_review_late(scenario, found);
         if (!found) dispatch_rings(scenario, found);
+        if (!found) dispatch_random(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
