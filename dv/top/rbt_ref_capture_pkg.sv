@@ -381,6 +381,7 @@ package rbt_ref_capture_pkg;
   // Capture hand-off queue after a fast reset
   localparam int HANDOFF_REFUSE = 13;
   localparam int HANDOFF_TAKE = 2;
+  localparam longint HANDOFF_ENTER = 8;
   localparam longint HANDOFF_REACH = 32;
   localparam int HANDOFF_RECENT = 3;
 
@@ -405,17 +406,21 @@ package rbt_ref_capture_pkg;
   endfunction
 
   // One channel's hand-off queue, followed once for every core edge at which the core may
-  // start to take hits. Runs that some start loses give the spans a missing hit may fall in;
-  // a run that every start of the sure range loses gives the span every window touching it
-  // must flag.
+  // start to take hits. The edges of a snapshot enter HANDOFF_ENTER fast edges after it, and
+  // the queue refuses them when it held HANDOFF_REFUSE or more edges two edges before that
+  // (Resets). Runs that some start loses give the spans a missing hit may fall in. The start
+  // that the reset rule names, when the queue's edges are known exactly, gives the span every
+  // window touching it must flag.
   class rbt_ref_handoff;
     int        channel;
     longint    origin;
     longint    last_start;
+    longint    stepped_to;
+    bit        exact;
     longint    starts     [$];
     bit        sure       [$];
     int        fill       [$];
-    longint    drained_to [$];
+    bit        room       [$];
     bit        in_run     [$];
     int        runs       [$];
     longint    first_low  [$];
@@ -423,20 +428,24 @@ package rbt_ref_capture_pkg;
     longint    recent     [$];
     longint    open_rise  [$];
     longint    lost_edges [$];
+    longint    enter_tick [$];
+    ref_edge_t entering   [$];
     ref_span_t fresh      [$];
 
-    // Starts are core edges from 'first' to 'last'; those from 'sure_first' to 'sure_last'
-    // are the sure range
-    function new(int index, longint zero, longint first, longint last, longint sure_first,
-                 longint sure_last);
+    // Starts are core edges from 'first' to 'last'; 'sure_start' is the one the reset rule
+    // names, or none when outside that range
+    function new(int index, longint zero, longint first, longint last, longint sure_start,
+                 longint now);
       channel    = index;
       origin     = zero;
       last_start = last;
+      stepped_to = now;
+      exact      = 1'b1;
       for (longint s = first; s <= last; s += 2) begin
         starts.push_back(s);
-        sure.push_back(s >= sure_first && s <= sure_last);
+        sure.push_back(s == sure_start);
         fill.push_back(0);
-        drained_to.push_back(s - 1);
+        room.push_back(1'b1);
         in_run.push_back(1'b0);
         runs.push_back(0);
         first_low.push_back(0);
@@ -447,98 +456,116 @@ package rbt_ref_capture_pkg;
       end
     endfunction
 
-    // Apply the takes of one start's core edges up to 'upto'
-    function void drain(int k, longint upto);
-      longint from;
-      from = drained_to[k] + 1;
-      if ((from - starts[k]) % 2 != 0) from++;
-      for (longint u = from; u <= upto && fill[k] > 0; u += 2) begin
-        fill[k] -= fill[k] < HANDOFF_TAKE ? fill[k] : HANDOFF_TAKE;
+    // Snapshot taken at 'tick': its edges keyed after C = 0 enter the queue later
+    function void arrive(longint tick, ref_edge_t edges[$]);
+      step(tick);
+      foreach (edges[e]) begin
+        if (edges[e].period <= origin) continue;
+        enter_tick.push_back(tick + HANDOFF_ENTER);
+        entering.push_back(edges[e]);
       end
-      if (upto > drained_to[k]) drained_to[k] = upto;
     endfunction
 
-    // Edges of one snapshot reach the queue at 'tick'; a queue that held 13 or more edges in
-    // the previous cycle refuses them
-    function void arrive(longint tick, ref_edge_t edges[$]);
+    // Follow every start's queue edge by edge up to 'upto'
+    function void step(longint upto);
+      ref_edge_t edges[$];
+      for (longint n = stepped_to + 1; n <= upto; n++) begin
+        edges.delete();
+        while (enter_tick.size() > 0 && enter_tick[0] <= n) begin
+          void'(enter_tick.pop_front());
+          edges.push_back(entering.pop_front());
+        end
+        foreach (starts[k]) edge_at(k, n, edges);
+      end
+      if (upto > stepped_to) stepped_to = upto;
+    endfunction
+
+    // One fast edge of one start: the core takes from the fill before the edge, and the
+    // room flag comes from the fill one edge earlier
+    function void edge_at(int k, longint n, ref_edge_t edges[$]);
+      int taken;
+      bit fits;
       ref_span_t span;
       longint low;
-      foreach (starts[k]) begin
-        drain(k, tick - 1);
-        if (fill[k] >= HANDOFF_REFUSE) begin
-          lost_edges[k] += edges.size();
-          if (in_run[k]) continue;
-          in_run[k] = 1'b1;
-          runs[k]++;
 
-          // the hits delivered with the last edge and an open leading edge go with the run
-          low = open_rise[k];
-          for (int r = 0; r < HANDOFF_RECENT; r++)
-            if (recent[k*HANDOFF_RECENT+r] > -FOREVER && recent[k*HANDOFF_RECENT+r] < low)
-              low = recent[k*HANDOFF_RECENT+r];
-          span.low    = low;
-          span.high   = recent[k*HANDOFF_RECENT+HANDOFF_RECENT-1] + HANDOFF_REACH;
-          span.origin = origin;
-          if (runs[k] == 1) begin
-            first_low[k]  = span.low;
-            first_high[k] = span.high;
-          end
-          fresh.push_back(span);
-          continue;
+      taken = 0;
+      if (n >= starts[k] && (n - starts[k]) % 2 == 0)
+        taken = fill[k] < HANDOFF_TAKE ? fill[k] : HANDOFF_TAKE;
+      fits    = room[k];
+      room[k] = fill[k] < HANDOFF_REFUSE;
+      fill[k] -= taken;
+      if (edges.size() == 0) return;
+
+      // refused whole; the hits delivered with the last edge and an open leading edge go
+      // with the run
+      if (!fits) begin
+        lost_edges[k] += edges.size();
+        if (in_run[k]) return;
+        in_run[k] = 1'b1;
+        runs[k]++;
+        low = open_rise[k];
+        for (int r = 0; r < HANDOFF_RECENT; r++)
+          if (recent[k*HANDOFF_RECENT+r] > -FOREVER && recent[k*HANDOFF_RECENT+r] < low)
+            low = recent[k*HANDOFF_RECENT+r];
+        span.low    = low;
+        span.high   = recent[k*HANDOFF_RECENT+HANDOFF_RECENT-1] + HANDOFF_REACH;
+        span.origin = origin;
+        if (runs[k] == 1) begin
+          first_low[k]  = span.low;
+          first_high[k] = span.high;
         end
-        in_run[k] = 1'b0;
-        fill[k] += edges.size();
-        foreach (edges[e]) begin
-          for (int r = 0; r < HANDOFF_RECENT - 1; r++)
-            recent[k*HANDOFF_RECENT+r] = recent[k*HANDOFF_RECENT+r+1];
-          recent[k*HANDOFF_RECENT+HANDOFF_RECENT-1] = edges[e].period;
-          if (edges[e].rising) open_rise[k] = edges[e].period;
-          else open_rise[k] = FOREVER;
-        end
+        fresh.push_back(span);
+        return;
+      end
+
+      // queued
+      in_run[k] = 1'b0;
+      fill[k] += edges.size();
+      foreach (edges[e]) begin
+        for (int r = 0; r < HANDOFF_RECENT - 1; r++)
+          recent[k*HANDOFF_RECENT+r] = recent[k*HANDOFF_RECENT+r+1];
+        recent[k*HANDOFF_RECENT+HANDOFF_RECENT-1] = edges[e].period;
+        if (edges[e].rising) open_rise[k] = edges[e].period;
+        else open_rise[k] = FOREVER;
       end
     endfunction
 
     // Every start has begun and every queue is empty
     function bit finished(longint tick);
-      if (tick <= last_start + 2) return 1'b0;
-      foreach (starts[k]) begin
-        drain(k, tick);
-        if (fill[k] != 0) return 1'b0;
-      end
+      step(tick);
+      if (tick <= last_start + 2 || enter_tick.size() > 0) return 1'b0;
+      foreach (starts[k]) if (fill[k] != 0) return 1'b0;
       return 1'b1;
     endfunction
 
-    // Span that every sure start loses with its first run, or low > high when none
+    // Span that the named start loses with its first run, or low > high when none or when
+    // the queue's edges are not known exactly
     function ref_span_t required();
       ref_span_t span;
-      span.low    = -FOREVER;
-      span.high   = FOREVER;
+      span.low    = FOREVER;
+      span.high   = -FOREVER;
       span.origin = origin;
+      if (!exact) return span;
       foreach (starts[k]) begin
-        if (!sure[k]) continue;
-        if (runs[k] == 0) begin
-          span.low  = FOREVER;
-          span.high = -FOREVER;
-          return span;
+        if (sure[k] && runs[k] > 0) begin
+          span.low  = first_low[k];
+          span.high = first_high[k];
         end
-        if (first_low[k] > span.low) span.low = first_low[k];
-        if (first_high[k] < span.high) span.high = first_high[k];
       end
       return span;
     endfunction
 
-    // Counts of QUEUE_LOSSES and CHAN_LOSSES: one per run, at most the edges a core cycle
-    // delivers
+    // Counts of QUEUE_LOSSES and CHAN_LOSSES: one per run of the named start, at most the
+    // edges a core cycle delivers per run of any start
     function void counts(output longint low, output longint high, output longint lost_most);
-      low       = FOREVER;
+      low       = 0;
       high      = 0;
       lost_most = 0;
       foreach (starts[k]) begin
-        if (sure[k] && runs[k] < low) low = runs[k];
+        if (exact && sure[k]) low = runs[k];
         if (HANDOFF_TAKE * runs[k] > high) high = HANDOFF_TAKE * runs[k];
         if (lost_edges[k] > lost_most) lost_most = lost_edges[k];
       end
-      if (low == FOREVER) low = 0;
     endfunction
   endclass
 

@@ -40,14 +40,13 @@ package rbt_ref_model_pkg;
   localparam longint AGE_OUT_MARGIN = 16;
   localparam longint AGE_OUT_REACH = 24_648;
   localparam real LATENCY_TARGET_NS = 1000.0;
-  // Core edges after the coarse advance at which the core may start to take hits again: it
-  // stops blocking the fast domain a few core cycles after the advance, at most 16, and takes
-  // hits 8 core cycles later (Resets). "A few" is taken as 2 or more for the sure range; the
-  // wider range allows a few ticks of pipeline on either side.
-  localparam longint HANDOFF_SURE_FIRST = 2 * (2 + 8);
-  localparam longint HANDOFF_SURE_LAST = 2 * (16 + 8);
-  localparam longint HANDOFF_FIRST = HANDOFF_SURE_FIRST - 8;
-  localparam longint HANDOFF_LAST = HANDOFF_SURE_LAST + 8;
+  // After a fast reset alone the core first takes hand-off edges at the core edge that begins
+  // C = 25, or C = 26 when that is no core edge (Resets). Possible loss spans are still
+  // followed for every core edge from C = 13 to 57, the starts that a block of 2 to 16 core
+  // cycles would give, with 4 core cycles either side.
+  localparam longint HANDOFF_START = 25;
+  localparam longint HANDOFF_FIRST = 2 * (2 + 8) - 8;
+  localparam longint HANDOFF_LAST = 2 * (16 + 8) + 8;
   // A channel with this many edges within this many ticks runs near the highest edge rate,
   // far above the rated load, and the keys this far around such edges may be lost at its
   // derandomizer queue
@@ -537,6 +536,7 @@ package rbt_ref_model_pkg;
     // Edges of this snapshot enter the channel's queue
     function void handoff_arrive(int channel);
       longint first;
+      longint sure_start;
       if (channels[channel].edges.size() == 0) return;
       if (!handoffs.exists(channel)) begin
         if (tick > handoff_until) begin
@@ -547,11 +547,13 @@ package rbt_ref_model_pkg;
         // starts are core edges, which share the parity of the last one
         first = handoff_origin + 1 + HANDOFF_FIRST;
         if (((first - core_tick) % 2) != 0) first++;
+        sure_start = handoff_origin + HANDOFF_START;
+        if (((sure_start - core_tick) % 2) != 0) sure_start++;
         handoffs[channel] = new(channel, handoff_origin, first,
-                                first + ((HANDOFF_LAST - HANDOFF_FIRST) / 2) * 2,
-                                handoff_origin + 1 + HANDOFF_SURE_FIRST,
-                                handoff_origin + 1 + HANDOFF_SURE_LAST);
+                                first + ((HANDOFF_LAST - HANDOFF_FIRST) / 2) * 2, sure_start,
+                                tick - 1);
       end
+      handoff_check_exact(channel);
       handoffs[channel].arrive(tick, channels[channel].edges);
       channels[channel].edges.delete();
       while (handoffs[channel].fresh.size() > 0) begin
@@ -563,6 +565,17 @@ package rbt_ref_model_pkg;
                          span.low - span.origin, span.high - span.origin));
         end
       end
+    endfunction
+
+    // The queue's edges are those the model decoded only with both filters passing every
+    // pulse, no glitch hold, and the core out of reset since before the fast reset
+    function void handoff_check_exact(int channel);
+      chan_cfg_reg_t cfg;
+      cfg = regs.chan_active[channel];
+      if (cfg.glitch != 0 || cfg.mode == MODE_OFF || !cfg.enable ||
+          channels[channel].drop_cycle >= fast_release_cycle || !core_started || core_in_reset ||
+          core_release_cycle + CROSS_CYCLES > fast_release_cycle)
+        handoffs[channel].exact = 1'b0;
     endfunction
 
     function bit handoff_known(int channel, ref_span_t span);
@@ -584,6 +597,7 @@ package rbt_ref_model_pkg;
       foreach (handoffs[c]) if (all || handoffs[c].finished(tick)) done.push_back(c);
       foreach (done[i]) begin
         int c = done[i];
+        handoff_check_exact(c);
         span = handoffs[c].required();
         if (span.low <= span.high) begin
           handoff_required[c].push_back(span);
