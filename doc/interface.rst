@@ -1001,12 +1001,18 @@ operation describes and no frame starts before the next begin-of-spill. Histogra
 progress stop.
 
 Capture keeps the edges of each channel in a hand-off queue of 16 edges until the core takes
-hits again, 8 core cycles after it stops blocking the fast domain. A queue that held 13 or
-more edges in the previous fast cycle refuses the next ones. In normal operation the core
-takes two edges per channel every core cycle, which is the highest edge rate, so only this
-wait can fill a queue. A channel with more than about 12 edges in it, such as pulses every 2
-ticks at the shortest dead time from the first advanced cycle on, loses the edges that find
-its queue full. The loss is flagged as a derandomizer queue loss is, with a loss mark whose
+hits again. The edges of a snapshot that ``tap_valid_i`` brings in fast cycle ``n`` are in
+the queue from cycle ``n + 9`` on, unless the queue held 13 or more edges in cycle ``n + 7``,
+in which case they are all refused. A rising edge that the glitch filter holds is queued when
+the filter releases it, and an edge that a filter drops is never queued. After a fast-domain
+reset alone, the core first takes edges at the core edge that begins the cycle with ``C`` =
+25, or with ``C`` = 26 when that cycle does not begin at a core edge. This is 8 core cycles
+after it stops blocking the fast domain. At that core edge and at every one after it, the
+core takes the two oldest edges that the queue held in the cycle before, or the only one. In
+normal operation the core takes two edges per channel every core cycle, which is the highest
+edge rate, so only this wait can fill a queue. A channel pulsed every 2 ticks at the shortest
+dead time from the first advanced cycle on can fill it, and it loses the edges that are
+refused. The loss is flagged as a derandomizer queue loss is, with a loss mark whose
 span covers every lost edge. The core learns of the loss with the channel's last edge
 delivered before it, and the hits of the channel in the core cycle that delivers that edge are
 lost with it. An open leading edge at that point is dropped as well and gives no hit. The span
