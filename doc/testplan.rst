@@ -179,7 +179,7 @@ Corner cases
        the loss span, the hits outside it, and ``QUEUE_LOSSES`` and ``CHAN_LOSSES`` (once
        per run, once per hit lost at a derandomizer queue) are checked against the model's
        hand-off queue
-     - ``top_reset_capture_loss``
+     - ``top_reset_capture_loss``, ``top_reset_capture_loss_2`` (a second seed)
    * - Double-bit errors in every word of a group's ring before a trigger reads the window
        (each group once) and while it reads it (four groups)
      - ``top_ecc_double_ring`` (each corrupted hit dropped and its event flagged
