@@ -216,7 +216,8 @@ again.
 
 This is release 1.0. README and the `VERSION` register (0x00010000, `RBT_VERSION_VALUE` in
 sw/rbt_regs.h) name it. Every feature of the specification is built and runs in a top-level
-test against one reference model. In the last `.ci/run` every stage passed but coverage,
+test against one reference model, and constrained-random runs (`top_random_*`) draw every
+configuration register and channel field within the register map's ranges. In the last `.ci/run` every stage passed but coverage,
 whose one unlisted failure is now a listed known issue (Build and test). `make pnr` passes every unit at both corners with reset
 recovery and removal timed, every routed netlist is proved equal to its RTL, the routed
 netlists keep every triplicated copy and correct and flag every upset forced into one, and
@@ -303,16 +304,18 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   and data registers, the trigger FIFO's head registers and the request fields it keeps
   outside its RAM, the timing decode's message registers, and the counter values of the
   register block and the rate monitor.
-- After a fast-domain reset, a channel with more than about 12 edges before the core takes
-  hits again (pulses every 2 ticks from the first advanced cycle) loses the edges that find
-  its 16-edge capture hand-off queue full. Each run of such losses is flagged with a loss mark
-  that reaches 32 ticks past the last edge delivered and is counted once in `QUEUE_LOSSES` and
-  `CHAN_LOSSES` (doc/interface.rst, Resets), so a run of several lost edges is undercounted.
-  `capture_reset_wait` and `derand_capture_loss` test it, and `top_reset_capture_loss`
-  reaches it at the ports, where it shows when snapshots arrive one cycle after their period.
-  In Verilator, and in the simulator at seed 17, that test sees one loss span counted 3 times
-  where its model allows 1 or 2 (`coverage:top_reset_capture_loss`). Every lost hit is
-  flagged and the count stays under the hits lost; the cause is not traced.
+- After a fast-domain reset, capture queues each edge in its channel's 16-edge hand-off
+  queue 9 fast cycles after the cycle whose `tap_valid_i` brought its snapshot, and the core
+  first takes from the queue at the core edge that begins C = 25, or C = 26 when that one is
+  no core edge (doc/interface.rst, Resets). A channel with many edges in that wait, such as
+  pulses every 2 ticks from the first advanced cycle, loses the edges that its full queue
+  refuses. Each run of such losses is flagged with a loss mark that reaches 32 ticks past the
+  last edge delivered and is counted once in `QUEUE_LOSSES` and `CHAN_LOSSES`, so a run of
+  several lost edges is undercounted. `capture_reset_wait` and `derand_capture_loss` test
+  it, and `top_reset_capture_loss` and `top_reset_capture_loss_2` reach it at the ports,
+  where it shows when snapshots arrive one cycle after their period. Their model calls a
+  loss certain only where this rule makes it so. A loss span can be counted more than once,
+  because hits lost at the derandomizer queue inside the span are counted there too.
 - A channel pulsed every 2 ticks, the highest rate the shortest dead time allows and far
   above the rated 2 MHz, loses hits at its derandomizer queue with or without a fast reset,
   each flagged and counted. In `top_reset_capture_loss` 10 of 20, 6 of 14 and 24 of 32 such
