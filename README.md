@@ -93,13 +93,13 @@ stage failed. Under coverage the testbench's own files carry no line or branch p
 (`dv/coverage/testbench.vlt`), and the tests run longest first in the order of
 `dv/coverage/durations.txt`.
 
-The last clean-clone run of `.ci/run` with an empty HOME took 4,450 s (74 minutes) on the 8
-cores with nothing else running: lint 149 s, elab 12 s, test 2,612 s, mutants 2,733 s, proofs
-1,968 s and coverage 4,449 s. Coverage is the longest path. Its top-level model took 1,557 s
-to verilate and 1,294 s to compile, and its longest run (`top_calib_rated`) 1,167 s. Every
-stage passed except coverage, whose one unlisted failure, `top_reset_capture_loss` in
-Verilator, is now listed (see Known issues); the run was not repeated after that. The aim of
-half an hour is not met, and 74 minutes is the best figure measured for the full set of
+The last clean-clone run of `.ci/run` with an empty HOME, on the final RTL and testbench, took 5,750 s
+(96 minutes) on the 8 cores, with nine more Verilator runs of new tests beside it in its
+last 20 minutes: lint 737 s, elab 339 s, test
+3,245 s, mutants 3,221 s, proofs 1,448 s and coverage 5,750 s. Coverage is the longest path.
+Its top-level model took 336 s to verilate and 2,274 s to compile. Its longest run
+(`top_calib_rated`) took 1,724 s. Every stage passed, the three failing tests being listed
+known issues. The aim of half an hour is not met, and 96 minutes is the figure measured for the full set of
 stages.
 
 | command | what it does |
@@ -127,19 +127,20 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | figure | target | measured | make target |
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
-| window close to first event word at that load, worst and mean | 1 µs | 376 ns worst, 78 ns mean | `make test` (`top_target_rated`) |
+| window close to first event word at that load, worst and mean | 1 µs | 331.1 ns worst, 81.7 ns mean | `make test` (`top_target_rated`) |
 | the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 311.9 ns worst, 82.2 ns mean | `make test` (`top_target_rated_longest`) |
 | peak level-1 ring fill at that load | 2,048 hits per ring | 904 hits (lowest group peak 870) | `make test` (`top_target_rated_longest`) |
 | all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,853 to 1,965 of 2,048 | `make test` (`top_rings_full`) |
 | all eight rings overrun together (9 MHz per channel for 7 µs at the longest latency) | every loss counted and flagged | 808 hits lost, 808 in `RING_LOSSES` and in `CHAN_LOSSES`, each under its group's loss bit, windows after the overrun exact | `make test` (`top_rings_overfill`) |
 | every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make test` (`top_corner_l*`) |
-| streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,051 frames | no loss | 0 lost, 0 duplicated, 0.847 words per core cycle, no busy | `make test` (`top_stream_rated`) |
-| frame end to first frame word at that load, worst and mean | | 238 ns worst, 146 ns mean | `make test` (`top_stream_rated`) |
-| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.186 bin worst, 0.110 bin median, 9 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
-| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.31 to 0.40 LSB, largest INL 0.51 to 1.10 LSB per channel | `make test` (`top_calib_code_density`) |
-| RMS of ToT over the interval fraction, ideal bins, no jitter | pi/8 = 0.393 LSB | 0.395 LSB | `make test` (`top_calib_resolution`) |
-| RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.289 LSB | `make test` (`top_calib_resolution`) |
-| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated | | 0.543 and 0.408 LSB uncalibrated, 0.440 and 0.316 LSB calibrated | `make test` (`top_calib_resolution`) |
+| streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,041 frames | no loss | 0 lost, 0 duplicated, 0.848 words per core cycle, no busy | `make test` (`top_stream_rated`) |
+| frame end to first frame word at that load, worst | | 408.3 ns | `make test` (`top_stream_rated`) |
+| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.164 bin worst, 0.093 bin median, 7 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
+| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.33 to 0.39 LSB, largest INL 0.57 to 1.23 LSB per channel | `make test` (`top_calib_code_density`) |
+| RMS of ToT over the interval fraction, ideal bins | pi/8 = 0.393 LSB | 0.394 LSB (0.396 LSB exact for the simulated bins) | `make test` (`top_calib_resolution`) |
+| RMS of ToT at each interval fraction f from 0.05 to 0.95, ideal bins | LSB·sqrt(f(1-f)), 0.218 to 0.497 LSB | 0.209 to 0.497 LSB, each within its tolerance (10% to 22%) of the exact figure for the simulated bins | `make test` (`top_calib_resolution`) |
+| RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.287 LSB | `make test` (`top_calib_resolution`) |
+| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated, against the figure that the bin widths give | | 0.549 and 0.408 LSB uncalibrated (0.545 and 0.405 expected), 0.442 and 0.317 LSB calibrated (0.431 and 0.310 expected) | `make test` (`top_calib_code_density`) |
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make test` (`top_calib_rated`) |
 | two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make test` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
@@ -152,8 +153,8 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,509 of 1,509 in 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 199 ns; control outputs known at 35,021 of 35,021 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 51 of 53 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of every listed test in Verilator | 90% of each file, every cover point | 100% of line points (603 of 603, Verilator's line points folded per source location) and 99.6% of branches (930 of 934) in the last CI run, every file at 90% or more (lowest `rbt_monitor.sv` with 92.9% of branches), 70 of 70 cover points | `make coverage` |
-| proof tasks decided at their depths | every task | 20 of 20 passed: 5 by induction, 10 bounded at the depths under Known issues, 5 covers; 1,968 s in the last CI run | `make formal` |
+| RTL line and branch coverage of every listed test in Verilator | 90% of each file, every cover point | 100% of line points (607 of 607, Verilator's line points folded per source location) and 99.6% of branches (928 of 932) in the last CI run, every file at 90% or more (lowest `rbt_monitor.sv` with 92.9% of branches), 70 of 70 cover points | `make coverage` |
+| proof tasks decided at their depths | every task | 20 of 20 passed: 5 by induction, 10 bounded at the depths under Known issues, 5 covers; 1,448 s in the last CI run | `make formal` |
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
@@ -188,7 +189,9 @@ run at once and `NUM_CORES` (3) the cores of each. The results of each unit are 
 
 The table comes from `make pnr` runs on the final RTL, with slack in ps. The time base,
 capture group, derandomizer and trigger unit were laid out again after their last change,
-and the other eight units come from runs whose RTL has not changed since. The last column is
+and the other eight units come from runs whose RTL has not changed since. The derandomizer
+and the level-1 buffer changed after their layout only in two key-order assertions, which
+sit outside synthesis (`ifndef SYNTHESIS`). The last column is
 the verdict of `make equiv` on that routed netlist. The gate check figures under Results
 join two runs of `make gate-check`. The trigger unit's come from a run on its new layout, and
 those of the other eleven units from the run before it, because the second run read an older
@@ -217,14 +220,14 @@ again.
 This is release 1.0. README and the `VERSION` register (0x00010000, `RBT_VERSION_VALUE` in
 sw/rbt_regs.h) name it. Every feature of the specification is built and runs in a top-level
 test against one reference model, and constrained-random runs (`top_random_*`) draw every
-configuration register and channel field within the register map's ranges. In the last `.ci/run` every stage passed but coverage,
-whose one unlisted failure is now a listed known issue (Build and test). `make pnr` passes every unit at both corners with reset
-recovery and removal timed, every routed netlist is proved equal to its RTL, the routed
-netlists keep every triplicated copy and correct and flag every upset forced into one, and
-the netlist test passes from X. `make synth` misses clk_fast on the final RTL by 33.3 ps in
-the synthesis tool's own timing, while its estimate of a layout meets both clocks (Known
-issues). No hang is known, and no hit is lost or changed unflagged
-within the protection that doc/interface.rst (Errors, Upsets) states.
+configuration register and channel field within the register map's ranges. In the last `.ci/run`, on the final RTL and testbench, every stage passed.
+`make pnr` passes every unit at both corners with reset recovery and removal timed, every
+routed netlist is proved equal to its RTL, the routed netlists keep every triplicated copy
+and correct and flag every upset forced into one, and the netlist test passes from X on the
+final RTL. `make synth` misses clk_fast on the final RTL by 33.3 ps in the synthesis tool's
+own timing, while its estimate of a layout meets both clocks, and one group synthesized
+alone misses clk_fast by 18.9 ps (Known issues). No hang is known, and no hit is lost or
+changed unflagged within the protection that doc/interface.rst (Errors, Upsets) states.
 
 Release 1.0 contains every unit of the specification, in triggered and streaming mode, with
 calibration, triplication and SECDED, the C register header, the testbench with its
@@ -237,11 +240,10 @@ whole design or of one group as a block on the final RTL, or a netlist test of t
 design. The residual-INL target of 0.1 bin at 2^16 edges per channel is missed, for the
 statistical reason under Known issues, and it was measured on 16 of the 128 channels. Some
 ranges and review findings are tested below the top level only: histogram stops of 2^18 to
-2^20 edges and the largest glitch width (unit tests), the calibration engine's write path
-and the lost-run count's wrap at 2^17 (CR-1, unit test `event_builder_wrap`). The age-out rule is checked in full by the proofs and
-unit tests, and at the top level only as far as Known issues says. One group synthesized
-alone misses clk_fast by 18.9 ps, and the synthesis tool's estimate of a layout of the whole
-design misses it by 49 ps (Known issues).
+2^20 edges and the largest glitch width (unit tests), the calibration engine's write path,
+and the lost-run count's wrap at 2^17 (CR-1, unit test `event_builder_wrap`). The age-out
+rule is checked in full by the proofs and unit tests, and at the top level only as far as
+Known issues says.
 
 ## Known issues
 
@@ -260,7 +262,7 @@ Failing tests and missed targets:
 - `top_review_calib_ecc` drives group 0 at 7.7 MHz per channel, 3.9 times the rated 2 MHz,
   while every active table word holds a one-bit error and 320 window reads go to those
   entries. For several microseconds the lookups and their write-backs then need more core
-  cycles than there are, and 114 hits are lost at full derandomizer queues. Each loss is
+  cycles than there are, and 50 hits are lost at full derandomizer queues. Each loss is
   counted in `QUEUE_LOSSES` and flagged. The specification gives no queue depth for an
   overrun of this size. The same errors and window reads at the rated 2 MHz per channel
   (`top_review_calib_ecc_rated`) lose no hit, and every entry's error is counted and written
@@ -273,6 +275,8 @@ Failing tests and missed targets:
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
   about 1,640 hits and none is lost.
+- `.ci/run` takes 96 minutes on the 8 cores, against the aim of half an hour (Build and
+  test). The coverage stage is the longest path.
 - `make synth` on the final RTL misses clk_fast by 33.3 ps in the synthesis tool's own
   timing and meets clk_core with 97.3 ps. The path runs from a capture channel's flush
   flip-flop to its slice's edge register, through nets of 24 and 28 pins that the tool
