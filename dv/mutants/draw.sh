@@ -5,7 +5,9 @@
 # Lines are drawn with shuf across the RTL of the units in dv/mutants/units.tsv, or of the
 # named units alone, half of them in control logic. Each line gets the first operator of
 # the fixed list below that applies to it. Rows already in the table stay, and their lines
-# are not drawn again; new draws only add rows.
+# are not drawn again; new draws only add rows. A new row's test column holds its unit's
+# candidate pattern from units.tsv, and the row gives no verdict until that is replaced by
+# the one test that kills it.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -80,7 +82,7 @@ pick() {
 if [ ! -f "$table" ]; then
   printf '# Deliberate test bugs (mutants), drawn by dv/mutants/draw.sh %s %s. Each row is applied to a copy\n' "$count" "$seed" >"$table"
   printf '# of the tree by dv/mutants/run_mutants.sh and never to the product.\n' >>"$table"
-  printf 'id\tunit\tfile\tline\tclass\told\tnew\ttests\n' >>"$table"
+  printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >>"$table"
 fi
 next_id=$(($(grep -vc '^#' "$table")))
 

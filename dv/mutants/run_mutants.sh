@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
-# Run each deliberate test bug of dv/mutants/mutants.tsv against its tests
+# Run each deliberate test bug of dv/mutants/mutants.tsv against its test
 #
 # usage: run_mutants.sh [ID...]
-# JOBS sets the parallel tests of one mutant (4 unless set), MUTANT_JOBS the mutants run at
-# once (1 unless set). Each mutant is applied to a copy of the tree under
-# $BUILD_DIR/mutants/ID, never to the product. Only units marked enabled in
-# dv/mutants/units.tsv run. A mutant is killed when one of its tests fails in simulation (a
-# failed check, an assertion or the testbench's cycle watchdog); a build error, a test list
-# that matches nothing or a wall-clock time-out gives no verdict.
+# MUTANT_JOBS sets the rows run at once (1 unless set). Each row names exactly one test of
+# dv/lists, and its mutant is applied to a copy of the tree under $BUILD_DIR/mutants/ID,
+# never to the product. Only units marked enabled in dv/mutants/units.tsv run. A mutant is
+# killed when its test fails in simulation (a failed check, an assertion or the testbench's
+# cycle watchdog); a build error, a test name that matches no list line or more than one, or
+# a wall-clock time-out gives no verdict.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -20,10 +20,10 @@ mutant_jobs=${MUTANT_JOBS:-1}
 export SIM_TEST=${SIM_TEST:?SIM_TEST names the simulator runner}
 export build table waived
 
-# Apply one row to its own copy of the tree, run its tests and leave the verdict in the copy
+# Apply one row to its own copy of the tree, run its test and leave the verdict in the copy
 mutate_one() {
-  local id=$1 unit file line class old new tests work current status
-  IFS=$'\t' read -r _ unit file line class old new tests < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local id=$1 unit file line class old new test work current result matches
+  IFS=$'\t' read -r _ unit file line class old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   work=$build/mutants/$id
   rm -rf "$work"
   mkdir -p "$work"
@@ -31,6 +31,13 @@ mutate_one() {
     echo "$1" >"$work/verdict"
     echo "$2"
   }
+
+  # Refuse a row that does not name exactly one listed test
+  matches=$(cat dv/lists/*.list | grep -vE '^\s*(#|$)' | awk -v t="$test" '$1 == t' | wc -l)
+  if [ "$matches" -ne 1 ] || [[ ! "$test" =~ ^[A-Za-z0-9_]+$ ]]; then
+    verdict none "$id: no verdict, '$test' names $matches tests of dv/lists, not one ($unit $file:$line)"
+    return
+  fi
 
   # Copy the tree and apply the one-line change
   cp -r rtl dv tools formal Makefile "$work/"
@@ -49,18 +56,21 @@ lines[line - 1] = indent + text
 open(path, "w").write("\n".join(lines))
 PY
 
-  # Run the row's tests in the copy
-  (cd "$work" && BUILD_DIR=build TEST_TIMEOUT="${MUTANT_TIMEOUT:-1800}" JOBS="${JOBS:-4}" \
-    dv/run_tests.sh "$tests" >mutant.log 2>&1)
-  status=$?
-  if grep -q '^no test matches' "$work/mutant.log"; then
-    verdict none "$id: no verdict, no test matches '$tests' ($unit $file:$line)"
-  elif grep -qx timeout "$work"/build/sim/*/verdict 2>/dev/null; then
-    verdict none "$id: no verdict, a test ran out of wall-clock time ($unit $file:$line)"
-  elif grep -qE '^\S+:([0-9]+:[0-9]*:?)? ?error:' "$work"/build/sim/*/log 2>/dev/null; then
+  # Run the row's test in the copy
+  echo "$id: running $test"
+  (cd "$work" && BUILD_DIR=build TEST_TIMEOUT="${MUTANT_TIMEOUT:-1800}" JOBS=1 \
+    dv/run_tests.sh "^$test\$" >mutant.log 2>&1)
+  result=$(cat "$work/build/sim/$test/verdict" 2>/dev/null)
+  if ! grep -q "^running 1 tests" "$work/mutant.log"; then
+    verdict none "$id: no verdict, '$test' did not select exactly one test ($unit $file:$line)"
+  elif [ "$result" = timeout ]; then
+    verdict none "$id: no verdict, $test ran out of wall-clock time ($unit $file:$line)"
+  elif grep -qE '^\S+:([0-9]+:[0-9]*:?)? ?error:' "$work/build/sim/$test/log" 2>/dev/null; then
     verdict none "$id: no verdict, the mutant does not build ($unit $file:$line)"
-  elif [ "$status" -ne 0 ]; then
-    verdict killed "$id: killed ($tests)"
+  elif [ "$result" = fail ]; then
+    verdict killed "$id: killed ($test)"
+  elif [ "$result" != pass ]; then
+    verdict none "$id: no verdict, $test left no result ($unit $file:$line)"
   elif grep -q "^$id	" "$waived" 2>/dev/null; then
     verdict waived "$id: survived, waived: $(grep "^$id	" "$waived" | cut -f2)"
   else
@@ -85,7 +95,7 @@ while IFS=$'\t' read -r id unit _; do
   fi
   rows+=("$id")
 done <"$table"
-echo "mutants: ${#rows[@]} rows, $mutant_jobs at a time, ${JOBS:-4} tests at a time each"
+echo "mutants: ${#rows[@]} rows, $mutant_jobs at a time"
 
 if [ "${#rows[@]}" -gt 0 ]; then
   printf '%s\n' "${rows[@]}" | xargs -P "$mutant_jobs" -I{} bash -c 'mutate_one "$1"' _ {}
