@@ -2,7 +2,9 @@
 # Run one testbench in Poppy
 #
 # usage: run-test.sh NAME FILELIST TOP SEED DUT_MODULE [plusargs...]
-# DUT_MODULE starts from a random two-state initial state; '-' keeps plain X.
+# DUT_MODULE starts from a random two-state initial state; '-' keeps plain X. A test runs on
+# one thread unless SIM_THREADS says otherwise, because the runs share the cores and extra
+# threads cost more processor time than they save.
 set -euo pipefail
 
 name=$1
@@ -16,7 +18,8 @@ build=${BUILD_DIR:-build}/sim/$name
 mkdir -p "$build"
 
 # Build the argument list
-args=(sim -F "$filelist" --top "$top" --seed "$seed" --cache "$build/cache")
+args=(sim -F "$filelist" --top "$top" --seed "$seed" --cache "$build/cache"
+  --threads "${SIM_THREADS:-1}" --build-threads "${SIM_THREADS:-1}")
 if [ "$dut" != "-" ]; then
   args+=("--two-state=random:$seed" --two-state-module "$dut")
 fi
