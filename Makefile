@@ -14,7 +14,7 @@ PNR_UNITS ?= rbt_reset_ctrl rbt_time_base rbt_capture_group rbt_derandomizer rbt
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab synth pnr gate-check equiv netlist-test mutants coverage formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format test regress elab synth pnr gate-check equiv netlist-test mutants coverage formal clean
 
 all: lint test elab
 
@@ -31,9 +31,13 @@ lint-slang:
 lint-format:
 	verible-verilog-format --verify --inplace $(wildcard rtl/*.sv rtl/*.svh)
 
-# Run the unit and top-level tests from dv/lists
+# Run the unit and top-level tests of dv/lists, in CI's form or the whole suite at full length
 test:
-	SIM_TEST=$(SIM_TEST) BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/run_tests.sh '$(TESTS)'
+	SUITE=ci SIM_TEST=$(SIM_TEST) BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/run_tests.sh '$(TESTS)'
+
+regress:
+	SUITE=regress SIM_TEST=$(SIM_TEST) BUILD_DIR=$(BUILD_DIR)/regress JOBS=$(JOBS) \
+	  dv/run_tests.sh '$(TESTS)'
 
 # Read the whole design and refuse latches, loops, undriven and multiply driven nets
 elab:

@@ -32,6 +32,12 @@ them in the simulator and ``make coverage`` runs them again in Verilator, where 
 points below are counted. A test or cover point that does not pass is listed in
 ``dv/known_issues.list`` with its reason.
 
+``make test`` runs the CI form of the suite. The tests that ``dv/lists/regress.txt`` marks
+with ``-`` are left out of it, and the others listed there run with the shorter stimulus
+that the file gives. Each line of the file says what the long form adds. ``make regress``
+runs every test at full length. Every row below that names a test keeps at least one of
+them in ``make test``, and a test marked (regress) runs only in ``make regress``.
+
 Features
 --------
 
@@ -43,8 +49,8 @@ Features
      - Tests and proofs
      - Cover points
    * - Thermometer decode with bubbles, edge detection, last-bin repair
-     - ``capture_group``; ``top_dr3_short_pulses``, ``top_capture_last_bin``, every
-       top-level scenario through the macro model
+     - ``capture_group``; ``top_dr3_short_pulses`` (regress), ``top_capture_last_bin``
+       (regress), every top-level scenario through the macro model
      - ``LevelRepaired``, ``QueueHoldsThird``, ``CountCarried``
    * - Glitch filter and dead time (2 to 63 ticks)
      - ``capture_group``; ``top_corner_*`` (dead time 2 and 63 in each edge mode)
@@ -53,8 +59,8 @@ Features
      - ``capture_group``; ``top_smoke``, ``top_rollover``
      - ``CountCarried``
    * - Time base: spill-relative count, begin-of-spill reset, resync check
-     - ``time_base``; ``top_rollover``, ``top_bos_config``, ``top_timing_errors``,
-       ``top_upset_coarse``
+     - ``time_base``; ``top_rollover``, ``top_bos_config``, ``top_timing_errors`` (regress),
+       ``top_upset_coarse`` (regress)
      - ``FrameCutByBos``, ``FrameEndsAtBos``, ``FramePlacedAfterBlock``
    * - Edge modes (leading, trailing, paired) and time-over-threshold
      - ``derand_*``; ``top_corner_*`` (each mode at each latency and window corner),
@@ -65,7 +71,7 @@ Features
      - ``OrphanAtTimer``
    * - Fine time of both edges and the ToT clamp
      - ``derand_fine_time``, ``derand_fine_time_2``, ``calib_negative_tot``;
-       ``top_review_calib_negative_tot``
+       ``top_review_calib_negative_tot`` (regress)
      - ``NegativeTotClamped``
    * - Sixteen-way time-ordered merge with in-band watermark
      - ``derand_random*``, ``derand_burst``, ``derand_dr1``; ``top_dr1_short_latency``,
@@ -73,46 +79,48 @@ Features
      - ``MergeAtFullRate``, ``OutputHeld``, ``QueueOverflow``, ``MarkWaitsForRoom``,
        ``LongLossRun``, ``TwoLossesOneCycle``
    * - Calibration histograms stopped at 2^12 to 2^20 edges
-     - ``calib_basic*``, ``calib_limits_*``, ``calib_stale``; ``top_calib_code_density``,
-       ``top_calib_target``, ``top_review_calib_stale``
+     - ``calib_basic*``, ``calib_limits_*``, ``calib_stale``; ``top_calib_code_density``
+       (regress), ``top_calib_target``, ``top_review_calib_stale`` (regress)
      - ``HistogramComplete``, ``EdgeSkipped``, ``QueueDropsStale``
    * - Bin centers from a cumulative sum and a shift
      - ``calib_*``; ``top_calib_target``, ``top_calib_resolution``
      - ``CenterClamped``, ``EngineRestarted``
    * - Double-buffered correction tables, swap at begin-of-spill, lookup of both edges
      - ``calib_*``, ``calib_swap_twice``; ``rbt_calib_table_fv``, ``calib_swap_props``;
-       ``top_calib_rated``, ``top_calib_dr1``, ``top_calib_window``, ``top_calib_swap_twice``,
-       ``top_calib_swap_twice_3``
+       ``top_calib_rated`` (regress), ``top_calib_dr1`` (regress), ``top_calib_window``,
+       ``top_calib_swap_twice`` (regress), ``top_calib_swap_twice_3`` (regress)
      - ``SwapTaken``, ``HitUsesPendingState``, ``LookupWaits``
    * - Folded configuration copies, counted and flagged
-     - ``calib_fold``; ``top_review_calib_folds``, ``top_calib_fold_long``
+     - ``calib_fold``; ``top_review_calib_folds`` (regress), ``top_calib_fold_long``
      - ``ChangesFolded``
    * - Table write-back within eight core cycles, two held at once
      - ``calib_writeback``, ``calib_writeback_2``, ``calib_writeback_pair``,
        ``calib_writeback_swap``, ``calib_ecc_carry``, ``calib_ecc_saturate``;
-       ``top_review_calib_ecc_rated``, ``top_review_calib_ecc`` (3.9 times the rated load)
+       ``top_review_calib_ecc_rated`` (regress), ``top_review_calib_ecc`` (regress, 3.9
+       times the rated load)
      - ``WriteBackDone``, ``WriteBackWaits``, ``TwoWriteBacksHeld``, ``EccCarried``
    * - Level-1 ring of 2,048 hits with SECDED and overflow marking
      - ``l1_buffer*``, ``l1_loss_span``; ``top_ring_overflow``, ``top_rings_full``,
-       ``top_rings_overfill``, ``top_ecc_single``, ``top_ecc_double_ring``
+       ``top_rings_overfill``, ``top_ecc_single`` (regress), ``top_ecc_double_ring``
      - ``HitEntersRing``, ``RingFullDrop``, ``WriteWaitsRead``, ``LossSpanCrossesBucket``
    * - Age-out that never frees a hit a pending request can reach, across latency changes
      - ``l1_buffer*``, ``l1_dr4_orphan_hold``, ``l1_index_error_ageout``,
        ``l1_latency_steps*``, ``trigger_unit_latency*``; ``rbt_l1_ageout_fv``,
-       ``l1_latency_steps_props``; ``top_review_ageout`` and every top-level scenario
-       through the checker
+       ``l1_latency_steps_props``; ``top_review_ageout`` (regress) and every top-level
+       scenario through the checker
      - ``ApplyDropped``, ``PushedOutOfOrder``
    * - Requests taken before a fast-domain reset end at the reset
-     - ``match_restart``, ``match_restart_2``, ``match_reset_expiry``; ``top_reset_fast``,
-       ``top_reset_fast_cr4``, ``top_reset_fast_cr4_expiry``
+     - ``match_restart``, ``match_restart_2``, ``match_reset_expiry``; ``top_reset_fast``
+       , ``top_reset_fast_cr4``, ``top_reset_fast_cr4_expiry`` (regress)
      - ``StaleEntryShown``
    * - Trigger FIFO, window arithmetic modulo the counter, expiry sweep
      - ``trigger_unit*``, ``match_*``; ``rbt_trigger_fifo_fv``; ``top_rollover``,
-       ``top_long_stall``
+       ``top_long_stall`` (regress)
      - ``FifoFull``, ``EntryExpired``, ``ReadWaitsForWrite``
    * - Lost-trigger runs that keep every event numbered
      - ``trigger_unit*``, ``event_builder*``; ``top_trigger_overflow``,
-       ``top_lost_run_close``, ``top_lost_run_error``, ``top_review_lost_run_tail``
+       ``top_lost_run_close`` (regress), ``top_lost_run_error`` (regress),
+       ``top_review_lost_run_tail`` (regress)
      - ``RunJoined``, ``RunDropped``, ``UnreadableRunDrained``
    * - Matching with overlap duplication and bounded time per request
      - ``match_*``, ``match_hold_gap``, ``l1_index_port``; ``rbt_l1_match_fv``;
@@ -120,50 +128,55 @@ Features
      - ``ReadsAtBound``
    * - Event builder: group order, header, trailer, word count, flags, hit limit, CRC-32
      - ``event_builder``, ``prim_crc32``; every top-level scenario, ``top_corner_*_mix``
-       (hit limit), ``top_status_error``, ``top_number_jumps``
+       (hit limit), ``top_status_error`` (regress), ``top_number_jumps`` (regress)
      - ``EmptyGroupsSkipped``, ``HitDiscarded``, ``UnreadableRequest``,
        ``UnreadableRunFilled``
    * - Streaming frames that tile time, short frames at spill boundaries
      - ``trigger_unit*``, ``time_base``; ``rbt_stream_framer_fv``, ``framer_props``,
-       ``time_base_props``; ``top_stream_*``, ``top_review_stream_flags``
+       ``time_base_props``; ``top_stream_*``, ``top_review_stream_flags`` (regress)
      - ``MarksBackToBack``, ``FifoOlderThanFrame``, ``FrameCutByBos``,
        ``ShortFrameOpensRun``
    * - Readout FIFO, AXI4-Stream, busy with hysteresis
-     - ``prim_fifo``; ``top_long_stall``, ``top_stream_rated_backpressure``,
-       ``top_trigger_overflow``, ``top_busy_hysteresis``
+     - ``prim_fifo``; ``top_long_stall`` (regress), ``top_stream_rated_backpressure``
+       (regress), ``top_trigger_overflow``, ``top_busy_hysteresis``
      - ``AxisStall``, ``AxisEventEnds``, ``BusyRaised``, ``BankConflict``
    * - APB4 registers, shadow configuration applied at begin-of-spill and by APPLY
      - ``regs``, ``regs_s2``; ``top_regs_*``, ``top_bos_config``,
-       ``top_review_trigger_apb_wait``
+       ``top_review_trigger_apb_wait`` (regress)
      - ``ApbError``, ``ApbBackToBack``, ``ApplyRefused``, ``ApplyRefusedOpening``,
        ``WriteMeetsCopy``,
        ``PartialWrite``, ``RefusedWrite``, ``IrqRaised``
    * - Counters and per-channel rate and loss monitors
-     - ``top_regs_counters``, ``top_regs_chan_hits``, ``top_regs_chan_losses``
+     - ``top_regs_counters``, ``top_regs_chan_hits`` (regress), ``top_regs_chan_losses``
+       (regress)
      - ``GateEnds``
    * - Triplicated control state and SECDED on RAMs and FIFOs
      - ``prim_tmr_reg``, ``prim_secded``, ``calib_window_tmr``; ``top_upset_tmr``,
-       ``top_upset_tmr_window``, ``top_upset_tmr_window_regs``, ``top_upset_tmr_reference``,
-       ``top_upset_tmr_apply``, ``top_upset_tmr_trigger``, ``top_upset_tmr_gate``,
-       ``top_upset_tmr_status_regs``, ``top_upset_tmr_export``, ``top_upset_coarse``,
-       ``top_ecc_single``, ``top_ecc_double_ring``, ``top_frag_error``,
-       ``top_status_error``; ``make gate-check``
+       ``top_upset_tmr_window`` (regress), ``top_upset_tmr_window_regs`` (regress),
+       ``top_upset_tmr_reference`` (regress), ``top_upset_tmr_apply`` (regress),
+       ``top_upset_tmr_trigger`` (regress), ``top_upset_tmr_gate`` (regress),
+       ``top_upset_tmr_status_regs`` (regress), ``top_upset_tmr_export`` (regress),
+       ``top_upset_coarse`` (regress), ``top_ecc_single`` (regress),
+       ``top_ecc_double_ring``, ``top_frag_error`` (regress), ``top_status_error``
+       (regress); ``make gate-check``
      - ``EccCarried``
    * - Reset of each clock domain alone, in traffic, and an access in the first cycle after
-     - ``reset_ctrl*``, ``unit_top_resets``; ``top_reset_core``, ``top_reset_fast``,
-       ``top_regs_reset_core``, ``top_regs_reset_fast``, ``top_stream_reset_core``,
-       ``top_stream_reset_fast``, ``top_calib_resets``, ``top_reset_fast_first_hits``,
-       ``trigger_unit_x`` and ``regs_x`` (unit tests from X), ``capture_reset_wait`` and
-       ``derand_capture_loss*`` (edges lost at a full hand-off queue after a fast reset),
-       ``top_reset_capture_loss`` (the same at the ports), ``top_reset_core_cut`` (an event
-       stalled on the output and cut by a core reset)
+     - ``reset_ctrl*``, ``unit_top_resets``; ``top_reset_core``,
+       ``top_reset_fast``, ``top_regs_reset_core``,
+       ``top_regs_reset_fast``, ``top_stream_reset_core`` (regress),
+       ``top_stream_reset_fast`` (regress), ``top_calib_resets`` (regress),
+       ``top_reset_fast_first_hits`` (regress), ``trigger_unit_x`` and ``regs_x`` (unit
+       tests from X), ``capture_reset_wait`` and ``derand_capture_loss*`` (edges lost at a
+       full hand-off queue after a fast reset), ``top_reset_capture_loss`` (the same at the
+       ports), ``top_reset_core_cut`` (an event stalled on the output and cut by a core
+       reset)
      - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``, ``PushRefused``, ``LossCarried``,
        ``EdgesHeldForCore``, ``LossFromCapture``, ``CaptureLossQueued``
    * - Core edges at which a fast-domain reset starts to count: a resync-failing trigger at
        each edge 0 to 5 after the pin falls, at four pin phases, an end-of-spill at each
        edge 0 to 4 in streaming mode, and a begin-of-spill at each edge from 2 before to 17
        after the coarse advance
-     - ``top_reset_fast_edges``, ``top_reset_fast_edges_stream``
+     - ``top_reset_fast_edges``, ``top_reset_fast_edges_stream`` (regress)
      -
 
 Corner cases
@@ -181,7 +194,7 @@ Corner cases
      - ``top_overlap``
    * - Trigger FIFO overflow in a burst
      - ``top_trigger_overflow`` (across a begin-of-spill and a number jump, with a full run
-       queue); ``top_lost_run_close``
+       queue); ``top_lost_run_close`` (regress)
    * - Buffer overflow in the middle of a window
      - ``top_ring_overflow``
    * - All eight rings overfilled together at the longest latency: every channel at 4.5 MHz
@@ -207,7 +220,7 @@ Corner cases
        the loss span, the hits outside it, and ``QUEUE_LOSSES`` and ``CHAN_LOSSES`` (once
        per run, once per hit lost at a derandomizer queue) are checked against the model's
        hand-off queue
-     - ``top_reset_capture_loss``, ``top_reset_capture_loss_2`` (a second seed)
+     - ``top_reset_capture_loss``, ``top_reset_capture_loss_2`` (regress, a second seed)
    * - Double-bit errors in every word of a group's ring before a trigger reads the window
        (each group once) and while it reads it (four groups)
      - ``top_ecc_double_ring`` (each corrupted hit dropped and its event flagged
@@ -218,12 +231,13 @@ Corner cases
      - ``top_busy_hysteresis`` (readout FIFO filled three words at a time and drained a word
        at a time, trigger FIFO filled until triggers are lost and drained an event at a time)
    * - Begin-of-spill with events pending
-     - ``top_bos_config``; ``top_stream_mode_change`` in streaming mode
+     - ``top_bos_config``; ``top_stream_mode_change`` (regress) in streaming mode
    * - Every corner of latency (16 and 15,926 ticks), window (1 and 1,991 ticks), edge
        mode and dead time
      - ``top_corner_l16_w1_*``, ``top_corner_l16_w1991_*``, ``top_corner_l15926_w1_*``,
-       ``top_corner_l15926_w1991_*``, ``top_corner_short``, ``top_corner_short_wide``,
-       ``top_corner_long``, ``top_corner_long_wide``
+       ``top_corner_l15926_w1991_*``, ``top_corner_short`` (regress),
+       ``top_corner_short_wide`` (regress), ``top_corner_long`` (regress),
+       ``top_corner_long_wide`` (regress)
 
 Targets and invariants
 ----------------------
@@ -253,7 +267,7 @@ Targets and invariants
    * - Residual INL under 0.1 bin after 2^16 hits
      - ``top_calib_target``
    * - Code-density DNL and INL, quantization resolution
-     - ``top_calib_code_density``, ``top_calib_resolution``
+     - ``top_calib_code_density`` (regress), ``top_calib_resolution``
    * - Every hit inside a window appears exactly once in that event
      - the checker of every top-level scenario; ``rbt_l1_match_fv``,
        ``match_overlap_props``
@@ -261,7 +275,7 @@ Targets and invariants
      - the checker of every top-level scenario; ``rbt_trigger_fifo_fv``
    * - Age-out never frees a hit that a pending trigger could match
      - ``rbt_l1_ageout_fv``, ``l1_buffer_props``, ``l1_dr4_props``,
-       ``l1_latency_steps_props``, ``top_review_ageout``
+       ``l1_latency_steps_props``, ``top_review_ageout`` (regress)
    * - Streaming frames tile time with no gap and no overlap
      - ``top_stream_tiling_*``; ``rbt_stream_framer_fv``, ``framer_props``
 
@@ -277,11 +291,11 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - Finding
      - Tests
    * - DR-1
-     - ``derand_dr1``, ``top_dr1_short_latency``, ``top_calib_dr1``
+     - ``derand_dr1``, ``top_dr1_short_latency``, ``top_calib_dr1`` (regress)
    * - DR-2
      - ``capture_group``
    * - DR-3
-     - ``capture_group``, ``top_dr3_short_pulses``
+     - ``capture_group``, ``top_dr3_short_pulses`` (regress)
    * - DR-4
      - ``l1_dr4_orphan_hold``, ``l1_dr4_props``; ``top_dr4_orphan_hold`` (latency 16, orphan
        timeout 1,023, no trigger for 2,523 ticks after leading edges that never fall or fall
@@ -289,26 +303,26 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - DR-5
      - ``top_stream_tiling_*``, ``time_base``, ``trigger_unit``
    * - DR-6
-     - ``match_expiry``, ``trigger_unit``, ``top_long_stall``
+     - ``match_expiry``, ``trigger_unit``, ``top_long_stall`` (regress)
    * - DR-7
      - ``trigger_unit``, ``top_trigger_overflow``
    * - DR-8
      - ``trigger_unit``, ``match_upset``, ``event_builder``, ``top_upset_tmr``
    * - DR-9
-     - ``top_stream_rated``, ``top_stream_rated_backpressure``
+     - ``top_stream_rated``, ``top_stream_rated_backpressure`` (regress)
    * - DR-10
      - ``top_calib_target``
    * - SR-1
-     - ``trigger_unit``, ``top_lost_run_close``
+     - ``trigger_unit``, ``top_lost_run_close`` (regress)
    * - SR-2
      - ``reset_ctrl``, ``reset_ctrl_s2``, ``unit_top_resets``, ``top_reset_core``,
        ``top_reset_fast``
    * - SR-3
      - ``make synth`` (copies counted), ``make gate-check`` (upsets in netlists)
    * - SR-4
-     - ``time_base``, ``top_upset_coarse``
+     - ``time_base``, ``top_upset_coarse`` (regress)
    * - SR-5
-     - ``event_builder``, ``top_status_error``, ``top_number_jumps``
+     - ``event_builder``, ``top_status_error`` (regress), ``top_number_jumps`` (regress)
    * - CR-1
      - ``trigger_unit``, ``event_builder_wrap``
    * - CR-2
@@ -319,7 +333,7 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
      - ``match_restart``, ``match_restart_2``; ``top_reset_fast_cr4`` (latency 16, window
        1,991, the finding's trigger at C = 300 and reset at C = 310 with two requests queued
        behind it, a window read in full and held on the output, and windows partly elapsed);
-       ``top_reset_fast_cr4_expiry`` (requests expired behind a held output)
+       ``top_reset_fast_cr4_expiry`` (regress, requests expired behind a held output)
    * - CR-5
      - ``regs``, ``regs_s2``
    * - CR-6
@@ -330,11 +344,11 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
      - ``calib_fold``; ``top_calib_fold_long`` (five copies 276 ticks apart behind a leading
        edge open for the 1,023-tick orphan timeout with 75 hits queued behind it)
    * - CR-9
-     - ``calib_swap_twice``; ``top_calib_swap_twice``, ``top_calib_swap_twice_3`` (every
-       channel of group 0 histogrammed, then two begin-of-spill messages one or three core
-       cycles apart with hits before, between and after them)
+     - ``calib_swap_twice``; ``top_calib_swap_twice`` (regress), ``top_calib_swap_twice_3``
+       (regress, every channel of group 0 histogrammed, then two begin-of-spill messages one
+       or three core cycles apart with hits before, between and after them)
    * - CR-10
      - ``event_builder``, ``trigger_unit``
    * - CR-11
      - ``reset_ctrl``, ``reset_ctrl_s2``, ``top_reset_fast_edges``,
-       ``top_reset_fast_edges_stream``
+       ``top_reset_fast_edges_stream`` (regress)

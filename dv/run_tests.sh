@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Run the test list
 #
-# usage: run_tests.sh [REGEX]   (JOBS sets parallel runs, SIM_TEST the runner)
+# usage: run_tests.sh [REGEX]   (JOBS sets parallel runs, SIM_TEST the runner, SUITE ci or
+# regress)
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -10,11 +11,26 @@ pattern=${1:-.}
 jobs=${JOBS:-$(nproc)}
 runner=${SIM_TEST:?SIM_TEST names the simulator runner}
 build=${BUILD_DIR:-build}
+suite=${SUITE:-ci}
 export BUILD_DIR=$build
 mkdir -p "$build/sim"
+[ -f dv/lists/regress.txt ] || { echo "dv/lists/regress.txt not found"; exit 1; }
 
-# Collect the selected tests
-mapfile -t lines < <(cat dv/lists/*.list | grep -vE '^\s*(#|$)' | awk -v p="$pattern" '$1 ~ p')
+# Collect the selected tests. In the CI suite, the tests of dv/lists/regress.txt are left
+# out or run with its shorter stimulus.
+mapfile -t lines < <(cat dv/lists/*.list | grep -vE '^\s*(#|$)' | awk -v p="$pattern" -v suite="$suite" '
+  BEGIN {
+    while ((getline entry <"dv/lists/regress.txt") > 0) {
+      if (entry ~ /^[[:space:]]*(#|$)/) continue
+      split(entry, field, /[[:space:]]+/)
+      form[field[1]] = field[2]
+    }
+  }
+  $1 ~ p {
+    if (suite == "ci" && form[$1] == "-") next
+    if (suite == "ci" && form[$1] != "") { extra = form[$1]; gsub(/,/, " ", extra); $0 = $0 " " extra }
+    print
+  }')
 total=${#lines[@]}
 if [ "$total" -eq 0 ]; then
   echo "no test matches '$pattern'"
