@@ -10,7 +10,8 @@ cover: mode cover
 cover: depth 10
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 --blackboxed-module fakeram_512x8 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_ram_1p.sv rbt_ram_macro.sv fakeram_512x8.sv rbt_fakeram_model.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_calib_table.sv rbt_calib_table_props.sv rbt_calib_table_fv.sv --top rbt_calib_table_fv

@@ -26,11 +26,11 @@ bmc_export: depth 11
 [engines]
 prove: abc pdr
 bmc_request: abc bmc3
-bmc_hit: abc bmc3
+bmc_hit: abc bmc3 -c
 cover: smtbmc yices
 index_read: smtbmc yices
-bmc_queue: abc bmc3
-bmc_export: abc bmc3
+bmc_queue: abc dc2; bmc3 -c
+bmc_export: abc dc2; bmc3 -c
 
 [script]
 prove: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv

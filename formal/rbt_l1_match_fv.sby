@@ -20,9 +20,9 @@ cover: depth 24
 
 [engines]
 prove: smtbmc yices
-bmc_once: abc bmc3
-bmc_hit: smtbmc yices
-bmc_error: smtbmc yices
+bmc_once: abc bmc3 -c
+bmc_hit: abc bmc3 -c
+bmc_error: abc bmc3 -c
 cover: smtbmc yices
 
 [script]
