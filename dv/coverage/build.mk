@@ -11,11 +11,11 @@ RUNS ?=
 TEST_TIMEOUT ?= 7200
 SLOT ?= $(CURDIR)/dv/slot.sh
 
-# The generated C++ is large, so the fast path gets -O1 and the rest -O0. The default -Os
-# took several times longer to build.
-OPT_FAST ?= -O1
+# Compile without optimization, because the builds cost far more processor time than the
+# short runs of the coverage list.
+OPT_FAST ?= -O0
 OPT_SLOW ?= -O0
-OPT_GLOBAL ?= -O1
+OPT_GLOBAL ?= -O0
 LARGE_MB ?= 8
 
 # The control file must come ahead of the sources to apply to them. Gate deduplication is

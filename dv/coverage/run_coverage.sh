@@ -13,7 +13,7 @@ jobs=${JOBS:-$(nproc)}
 target=90
 exclusions=dv/coverage/exclusions.txt
 known_list=dv/known_issues.list
-shortened=dv/coverage/shortened.txt
+test_list=dv/coverage/tests.txt
 durations=dv/coverage/durations.txt
 started=$SECONDS
 
@@ -26,26 +26,25 @@ fail() {
 for tool in verilator verilator_coverage make c++ timeout awk; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
-for file in "$exclusions" "$known_list" "$shortened" "$durations" dv/coverage/build.mk \
+for file in "$test_list" "$exclusions" "$known_list" "$durations" dv/coverage/build.mk \
   dv/coverage/testbench.vlt; do
   [ -f "$file" ] || fail "$file not found"
 done
 known=$(grep -vE '^\s*(#|$)' "$known_list" | awk '{print $1}')
 
-# Collect the selected tests
-mapfile -t tests < <(cat dv/lists/*.list | grep -vE '^\s*(#|$)' | awk -v p="$pattern" '$1 ~ p')
-[ "${#tests[@]}" -gt 0 ] || fail "no test matches '$pattern'"
-
-# Add the plusargs of the tests that run shorter here
-while read -r name extra reason; do
-  [ -n "$reason" ] || fail "$shortened: $name has no reason"
-  for i in "${!tests[@]}"; do
-    if [ "${tests[i]%% *}" = "$name" ]; then
-      tests[i]="${tests[i]} $extra"
-      echo "shortened: $name $extra"
-    fi
-  done
-done < <(grep -vE '^\s*(#|$)' "$shortened")
+# Take each test of the coverage list from dv/lists, with the plusargs that run it shorter
+selection=$(awk -v list="$test_list" -v p="$pattern" '
+  /^[[:space:]]*(#|$)/ { next }
+  FILENAME != list { defined[$1] = $0; next }
+  {
+    extra = ""
+    for (i = 2; i <= NF && $i ~ /^\+/; i++) extra = extra " " $i
+    if (i > NF) { print list ": " $1 " has no reason"; exit 1 }
+    if (!($1 in defined)) { print list ": " $1 " is in no test list"; exit 1 }
+    if ($1 ~ p) print defined[$1] extra
+  }' dv/lists/*.list "$test_list") || fail "$selection"
+[ -n "$selection" ] || fail "no test of $test_list matches '$pattern'"
+mapfile -t tests <<<"$selection"
 rm -rf "$out/run" "$out/annotated" "$out/summary.txt" "$out/folded.dat" "$out/merged.dat"
 mkdir -p "$out/obj" "$out/run"
 
