@@ -6,8 +6,9 @@ and saw only the requirements and the plan. A second review of the plan followed
 third review took the later changes to lost runs, streaming flags, age-out and calibration
 from the specification alone, with no look at the RTL or the testbench. Each finding below
 gives the failing case, its severity, the fix now in the design and the test or run that
-covers it. Every test named passes in ``make test`` unless the row says otherwise. A finding
-whose covering test is not yet in the suite says so.
+covers it. Every test named passes in ``make regress`` unless the row says otherwise, and
+those that ``dv/lists/regress.txt`` does not leave out of ``make test`` pass there too. A
+finding whose covering test is not yet in the suite says so.
 
 First review
 ------------
