@@ -89,26 +89,41 @@ cycle until the watchdog, and the verdict is the simulator's exit status. A muta
 compiled models and a coverage model's objects and precompiled headers are removed once
 used. Each stage writes its output to `build/ci/STAGE.log`, its lines also reach the console
 prefixed with the stage's name, and the run ends with one line per stage and fails when any
-stage failed. Under coverage the testbench's own files carry no line or branch points
-(`dv/coverage/testbench.vlt`), and the tests run longest first in the order of
-`dv/coverage/durations.txt`.
+stage failed. Each simulation runs on one thread (`SIM_THREADS` sets more), because the
+stages keep every core busy and extra threads cost more processor time than they save.
 
-The last clean-clone run of `.ci/run` with an empty HOME, on the final RTL and testbench, took 5,750 s
-(96 minutes) on the 8 cores, with nine more Verilator runs of new tests beside it in its
-last 20 minutes: lint 737 s, elab 339 s, test
-3,245 s, mutants 3,221 s, proofs 1,448 s and coverage 5,750 s. Coverage is the longest path.
-Its top-level model took 336 s to verilate and 2,274 s to compile. Its longest run
-(`top_calib_rated`) took 1,724 s. Every stage passed, the three failing tests being listed
-known issues. The aim of half an hour is not met, and 96 minutes is the figure measured for the full set of
-stages.
+CI runs a form of the suite that fits its time. `make test` leaves out the tests that
+`dv/lists/regress.txt` marks with `-` and runs the four others listed there with a shorter
+stimulus, and `make regress` runs every test at full length (see Regression). Every feature,
+corner case and design-review finding of doc/testplan.rst keeps at least one test in
+`make test`, and so does every target, `top_target_rated` (2,000 events) and
+`top_calib_target` (2^16 edges per channel) at full length. Coverage runs its own list,
+`dv/coverage/tests.txt`, one test and its reason per line, chosen so that every RTL file
+reaches 90% of lines and branches and every cover point is hit. Under coverage the
+testbench's own files carry no line or branch points (`dv/coverage/testbench.vlt`), the
+models are built without optimization, and the tests run longest first in the order of
+`dv/coverage/durations.txt`. Each row of the mutant table names the one test that kills it,
+and a mutant run builds and runs that test alone.
+
+CI must finish within 120 minutes on a machine of as few as two cores, with 20% to spare,
+and aims at half an hour on eight. Both figures were measured on a clean clone with an empty
+HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`). On the 8 cores the
+run took 1,440 s (24 minutes) with 7,349 s (122 minutes) of processor time, and each stage
+passed: lint 117 s, elab 7 s, test 802 s, mutants 664 s, proofs 584 s and coverage 1,439 s,
+the stages running side by side. Coverage is the longest path, with 290 s to verilate and
+519 s to compile its top-level model and 498 s for its longest run
+(`top_review_calib_ecc_rated`). Pinned to two cores (`taskset -c 0,1` in front of the same
+command), the run took 3,343 s (56 minutes) with 6,633 s (111 minutes) of processor time,
+within the 96 minutes that the limit and its margin allow, and each stage passed.
 
 | command | what it does |
 |---|---|
-| `make test` | every unit and top-level test in the simulator, from a random initial state, assertions on; ends with `N passed, N failed` |
+| `make test` | the CI form of the suite in the simulator, from a random initial state, assertions on; ends with `N passed, N failed` |
+| `make regress` | every unit and top-level test at full length, outside CI; run before every release and at the end of each feature |
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/rbt_top.f`), waivers in `rtl/lint.vlt`, and a check that the RTL keeps Verible's default format |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their tests (`MUTANT_JOBS` rows at once) |
-| `make coverage` | RTL line and branch coverage of every listed test in Verilator, against 90% per file, with the RTL cover points |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its one test (`MUTANT_JOBS` rows at once) |
+| `make coverage` | RTL line and branch coverage in Verilator of the tests in `dv/coverage/tests.txt`, against 90% per file, with the RTL cover points |
 | `make formal` | SymbiYosys proofs of age-out, matching, the trigger FIFO, the streaming framer and the calibration bank swap at small sizes, tasks in parallel |
 | `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, with a check that no triplicated copy was merged |
 | `make pnr` | synthesis and layout of every unit under the stock OpenROAD flow at both corners, with the sign-off table (see Layout) |
@@ -116,33 +131,56 @@ stages.
 | `make netlist-test` | runs `top_target_rated` at 100 events with group 0 and every shared unit as synthesized netlists from X, and asserts that the control outputs are known from reset on |
 | `make gate-check` | counts the triplicated copies in the routed unit netlists of `build/pnr`, and forces an upset into each copy of every triplicated register of those netlists and of the FIFO |
 
-`make test TESTS=regex` runs a subset. Tests are listed in `dv/lists/`, known issues in
+`make test TESTS=regex` and `make regress TESTS=regex` run a subset. Tests are listed in `dv/lists/`, known issues in
 `dv/known_issues.list`, and doc/testplan.rst maps every feature, corner case and
 design-review finding to its tests, proofs and cover points. One group synthesizes alone
 with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 `make equiv`, `make netlist-test` and `make gate-check` run outside CI.
+
+## Regression
+
+`make regress` runs all 242 tests of `dv/lists/` at full length, outside CI. It is run and
+must pass, apart from the listed known issues, before every release and at the end of each
+feature. Its last run, on the RTL and testbench of this release with the suite split as
+below, passed 239 tests and failed the three listed known issues (`top_calib_target`,
+`top_review_calib_ecc`, `top_stream_spill_run_dense`), in 1,840 s on 4 jobs and 145 minutes
+of processor time. The tests that left CI, or run shorter there, are below with their
+seconds in that run, and `dv/lists/regress.txt` gives the reason for each one.
+
+| tests (seconds) | why they left CI |
+|---|---|
+| `top_rollover` (66), `top_target_rated_longest` (241), `top_stream_rated` (113), `top_stream_tiling_short` (74) | run shorter in `make test`: one rollover instead of three and two, 100 events instead of 2,000 at the longest latency, 300 frames instead of 2,041, with every check of the long form; the long forms give the longest-latency and streaming figures under Results |
+| `top_corner_l16_w1_leading` (45), `top_corner_l16_w1_paired` (42), `top_corner_l16_w1_mix` (53), `top_corner_l16_w1991_leading` (64), `top_corner_l16_w1991_trailing` (71), `top_corner_l16_w1991_paired` (71), `top_corner_l15926_w1_leading` (83), `top_corner_l15926_w1_trailing` (82), `top_corner_l15926_w1_mix` (72), `top_corner_l15926_w1991_trailing` (88), `top_corner_l15926_w1991_paired` (91), `top_corner_l15926_w1991_mix` (88), `top_corner_short` (42), `top_corner_short_wide` (49), `top_corner_long` (43), `top_corner_long_wide` (42) | further edge modes and dead times at corners that `make test` runs in four runs, which take each latency and window corner, each edge mode, dead time 2 and 63 and the hit limit |
+| `top_calib_resets` (130), `top_calib_code_density` (229), `top_calib_rated` (278), `top_calib_dr1` (174), `top_calib_swap_twice` (80), `top_calib_swap_twice_3` (107) | top-level forms of calibration behaviour that `make test` checks in the `calib_*` unit tests, `top_calib_window`, `top_calib_fold_long`, `top_calib_resolution` and `top_calib_target`; the code-density and rated-calibration figures come from them |
+| `top_capture_last_bin` (59), `top_frag_error` (113), `top_lost_run_error` (78), `top_number_jumps` (69), `top_ecc_single` (33), `top_status_error` (44), `top_upset_coarse` (43), `top_upset_tmr_window` (47), `top_upset_tmr_window_regs` (41), `top_upset_tmr_reference` (38), `top_upset_tmr_apply` (43), `top_upset_tmr_trigger` (37), `top_upset_tmr_gate` (41), `top_upset_tmr_status_regs` (39), `top_upset_tmr_export` (42) | top-level error and upset runs whose rows keep unit tests and `top_upset_tmr` (upsets drawn from every triplicated register) and `top_ecc_double_ring` in `make test` |
+| `top_random_short_2` (56), `top_random_long_1` (63), `top_random_long_2` (65) | further seeds and the long constrained-random runs; `make test` keeps `top_random_short_1` and `top_random_quiet_channel` |
+| `top_regs_rw` (21), `top_regs_rw_s2` (27), `top_regs_spill_apply` (33), `top_regs_irq` (79), `top_regs_chan_hits` (30), `top_regs_chan_losses` (46) | register behaviour that `make test` checks in `regs`, `regs_s2`, `regs_x`, `top_regs_counters`, `top_regs_meet_*` and `top_bos_config` |
+| `top_reset_fast_edges_stream` (31), `top_reset_fast_first_hits` (29), `top_reset_fast_cr4_expiry` (29), `top_reset_capture_loss_2` (46) | further reset cases; `make test` keeps `top_reset_core`, `top_reset_fast`, `top_regs_reset_core`, `top_regs_reset_fast`, `top_reset_fast_edges`, `top_reset_fast_cr4`, `top_reset_capture_loss` and the reset unit tests |
+| `top_review_ageout` (43), `top_review_lost_run_tail` (22), `top_review_stream_flags` (48), `top_review_calib_folds` (38), `top_review_calib_negative_tot` (35), `top_review_calib_stale` (27), `top_review_calib_ecc` (54), `top_review_calib_ecc_rated` (86), `top_review_trigger_apb_wait` (30) | top-level forms of review findings whose unit tests or proofs stay in `make test` and `make formal` (doc/design_review.rst) |
+| `top_stream_tiling_short_long_frames` (66), `top_stream_tiling_long` (77), `top_stream_tiling_long_long_frames` (75), `top_stream_rated_backpressure` (118), `top_stream_mode_change` (50), `top_stream_mode_change_idle` (61), `top_stream_reset_core` (35), `top_stream_reset_fast` (39), `top_stream_overflow` (61), `top_stream_overflow_short` (61), `top_stream_spill_run` (43), `top_stream_spill_run_dense` (46) | further frame lengths, latencies, backpressure, mode changes, resets and overflows in streaming mode; `make test` keeps `top_stream_rated`, `top_stream_tiling_short`, the trigger unit and time base unit tests and `framer_props` |
+| `top_smoke_s2` (46), `top_lost_run_close` (40), `top_long_stall` (50), `top_dr3_short_pulses` (32), `top_timing_errors` (34) | a second seed and triggered cases whose rows keep `top_smoke`, `top_trigger_overflow`, `top_busy_hysteresis`, `capture_group` and `time_base` in `make test` |
 
 ## Results
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
-| window close to first event word at that load, worst and mean | 1 µs | 331.1 ns worst, 81.7 ns mean | `make test` (`top_target_rated`) |
-| the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 311.9 ns worst, 82.2 ns mean | `make test` (`top_target_rated_longest`) |
-| peak level-1 ring fill at that load | 2,048 hits per ring | 904 hits (lowest group peak 870) | `make test` (`top_target_rated_longest`) |
+| window close to first event word at that load, worst and mean | 1 µs | 327.9 ns worst, 78.5 ns mean | `make test` (`top_target_rated`) |
+| the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 308.6 ns worst, 79.0 ns mean | `make regress` (`top_target_rated_longest`) |
+| peak level-1 ring fill at that load | 2,048 hits per ring | 904 hits (lowest group peak 870) | `make regress` (`top_target_rated_longest`) |
 | all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,853 to 1,965 of 2,048 | `make test` (`top_rings_full`) |
 | all eight rings overrun together (9 MHz per channel for 7 µs at the longest latency) | every loss counted and flagged | 808 hits lost, 808 in `RING_LOSSES` and in `CHAN_LOSSES`, each under its group's loss bit, windows after the overrun exact | `make test` (`top_rings_overfill`) |
-| every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make test` (`top_corner_l*`) |
-| streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,041 frames | no loss | 0 lost, 0 duplicated, 0.848 words per core cycle, no busy | `make test` (`top_stream_rated`) |
-| frame end to first frame word at that load, worst | | 408.3 ns | `make test` (`top_stream_rated`) |
+| every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make regress` (`top_corner_l*`; `make test` runs 4 of them, which take each corner value and each edge mode) |
+| streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,041 frames | no loss | 0 lost, 0 duplicated, 0.848 words per core cycle, no busy | `make regress` (`top_stream_rated`; `make test` runs 300 frames) |
+| frame end to first frame word at that load, worst | | 408.3 ns | `make regress` (`top_stream_rated`) |
 | residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.164 bin worst, 0.093 bin median, 7 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
-| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.33 to 0.39 LSB, largest INL 0.57 to 1.23 LSB per channel | `make test` (`top_calib_code_density`) |
+| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.33 to 0.39 LSB, largest INL 0.57 to 1.23 LSB per channel | `make regress` (`top_calib_code_density`) |
 | RMS of ToT over the interval fraction, ideal bins | pi/8 = 0.393 LSB | 0.394 LSB (0.396 LSB exact for the simulated bins) | `make test` (`top_calib_resolution`) |
 | RMS of ToT at each interval fraction f from 0.05 to 0.95, ideal bins | LSB·sqrt(f(1-f)), 0.218 to 0.497 LSB | 0.209 to 0.497 LSB, each within its tolerance (10% to 22%) of the exact figure for the simulated bins | `make test` (`top_calib_resolution`) |
 | RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.287 LSB | `make test` (`top_calib_resolution`) |
-| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated, against the figure that the bin widths give | | 0.549 and 0.408 LSB uncalibrated (0.545 and 0.405 expected), 0.442 and 0.317 LSB calibrated (0.431 and 0.310 expected) | `make test` (`top_calib_code_density`) |
-| hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make test` (`top_calib_rated`) |
-| two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make test` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
+| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated, against the figure that the bin widths give | | 0.549 and 0.408 LSB uncalibrated (0.545 and 0.405 expected), 0.442 and 0.317 LSB calibrated (0.431 and 0.310 expected) | `make regress` (`top_calib_code_density`) |
+| hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make regress` (`top_calib_rated`) |
+| two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make regress` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +19.6 ps; clk_fast missed by 18.9 ps (see Known issues) | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
 | worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | -33.3 ps and +97.3 ps, clk_fast missed (see Known issues); the tool's estimate of a layout of the whole design meets both with 8.3 ps | `make synth` |
@@ -153,8 +191,8 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 | upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,509 of 1,509 in 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 199 ns; control outputs known at 35,021 of 35,021 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 51 of 53 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of every listed test in Verilator | 90% of each file, every cover point | 100% of line points (607 of 607, Verilator's line points folded per source location) and 99.6% of branches (928 of 932) in the last CI run, every file at 90% or more (lowest `rbt_monitor.sv` with 92.9% of branches), 70 of 70 cover points | `make coverage` |
-| proof tasks decided at their depths | every task | 20 of 20 passed: 5 by induction, 10 bounded at the depths under Known issues, 5 covers; 1,448 s in the last CI run | `make formal` |
+| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.5% of line points (604 of 607, Verilator's line points folded per source location) and 99.0% of branches (923 of 932) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches), 70 of 70 cover points | `make coverage` |
+| proof tasks decided at their depths | every task | 20 of 20 passed: 5 by induction, 10 bounded at the depths under Known issues, 5 covers; 478 s of processor time in the last CI run | `make formal` |
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
@@ -249,9 +287,8 @@ Known issues says.
 
 `dv/known_issues.list` holds the tests that fail and the coverage and proof gaps, a line and
 a reason each. `coverage:` entries fail in Verilator alone, `formal:` entries are gaps a
-proof leaves. Under coverage `top_calib_target` runs with 2^12 edges per channel and
-`top_target_rated` with 200 events (`dv/coverage/shortened.txt`), because Verilator takes
-far longer than the simulator for them; `make test` runs both at full length.
+proof leaves. `top_review_calib_ecc` and `top_stream_spill_run_dense` run in `make regress`
+alone, and `top_calib_target` also in `make test`.
 
 Failing tests and missed targets:
 
@@ -275,8 +312,6 @@ Failing tests and missed targets:
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
   about 1,640 hits and none is lost.
-- `.ci/run` takes 96 minutes on the 8 cores, against the aim of half an hour (Build and
-  test). The coverage stage is the longest path.
 - `make synth` on the final RTL misses clk_fast by 33.3 ps in the synthesis tool's own
   timing and meets clk_core with 97.3 ps. The path runs from a capture channel's flush
   flip-flop to its slice's edge register, through nets of 24 and 28 pins that the tool
