@@ -223,14 +223,18 @@ Triggered operation
 
 A trigger at trigger time ``T`` opens the window ``[T - latency, T - latency + window)`` in
 coarse ticks, modulo 2^16, with the latency and window of the active configuration when the
-trigger is taken. A hit belongs to the window when ``(C_key - start) mod 2^16 < window``,
-where ``C_key`` is the coarse stamp of its key edge. Windows can overlap, and a hit in
-several windows appears in each of those events.
+trigger is taken. A hit belongs to the window when ``(C_hit - start) mod 2^16 < window``.
+``C_hit`` is the coarse part of the hit's time: the coarse stamp ``C_key`` of its key edge,
+or for a hit corrected for walk the coarse part of its corrected time (see Time-walk
+correction). Windows can overlap, and a hit in several windows appears in each of those
+events.
 
 Events leave in trigger order. An event holds the hits of its window from groups 0 to 7 in
 group order, within a group in increasing key order, and hits with equal keys in increasing
-channel order. The per-event hit limit (``HIT_LIMIT``, 0 to 2,047) keeps the first hits in
-that order and discards the rest; the event is then flagged ``truncated``.
+channel order. Key order is the order of raw keys, so the hits of one group that are corrected
+for walk can leave out of the order of their times, by less than 8 ticks. The per-event hit
+limit (``HIT_LIMIT``, 0 to 2,047) keeps the first hits in that order and discards the rest;
+the event is then flagged ``truncated``.
 
 The window closes at the later of the trigger's arrival and the moment ``C`` passes the
 window end. The first word of the event leaves within 1 µs of the window closing at the
@@ -281,7 +285,8 @@ the trigger FIFO. In streaming mode the start of the open
 frame is one of the ``S_i`` from the begin-of-spill that opens it until the frame ends, so a
 frame keeps every hit of its span whatever ``LATENCY`` holds. A request is
 pending in a group from its trigger's arrival until the group has read its window. It is
-still pending while ``C`` has not passed its window end, and while an earlier request is
+still pending while ``C`` has not passed its window end plus 8 ticks (see Time-walk
+correction), and while an earlier request is
 pending in the group, because a group reads requests in trigger order. Lost triggers and
 triggers taken while time is invalid read no hits and are never pending. A fast-domain reset
 ends every pending request at once. Such a request reads no hit keyed after the reset, its
@@ -306,8 +311,8 @@ request still holds them. Such a request leaves with the ``incomplete`` flag and
 that were still held.
 
 In a reference model you can take as pending at ``t`` every request taken by ``t``, and
-after the last fast-domain reset, whose window end, or the window end of an earlier request,
-lies after ``t``. That is never more than a group holds, so the model may allow an
+after the last fast-domain reset, whose window end plus 8 ticks, or that of an earlier
+request, lies after ``t``. That is never more than a group holds, so the model may allow an
 ``incomplete`` flag that the block never sets, but it never asks for a hit that the block
 has freed.
 
@@ -318,11 +323,13 @@ With ``MODE`` set to streaming in the active configuration, the block sends ever
 consecutive time frames instead of trigger windows. Frames tile coarse time from each
 begin-of-spill. With ``T`` the trigger time of the begin-of-spill and ``L`` the active
 ``FRAME_LENGTH`` (128 to 1,991 ticks), frame ``k`` of the spill covers
-``[T + kL, T + (k + 1)L)`` modulo 2^16 and has frame number ``k`` (24 bits, wrapping).
-A hit belongs to a frame as it would to a window with the frame's start and length, so every
-hit with a key inside a spill's frames appears in exactly one frame. Frames leave in order,
-each as one event, once ``C`` has passed the frame end. The hit limit, the expiry rule and
-every data flag apply to frames as they do to triggered events.
+``[T + kL, T + (k + 1)L)`` modulo 2^16 and has frame number ``k`` (24 bits, wrapping). A hit
+belongs to a frame as it would to a window with the frame's start and length, so every hit
+whose time ``C_hit`` lies inside a spill's frames appears in exactly one frame. Because a hit
+keyed at or after a begin-of-spill is never corrected to before it (see Time-walk correction),
+every hit keyed from a begin-of-spill on falls into that spill's frames. Frames leave in
+order, each as one event, once ``C`` has passed the frame end. The hit limit, the expiry rule
+and every data flag apply to frames as they do to triggered events.
 
 A frame ends early, and leaves with the ``short_frame`` request flag and its shortened
 length, in three cases:
@@ -500,6 +507,126 @@ until new tables are swapped in. A fast-domain reset stops every histogram run i
 as ``CALIB_ABORT`` does, because the coarse count it compares keys with restarts. It leaves
 the tables, the bank selects and the ``CALIB_DONE`` bits as they are.
 
+Time-walk correction
+--------------------
+
+A leading-edge discriminator fires later on a small pulse than on a large one, and the delay
+falls as the pulse's ToT grows. Walk correction subtracts a per-channel function of the
+measured ToT from the time of every PAIRED hit of a channel whose ``CHAN_CFG.walk`` bit is
+set. The function is piecewise linear in 32 segments and is held in a table per channel.
+LEADING, TRAILING and ORPHAN hits, and the hits of a channel without the walk bit or without
+a valid table, keep their time. ToT is always sent as measured.
+
+Correction. Let ``k`` be the active ``WALK_SHIFT`` (4 to 14) and ``tot`` the hit's ToT in fine
+units, as sent in the hit word. The segment is ``s = tot >> k`` and the position in it
+``f = tot mod 2^k``. A ToT beyond the last segment (``s`` of 32 or more) uses ``s = 31`` and
+``f = 2^k - 1``. Entry ``s`` of the channel's table holds an offset (0 to 4,095) and a
+slope (-512 to 511), which is the change of the correction over the whole segment. Both are
+in fine units. The correction is
+
+``W = min(max(offset + floor(slope * f / 2^k), 0), 4095)``
+
+with the quotient rounded toward minus infinity, and the hit's time becomes
+
+``t = (C_key * 512 + fine - W) mod 2^25``
+
+where ``fine`` is the calibrated fine time of the key edge. The coarse part of the hit's time,
+``C_hit``, is ``t >> 9``, and its fine part is ``t mod 512``. For example, with ``k`` = 9, a
+ToT of 3,000 and entry 5 holding offset 2,900 and slope -40, ``f`` is 440 and ``W`` is
+2,900 - 35 = 2,865, so a key edge at ``C_key`` = 1,000 with fine 100 gives ``C_hit`` = 994
+and fine 307. A correction is always less than WALK_REACH = 8 ticks (4,096 fine units), so
+``C_hit`` lies in ``C_key - 8`` to ``C_key``. A hit whose time was computed this way carries
+the walk bit of its hit word, also when ``W`` is 0. For every other hit, ``t`` is
+``C_key * 512 + fine`` and the walk bit is 0.
+
+Begin-of-spill clamp. A hit keyed at or after the trigger time ``T_b`` of a begin-of-spill is
+never corrected to before ``T_b``. For a hit whose ``C_key`` lies in ``[T_b, T_b + 8)``, with
+``T_b`` the last begin-of-spill at or before its key, the correction is
+``min(W, ((C_key - T_b) mod 2^16) * 512 + fine)``, so its time is ``T_b * 512`` or later.
+Later hits cannot reach back to ``T_b``. The hits of a new spill therefore stay in it.
+``CTRL.APPLY`` sets no clamp, and a begin-of-spill whose copy folds (see Calibration) sets no
+clamp of its own.
+
+Configuration. The walk bits of ``CHAN_CFG`` and ``WALK_SHIFT`` are shadow configuration.
+Their active values change by key, exactly as ``CALIB_ENABLE`` does: a hit keyed before the
+``T`` of a copy uses the values in force before it, and a hit keyed at or after ``T`` the new
+ones. A bank swap takes effect with the copy of its begin-of-spill. A copy that folds for
+calibration folds for walk correction in the same way and is counted once, in ``CALIB_FOLDS``.
+
+Tables. Each group holds two banks of walk tables, 32 entries of 22 bits for each of its 16
+channels. The active bank is used by the correction, and you load the inactive bank over APB.
+``WALK_LOADED`` shows the channels whose entry 31 has been written into the inactive bank
+since the group's last swap, and only these channels have a valid table once the bank is
+swapped in.
+
+Bank swap. Writing bit ``g`` of ``WALK_SWAP`` requests a swap of group ``g``, which
+``WALK_STATUS`` shows. At the next begin-of-spill, every group with a request swaps its banks,
+its request is cleared and the swap is counted in ``WALK_SWAPS``. A group whose previous swap
+is still pending keeps its banks and its request until a later begin-of-spill. After the
+swap, a channel uses the new active bank if its ``WALK_LOADED`` bit was set at the swap, and
+is not corrected otherwise. Every ``WALK_LOADED`` bit of the group is cleared at the core edge
+at which the swapping begin-of-spill is taken, because the new inactive bank holds the old
+tables. To keep a channel's correction across a swap, load its table again before the swap.
+
+The swap applies by key at the begin-of-spill's trigger time ``T``: a hit keyed before ``T``
+uses the old bank and a hit keyed at or after ``T`` the new one. Each group swaps when its own
+hit stream passes ``T``, which takes as long as calibration's copy (see Calibration) plus a
+few core cycles, because hits keyed before ``T`` can still be on their way. Until then the
+swap is pending for the group. ``WALK_STATUS`` shows it from the core cycle after the
+begin-of-spill is taken, together with the new active bank. From the request until the swap
+has taken effect, every ``WALK_DATA`` write to the group is refused, so a bank is never
+rewritten while hits still read it. Load the tables before you request the swap, and read
+``WALK_STATUS`` before you load the next ones.
+
+APB window. ``WALK_ADDR`` selects a table entry by segment, channel and bank. Every
+``WALK_DATA`` access reads or writes the selected entry and then increments ``WALK_ADDR`` by
+one over segment and channel together (segment 31 of channel ``c`` is followed by segment 0
+of channel ``c + 1``, channel 127 by channel 0, and the bank is kept). The access inserts wait
+states until the group has answered, at most 16 core cycles. If no answer comes within 32 core
+cycles, which can happen only after an upset, the access ends with ``pslverr``, and
+``WALK_ADDR`` is then incremented after a read but not after a write. A read returns the
+offset in bits 11:0 and the slope, in two's complement, in bits 21:12. A write of the inactive
+bank stores bits 21:0, and a write of entry 31 also sets the channel's ``WALK_LOADED`` bit, so
+you load a channel by writing its 32 entries in order. The write raises ``pslverr`` and
+changes nothing, ``WALK_ADDR`` included, when it targets the active bank, a group whose swap
+is requested or pending, or an entry whose write-back still waits (see Protection).
+
+Matching on corrected time. The ring keeps the raw key and the correction of each hit, in
+raw-key order, and the bucket index, age-out, loss marks, the watermark and the histograms all
+work on the raw key. A hit is matched on ``C_hit`` (see Triggered operation). Because
+``C_hit`` is never more than 8 ticks before ``C_key``, a group reads a window once its hit
+stream has passed the window end plus 8 ticks, and it stops at the first hit whose raw key is
+at or after the window end plus 8 ticks. The loss mask bit of a group covers the buckets of
+``[start, end + 8)``. These rules hold whether or not any channel has the walk bit set.
+Frames are matched in the same way, so they tile corrected time and every hit falls into
+exactly one frame.
+
+Protection. The tables are RAMs with SECDED. A single-bit error found by a lookup or by a
+``WALK_DATA`` read is corrected and counted (``ECC_CORRECTED``), and the corrected entry is
+written back to the bank it was read from within eight core cycles of that read, also when
+that bank has become inactive in the meantime. A write-back takes the bank's port for one
+core cycle ahead of the lookups, which hold the group's hit stream for that cycle, so no hit
+is lost or reordered. A lookup that reads the entry before its write-back corrects and counts
+it again, so an entry with one bit in error counts at most twice in lookups.
+
+A double-bit error found by a lookup leaves the hit's true time unknown within 8 ticks. The
+hit is dropped and counted in ``ECC_UNCORRECTABLE`` and in its channel's ``CHAN_LOSSES``, and
+a loss mark takes its place at its raw key. The dropped hit does not count in ``CHAN_HITS``.
+Every window that could hold the hit covers that key's bucket in its loss mask span, so each
+of these events carries the group's loss mask bit. A ``WALK_DATA`` read that finds a
+double-bit error counts it and returns the data bits as stored. A ``WALK_DATA`` read counts an
+error only where the channel's table in that bank is valid or loaded. The walk correction
+reports at most one corrected and one uncorrectable error per group per cycle and carries up
+to seven more. Bank selects, valid and loaded bits, swap requests, pending swaps and the state
+of a ``WALK_DATA`` access are triplicated.
+
+Resets. A core reset clears the swap requests, the pending swaps, the ``WALK_LOADED`` bits,
+the bank selects and the valid bits, and returns ``WALK_SHIFT`` and the walk bits of
+``CHAN_CFG`` to their reset values, so no hit is corrected until a table has been loaded and
+swapped in. A fast-domain reset applies every waiting copy at once, which ends a pending swap,
+and ends the clamp of the last begin-of-spill. It leaves the tables, the bank selects, the
+requests and the ``WALK_LOADED`` bits as they are.
+
 Output format
 -------------
 
@@ -544,13 +671,14 @@ Bits    Field        Meaning
 63:60   tag          ``0x0``
 59:53   channel      channel number, 0 to 127
 52:51   kind         0 LEADING, 1 TRAILING, 2 PAIRED, 3 ORPHAN
-50:39   reserved     0
-38:28   time ticks   ``(C_key - window start) mod 2^16``, 0 to window - 1
-27:19   time fine    fine time of the key edge, 1/16 bin
+50      walk         1 when the time is corrected for walk
+49:39   reserved     0
+38:28   time ticks   ``(C_hit - window start) mod 2^16``, 0 to window - 1
+27:19   time fine    fine part of the hit's time, 1/16 bin
 18:0    ToT          time-over-threshold in 1/16 bin (PAIRED only, else 0)
 ======= ============ ===========================================================
 
-Bits 38:19 together are the hit time relative to the window start in fine units.
+Bits 38:19 together are the hit's time relative to the window start in fine units.
 
 Trailer (tag ``0xE``):
 
@@ -574,14 +702,16 @@ event in order, header word 0 first, with the trailer's CRC field taken as zero.
 enters as eight bytes, least significant byte first.
 
 Loss mask. The level-1 buffer marks losses per bucket of 64 ticks, bucket ``b`` holding the
-key times ``64b`` to ``64b + 63``. A hit is lost when its channel's queue is full in the group
-derandomizer, when its edges are lost at a full capture hand-off queue (see Resets), or when
-the ring is full. Bit ``g`` of the loss mask is set when a hit of group ``g`` was lost in any
-bucket that the window touches. The hits of a group whose loss bit is clear are complete.
-A channel's derandomizer queue takes one write per core cycle, a hit or a loss mark. While a
-loss mark waits for that write, a hit of the channel is lost as well, also when the queue
-has room, so a channel with a hit in every core cycle loses its hits until a cycle without
-one. Each such hit counts as a queue loss.
+key times ``64b`` to ``64b + 63``, by raw key. A hit is lost when its channel's queue is full
+in the group derandomizer, when its edges are lost at a full capture hand-off queue (see
+Resets), when the ring is full, or when its walk table entry has a double-bit error. Bit ``g``
+of the loss mask is set when a hit of group ``g`` was lost in any bucket that
+``[start, end + 8)`` touches, with ``end`` the window end. The 8 ticks cover hits keyed after
+the window end whose corrected time lies inside it (see Time-walk correction). The hits of a
+group whose loss bit is clear are complete. A channel's derandomizer queue takes one write per
+core cycle, a hit or a loss mark. While a loss mark waits for that write, a hit of the channel
+is lost as well, also when the queue has room, so a channel with a hit in every core cycle
+loses its hits until a cycle without one. Each such hit counts as a queue loss.
 
 Data flags in detail:
 
@@ -593,7 +723,8 @@ Data flags in detail:
   hit present is correct.
 * ``expired``: see Expiry above. Hits may be missing; every hit present is correct.
 * ``ecc_error``: an uncorrectable RAM error touched this event, either a hit of the window
-  or the request itself. A hit whose ring entry had a double-bit error is dropped. None of
+  or the request itself. A hit whose ring entry had a double-bit error is dropped. A hit
+  dropped for a double-bit walk table error sets the loss mask bit instead. None of
   the fields of a request read with a double-bit error is used. Let ``P`` be the number of
   the event sent before it and ``n`` the number of triggers or frames that the request
   stands for (1 for a single trigger or frame, the run's count for a lost run). The request
@@ -641,13 +772,14 @@ Registers
 
 APB4, 32-bit data, byte addresses, every register 32 bits wide and word aligned. Transfers
 complete with ``pready_o`` high in the access phase, with no wait states except on
-``CALIB_DATA`` (see Calibration). ``pprot_i`` is ignored.
-A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, and the checks
-below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an unmapped
-address, on an address that is not word aligned, on a write to a read-only register, on a
-write of a value outside the range given below, and on a ``CTRL.APPLY`` while a spill is
-open, from the second core edge after its begin-of-spill (see Requests that meet). Reserved bits read as 0 and ignore writes. A read returns the register's value in the
-cycle of the setup phase.
+``CALIB_DATA`` and ``WALK_DATA`` (see Calibration and Time-walk correction). ``pprot_i`` is
+ignored. A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, and the
+checks below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an
+unmapped address, on an address that is not word aligned, on a write to a read-only register,
+on a write of a value outside the range given below, and on a ``CTRL.APPLY`` while a spill is
+open, from the second core edge after its begin-of-spill (see Requests that meet). Reserved
+bits read as 0 and ignore writes. A read returns the register's value in the cycle of the
+setup phase.
 
 Configuration has a shadow copy, which software writes, and an active copy, which the
 units use. The shadow is copied to the active copy at every begin-of-spill, or at once by
@@ -689,20 +821,33 @@ Address     Name               Access Reset          Fields
 0x0A4       CALIB_ADDR         RW     0              4:0 bin, 11:5 channel, 12 bank,
                                                      13 histogram
 0x0A8       CALIB_DATA         RW                    window word, see Calibration
+0x0AC       WALK_SHIFT         RW     9              3:0 segment shift k, 4 to 14
+0x0B0       WALK_SWAP          W1     0              bit g requests a swap of group g;
+                                                     reads 0
+0x0B4       WALK_STATUS        RO     0              7:0 swap requested, 15:8 swap pending,
+                                                     23:16 active bank, 31:24 active tables
+                                                     valid, per group
+0x0B8       WALK_ADDR          RW     0              4:0 segment, 11:5 channel, 12 bank
+0x0BC       WALK_DATA          RW                    window word, see Time-walk correction
+0x0C0+4k    WALK_LOADED[k]     RO     0              bit i: channel 32k + i loaded in the
+                                                     inactive bank
 0x120-0x148 ACTIVE copies      RO                    active values of 0x020 to 0x048
+0x1AC       WALK_SHIFT active  RO                    active value of WALK_SHIFT
 0x200+4n    counter n          RO     0              32-bit, saturating, below
 0x400+4c    CHAN_CFG[c]        RW     0x00000014     0 enable, 2:1 mode, 8:3 dead time,
-                                                     15:9 glitch width
+                                                     15:9 glitch width, 16 walk
 0x600+4c    CHAN_HITS[c]       RO     0              hits of channel c in the last full gate
 0x800+4c    CHAN_LOSSES[c]     RO     0              hits of channel c lost, saturating
 0xA00+4c    CHAN_CFG active    RO                    active value of CHAN_CFG[c]
 =========== ================== ====== ============== ==========================================
 
 ``CHAN_CFG`` fields: ``enable`` (reset 0); ``mode`` 0 LEADING, 1 TRAILING, 2 PAIRED (reset),
-3 OFF; ``dead time`` 2 to 63 ticks (reset 2); ``glitch width`` 0 to 64 bins (reset 0).
-``MODE``, ``FRAME_LENGTH`` and ``CALIB_ENABLE`` are shadow configuration like ``LATENCY``.
-``CALIB_HITS`` takes effect at the next ``CALIB_START``. Bit ``g`` of ``CALIB_BANK``'s
-23:16 field is set while group ``g`` has an active bank holding at least one valid table.
+3 OFF; ``dead time`` 2 to 63 ticks (reset 2); ``glitch width`` 0 to 64 bins (reset 0);
+``walk`` (reset 0) turns on walk correction of the channel's PAIRED hits.
+``MODE``, ``FRAME_LENGTH``, ``CALIB_ENABLE`` and ``WALK_SHIFT`` are shadow configuration like
+``LATENCY``. ``CALIB_HITS`` takes effect at the next ``CALIB_START``. Bit ``g`` of
+``CALIB_BANK``'s 23:16 field is set while group ``g`` has an active bank holding at least one
+valid table, and bit ``g`` of ``WALK_STATUS``'s 31:24 field likewise for its walk tables.
 ``CTRL.CLEAR_COUNTERS`` clears the counters and ``CHAN_LOSSES``. A write of ``RATE_GATE``
 restarts the gate. ``shadow_pending`` is set by any write of shadow configuration and cleared when the shadow is
 copied to the active set. ``time_valid`` is low after a fast-domain reset until the next
@@ -739,18 +884,18 @@ n   Name                  Counts
 23  CALIB_SWAPS           bank swaps, one per group that swaps
 24  DECODE_REPAIRS        snapshots that repaired the tracked level (rule 1 of the decode)
 25  CALIB_FOLDS           calibration configuration copies folded, one per group that folds
+26  WALK_SWAPS            walk bank swaps, one per group that swaps
 === ===================== ====================================================================
 
 Sticky bits (``STICKY`` and ``IRQ_MASK``): 0 ``malformed``, 1 ``number_jump``,
 2 ``resync_error``, 3 ``trigger_lost``, 4 ``event_dropped``, 5 ``hit_lost``,
 6 ``ecc_corrected``, 7 ``ecc_uncorrectable``, 8 ``tmr_disagree``, 9 ``expired``,
 10 ``truncated``, 11 ``time_invalid``, 12 ``status_error``, 13 ``calib_done``,
-14 ``decode_repair``, 15 ``calib_fold``. Each is set
-by the event that increments the counter of the same name (``hit_lost`` by queue and ring
-losses, ``time_invalid`` by a fast-domain reset, ``calib_done`` when a channel's centers are
-written). ``irq_o`` is high while any sticky bit is set whose
-mask bit is set, one core cycle after the sticky bit. ``time_invalid`` cannot be cleared
-while the fast domain is in reset.
+14 ``decode_repair``, 15 ``calib_fold``. Each is set by the event that increments the counter
+of the same name (``hit_lost`` by queue and ring losses and walk table drops,
+``time_invalid`` by a fast-domain reset, ``calib_done`` when a channel's centers are
+written). ``irq_o`` is high while any sticky bit is set whose mask bit is set, one core cycle
+after the sticky bit. ``time_invalid`` cannot be cleared while the fast domain is in reset.
 
 The glitch, dead-time and repair counters take at most one count per channel per core cycle
 and carry up to seven more, so a sustained storm of more than one dropped pulse or repair per
@@ -760,7 +905,8 @@ in the core cycle that reports it if that is more (see Resets). All other counte
 
 Per-channel monitors. ``CHAN_HITS[c]`` holds the number of hits of channel ``c`` that entered
 the level-1 buffer stage during the last complete gate of ``RATE_GATE`` core cycles.
-``CHAN_LOSSES[c]`` counts the channel's hits lost at a full queue or a full ring.
+``CHAN_LOSSES[c]`` counts the channel's hits lost at a full queue or a full ring, or dropped
+for a double-bit walk table error.
 
 Requests that meet
 ------------------
@@ -820,6 +966,23 @@ Requests that meet
 * Two begin-of-spill messages close together with every channel done: the first swaps and
   clears ``CALIB_DONE`` at once, so the second keeps the banks and hits keyed after it use
   the new tables. ``CALIB_SWAPS`` goes up by one.
+* A ``WALK_DATA`` write and a bank swap never meet, because writes to a group are refused
+  from its ``WALK_SWAP`` request until the swap has taken effect. A write that ends before the
+  request goes into the bank that becomes active.
+* A ``WALK_SWAP`` write taken at the core edge of a begin-of-spill message requests a swap at
+  a later begin-of-spill, because the begin-of-spill takes the requests from before the write,
+  as it takes the shadow configuration. A request set at an earlier edge is taken. A
+  ``WALK_SWAP`` write to a group whose request is set changes nothing.
+* Walk lookups, write-backs and a ``WALK_DATA`` access of the same bank: the write-backs go
+  first, then the lookups, and the access holds new lookups for one core cycle. No hit is lost
+  or reordered, and the access is answered within 16 core cycles.
+* The write-back of a corrected walk entry and a ``WALK_DATA`` write of the same entry: the
+  write is refused while the write-back waits, and you can repeat it. This can happen to an
+  entry that one of the last lookups before a swap found in error, in the first cycles after
+  the swap takes effect.
+* A walk bank swap and the lookups never meet, because the swap applies by key at ``T``.
+  A begin-of-spill that comes while a group's swap is still pending keeps that group's banks,
+  and a request made in between waits for a later begin-of-spill.
 
 Errors
 ------
@@ -936,7 +1099,7 @@ Errors
      - none (edge not counted)
      - CALIB_SKIPS
      - none
-   * - double-bit table error
+   * - double-bit calibration table error
      - none (uncalibrated value)
      - ECC_UNCORRECTABLE
      - ecc_uncorrectable
@@ -944,6 +1107,10 @@ Errors
      - none (histogram stopped)
      - ECC_UNCORRECTABLE
      - ecc_uncorrectable
+   * - double-bit walk table error
+     - loss mask bit (hit dropped)
+     - ECC_UNCORRECTABLE and CHAN_LOSSES
+     - ecc_uncorrectable and hit_lost
    * - calibration configuration copy folded
      - none (hits keyed between the two copies use the older configuration)
      - CALIB_FOLDS
@@ -970,14 +1137,14 @@ reset. No port accepts a transfer while the logic behind it is in reset: ``pread
 reset, and ``tap_valid_i`` is ignored during a fast reset.
 
 ``pready_o`` is high whenever the core domain is out of reset, except in the wait states of a
-``CALIB_DATA`` access, so it shows when a core reset ends: the core domain takes APB
-transfers and timing messages from the first core edge at which ``pready_o`` is high. From
-then on a timing message is taken at every core edge, also while a ``CALIB_DATA`` access
-holds ``pready_o`` low. Likewise the fast domain takes snapshots again from the first
-fast cycle in which ``coarse_tag_o`` advances after a fast reset; ``C`` is 0 in the period
-before that advance. The core domain stops blocking the fast domain a few core cycles after
-that advance, at most 16. A begin-of-spill taken before then does not make time valid, and
-a trigger taken before then leaves flagged ``time_invalid``.
+``CALIB_DATA`` or ``WALK_DATA`` access, so it shows when a core reset ends: the core domain
+takes APB transfers and timing messages from the first core edge at which ``pready_o`` is
+high. From then on a timing message is taken at every core edge, also while a ``CALIB_DATA``
+or ``WALK_DATA`` access holds ``pready_o`` low. Likewise the fast domain takes snapshots again
+from the first fast cycle in which ``coarse_tag_o`` advances after a fast reset; ``C`` is 0 in
+the period before that advance. The core domain stops blocking the fast domain a few core
+cycles after that advance, at most 16. A begin-of-spill taken before then does not make time
+valid, and a trigger taken before then leaves flagged ``time_invalid``.
 
 Core-domain reset alone. Configuration returns to its reset values, and every queue and ring
 is emptied: pending requests, hits and events are dropped, and an event in progress on
@@ -985,7 +1152,7 @@ AXI4-Stream is cut off without ``tlast``. A sink must discard a partial event wh
 word is header word 0. Capture keeps decoding, so tracked levels stay correct, but it
 delivers nothing until the reset ends. The first APB access and the first timing message
 after the reset ends (``pready_o`` high) are taken normally. The mode returns to triggered,
-and calibration state is cleared as Calibration describes.
+and calibration and walk correction state are cleared as their sections describe.
 
 Fast-domain reset alone. The coarse counter and the tracked levels restart at zero, and
 ``coarse_tag_o`` shows 0 during the reset. The core marks time as invalid and sets the
@@ -1018,8 +1185,8 @@ delivered before it, and the hits of the channel in the core cycle that delivers
 lost with it. An open leading edge at that point is dropped as well and gives no hit. The span
 starts at the earliest of the first such hit, the open leading edge and the last delivered
 edge, and it ends 32 ticks (the capture bound) after the last delivered edge's tick, since
-every lost edge was queued behind that edge. Every event whose window touches a bucket of the
-span gets the loss mask bit of the group, and ``QUEUE_LOSSES`` and ``CHAN_LOSSES`` count the
+every lost edge was queued behind that edge. Every event whose loss mask span (see Loss mask)
+touches a bucket of the span gets the loss mask bit of the group, and ``QUEUE_LOSSES`` and ``CHAN_LOSSES`` count the
 loss. In paired mode a falling edge that follows the loss before any rising edge is dropped
 without counting in ``UNPAIRED_TRAILING``.
 

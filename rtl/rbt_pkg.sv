@@ -118,6 +118,26 @@ package rbt_pkg;
   typedef logic [TOT_W-1:0] tot_t;
   typedef logic [BUCKET_W-1:0] bucket_t;
 
+  // time-walk correction: 32 segments of ToT per channel, corrections below WALK_REACH ticks
+  localparam int unsigned WALK_REACH = 8;
+  localparam int unsigned WALK_SEGMENTS = 32;
+  localparam int unsigned WALK_SEGMENT_W = 5;
+  localparam int unsigned WALK_SHIFT_W = 4;
+  localparam int unsigned WALK_SHIFT_MIN = 4;
+  localparam int unsigned WALK_SHIFT_MAX = 14;
+  localparam int unsigned WALK_OFFSET_W = 12;
+  localparam int unsigned WALK_SLOPE_W = 10;
+  localparam int unsigned WALK_CORR_W = 12;
+  localparam int unsigned WALK_CORR_MAX = (1 << WALK_CORR_W) - 1;
+  localparam int unsigned WALK_BANKS = 2;
+
+  // cycles from a hit taken by the walk unit to its corrected hit, without stalls
+  localparam int unsigned WALK_LATENCY = 6;
+
+  typedef logic [WALK_SHIFT_W-1:0] walk_shift_t;
+  typedef logic [WALK_SEGMENT_W-1:0] walk_segment_t;
+  typedef logic [WALK_CORR_W-1:0] walk_corr_t;
+
   // configuration values
   typedef logic [LATENCY_W-1:0] latency_t;
   typedef logic [WINDOW_W-1:0] window_t;
@@ -215,6 +235,25 @@ package rbt_pkg;
     coarse_t watermark;
   } group_stream_t;
 
+  // hit as stored in the ring with time-walk correction: the raw hit, the mark and the
+  // correction subtracted from its time, in fine units
+  typedef struct packed {
+    hit_t       hit;
+    logic       walk;
+    walk_corr_t correction;
+  } walk_hit_t;
+
+  localparam int unsigned WALK_HIT_W = $bits(walk_hit_t);
+
+  // group stream from the walk unit into the ring
+  typedef struct packed {
+    logic      hit_valid;
+    logic      loss_valid;
+    walk_hit_t hit;
+    coarse_t   loss_span;
+    coarse_t   watermark;
+  } walk_stream_t;
+
   // request flags, known when the request is made (header word 1)
   typedef struct packed {
     logic [1:0] reserved;
@@ -284,6 +323,17 @@ package rbt_pkg;
     tot_t         tot;
   } fragment_t;
 
+  // fragment word with the walk mark of the hit
+  typedef struct packed {
+    request_tag_t request_tag;
+    channel_t     channel;
+    hit_kind_e    kind;
+    logic         walk;
+    window_t      rel_coarse;
+    fine_t        fine;
+    tot_t         tot;
+  } walk_fragment_t;
+
   // calibration: histogram counts up to 2^CALIB_LOG2_MAX, table entries in fine units
   localparam int unsigned CALIB_LOG2_MIN = 12;
   localparam int unsigned CALIB_LOG2_MAX = 20;
@@ -323,6 +373,46 @@ package rbt_pkg;
     logic                      active_valid;
     logic                      swap_pending;
   } calib_state_t;
+
+  // walk table entry: the correction at the segment start and its signed change over the
+  // whole segment, both in fine units
+  typedef struct packed {
+    logic signed [WALK_SLOPE_W-1:0] slope;
+    logic [WALK_OFFSET_W-1:0]       offset;
+  } walk_entry_t;
+
+  localparam int unsigned WALK_ENTRY_W = $bits(walk_entry_t);
+
+  // walk configuration of a group as one configuration copy carries it
+  typedef struct packed {
+    walk_shift_t               shift;
+    logic [GROUP_CHANNELS-1:0] enable;
+  } walk_cfg_t;
+
+  // APB window access to one group's walk tables
+  typedef struct packed {
+    logic          valid;
+    logic          write;
+    logic          bank;
+    slice_t        slice;
+    walk_segment_t segment;
+    walk_entry_t   wdata;
+  } walk_access_t;
+
+  // answer of a group to a walk window access, one cycle wide
+  typedef struct packed {
+    logic        done;
+    logic        error;
+    walk_entry_t rdata;
+  } walk_answer_t;
+
+  // walk table state of a group as the registers show it
+  typedef struct packed {
+    logic [GROUP_CHANNELS-1:0] loaded;
+    logic                      active_bank;
+    logic                      active_valid;
+    logic                      swap_pending;
+  } walk_state_t;
 
   // a frame that has ended, from the time base's frame markers to the trigger unit
   typedef struct packed {
@@ -370,6 +460,20 @@ package rbt_pkg;
     fine_t       fine;
     tot_t        tot;
   } hit_word_t;
+
+  // hit word with the walk mark in bit 50, the highest of the reserved bits
+  localparam int unsigned HIT_WALK_BIT = 50;
+
+  typedef struct packed {
+    word_tag_e   tag;
+    channel_t    channel;
+    hit_kind_e   kind;
+    logic        walk;
+    logic [10:0] reserved;
+    window_t     rel_coarse;
+    fine_t       fine;
+    tot_t        tot;
+  } walk_hit_word_t;
 
   typedef struct packed {
     word_tag_e             tag;

@@ -49,6 +49,16 @@ package rbt_reg_pkg;
   localparam apb_addr_t ADDR_CALIB_DATA = 12'h0A8;
   localparam int unsigned CHANNEL_MASK_WORDS = NUM_CHANNELS / APB_DATA_W;
 
+  // time-walk correction. WALK_SHIFT is shadow configuration with its active copy at
+  // ACTIVE_OFFSET above, the rest acts at once. WALK_LOADED takes four words like the
+  // calibration masks.
+  localparam apb_addr_t ADDR_WALK_SHIFT = 12'h0AC;
+  localparam apb_addr_t ADDR_WALK_SWAP = 12'h0B0;
+  localparam apb_addr_t ADDR_WALK_STATUS = 12'h0B4;
+  localparam apb_addr_t ADDR_WALK_ADDR = 12'h0B8;
+  localparam apb_addr_t ADDR_WALK_DATA = 12'h0BC;
+  localparam apb_addr_t ADDR_WALK_LOADED = 12'h0C0;
+
   // counters, read only, cleared by CTRL.CLEAR_COUNTERS
   localparam apb_addr_t ADDR_COUNTERS = 12'h200;
   typedef enum logic [4:0] {
@@ -77,9 +87,12 @@ package rbt_reg_pkg;
     CNT_CALIB_SKIPS       = 5'd22,
     CNT_CALIB_SWAPS       = 5'd23,
     CNT_DECODE_REPAIRS    = 5'd24,
-    CNT_CALIB_FOLDS       = 5'd25
+    CNT_CALIB_FOLDS       = 5'd25,
+    CNT_WALK_SWAPS        = 5'd26
   } counter_e;
   localparam int unsigned NUM_COUNTERS = 26;
+  // count of counters with WALK_SWAPS
+  localparam int unsigned NUM_WALK_COUNTERS = 27;
 
   // per-channel registers, 4 bytes a channel
   localparam apb_addr_t ADDR_CHAN_CFG = 12'h400;
@@ -140,6 +153,9 @@ package rbt_reg_pkg;
     logic        enable;
   } chan_cfg_reg_t;
 
+  // walk enable of a channel in its configuration word, reset 0
+  localparam int unsigned CHAN_CFG_WALK_BIT = 16;
+
   // run mode
   typedef enum logic {
     RUN_TRIGGERED = 1'b0,
@@ -154,6 +170,28 @@ package rbt_reg_pkg;
     channel_t    channel;
     pos_t        bin;
   } calib_addr_reg_t;
+
+  // walk window address, auto-incremented by every WALK_DATA access
+  typedef struct packed {
+    logic [18:0]   reserved;
+    logic          bank;
+    channel_t      channel;
+    walk_segment_t segment;
+  } walk_addr_reg_t;
+
+  // walk window data word
+  typedef struct packed {
+    logic [9:0]  reserved;
+    walk_entry_t entry;
+  } walk_data_reg_t;
+
+  // WALK_STATUS, one bit per group in each field
+  typedef struct packed {
+    logic [NUM_GROUPS-1:0] active_valid;
+    logic [NUM_GROUPS-1:0] active_bank;
+    logic [NUM_GROUPS-1:0] swap_pending;
+    logic [NUM_GROUPS-1:0] swap_requested;
+  } walk_status_reg_t;
 
   // active streaming and calibration configuration, applied with the rest at begin-of-spill
   typedef struct packed {
@@ -177,6 +215,7 @@ package rbt_reg_pkg;
   localparam apb_data_t RATE_GATE_RESET = 32'd311_040;
   localparam window_t FRAME_LENGTH_RESET = 11'd128;
   localparam calib_log2_t CALIB_HITS_RESET = 5'd16;
+  localparam walk_shift_t WALK_SHIFT_RESET = 4'd9;
   localparam run_cfg_t RUN_CFG_RESET = '{
       mode: RUN_TRIGGERED,
       frame_length: FRAME_LENGTH_RESET,

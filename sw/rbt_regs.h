@@ -50,6 +50,15 @@
 #define RBT_CALIB_WORD(c)       ((uint32_t)(c) >> 5)
 #define RBT_CALIB_BIT(c)        (1u << ((uint32_t)(c) & 0x1Fu))
 
+/* Time-walk correction; WALK_SHIFT is shadow configuration, WALK_LOADED takes four words */
+#define RBT_ADDR_WALK_SHIFT     0x0ACu
+#define RBT_ADDR_WALK_SWAP      0x0B0u
+#define RBT_ADDR_WALK_STATUS    0x0B4u
+#define RBT_ADDR_WALK_ADDR      0x0B8u
+#define RBT_ADDR_WALK_DATA      0x0BCu
+#define RBT_ADDR_WALK_LOADED    0x0C0u
+#define RBT_WALK_LOADED(k)      (RBT_ADDR_WALK_LOADED + 4u * (uint32_t)(k))
+
 /* Counters, read only, cleared by CTRL.CLEAR_COUNTERS */
 #define RBT_ADDR_COUNTERS 0x200u
 #define RBT_COUNTER(n)    (RBT_ADDR_COUNTERS + 4u * (uint32_t)(n))
@@ -80,9 +89,10 @@ enum rbt_counter {
   RBT_CNT_CALIB_SKIPS = 22,
   RBT_CNT_CALIB_SWAPS = 23,
   RBT_CNT_DECODE_REPAIRS = 24,
-  RBT_CNT_CALIB_FOLDS = 25
+  RBT_CNT_CALIB_FOLDS = 25,
+  RBT_CNT_WALK_SWAPS = 26
 };
-#define RBT_NUM_COUNTERS 26u
+#define RBT_NUM_COUNTERS 27u
 
 /* Per-channel registers, 4 bytes a channel */
 #define RBT_NUM_CHANNELS        128u
@@ -147,6 +157,12 @@ enum rbt_counter {
 #define RBT_CALIB_BINS         32u
 #define RBT_CALIB_TABLE_MASK   0x000001FFu
 #define RBT_CALIB_COUNT_MASK   0x001FFFFFu
+#define RBT_WALK_SHIFT_MIN     4u
+#define RBT_WALK_SHIFT_MAX     14u
+#define RBT_WALK_SEGMENTS      32u
+#define RBT_WALK_REACH         8u
+#define RBT_WALK_CORR_MAX      4095u
+#define RBT_WALK_ENTRY_MASK    0x003FFFFFu
 
 /* Busy thresholds: high in 25:16, low in 9:0 */
 #define RBT_BUSY(high, low) ((((uint32_t)(high) & 0x3FFu) << 16) | ((uint32_t)(low) & 0x3FFu))
@@ -162,6 +178,7 @@ enum rbt_edge_mode {
 #define RBT_CHAN_MODE(m)        (((uint32_t)(m) & 0x3u) << 1)
 #define RBT_CHAN_DEAD_TIME(t)   (((uint32_t)(t) & 0x3Fu) << 3)
 #define RBT_CHAN_GLITCH(g)      (((uint32_t)(g) & 0x7Fu) << 9)
+#define RBT_CHAN_WALK           (1u << 16)
 
 /* MODE */
 #define RBT_MODE_TRIGGERED 0u
@@ -185,6 +202,33 @@ enum rbt_edge_mode {
 #define RBT_CALIB_ADDR_HIST(c, b) \
   (RBT_CALIB_ADDR_HISTOGRAM | RBT_CALIB_ADDR_CHANNEL(c) | RBT_CALIB_ADDR_BIN(b))
 
+/* WALK_SWAP, one request bit per group */
+#define RBT_WALK_SWAP_GROUP(g) (1u << (uint32_t)(g))
+#define RBT_WALK_SWAP_ALL      0x000000FFu
+
+/* WALK_STATUS, one bit per group g in each field */
+#define RBT_WALK_STATUS_REQUESTED(g) (1u << (uint32_t)(g))
+#define RBT_WALK_STATUS_PENDING(g)   (1u << (8u + (uint32_t)(g)))
+#define RBT_WALK_STATUS_ACTIVE(g)    (1u << (16u + (uint32_t)(g)))
+#define RBT_WALK_STATUS_VALID(g)     (1u << (24u + (uint32_t)(g)))
+
+/* WALK_ADDR: segment 4:0, channel 11:5, bank 12 */
+#define RBT_WALK_ADDR_SEGMENT(s) ((uint32_t)(s) & 0x1Fu)
+#define RBT_WALK_ADDR_CHANNEL(c) (((uint32_t)(c) & 0x7Fu) << 5)
+#define RBT_WALK_ADDR_BANK(k)    (((uint32_t)(k) & 0x1u) << 12)
+#define RBT_WALK_ADDR(c, k, s) \
+  (RBT_WALK_ADDR_CHANNEL(c) | RBT_WALK_ADDR_BANK(k) | RBT_WALK_ADDR_SEGMENT(s))
+
+/* WALK_DATA: offset 11:0 in fine units, signed slope 21:12 over the whole segment */
+#define RBT_WALK_ENTRY(offset, slope) \
+  (((uint32_t)(offset) & 0xFFFu) | (((uint32_t)(int32_t)(slope) & 0x3FFu) << 12))
+#define RBT_WALK_OFFSET(word) ((uint32_t)(word) & 0xFFFu)
+#define RBT_WALK_SLOPE(word) \
+  ((int32_t)((((uint32_t)(word) >> 12) & 0x3FFu) ^ 0x200u) - 0x200)
+
+/* Hit word: bit 50 marks a time corrected for walk */
+#define RBT_HIT_WALK_BIT 50u
+
 /* Reset values */
 #define RBT_LATENCY_RESET        7963u
 #define RBT_WINDOW_RESET         62u
@@ -200,5 +244,6 @@ enum rbt_edge_mode {
 #define RBT_FRAME_LENGTH_RESET   128u
 #define RBT_CALIB_ENABLE_RESET   0u
 #define RBT_CALIB_HITS_RESET     16u
+#define RBT_WALK_SHIFT_RESET     9u
 
 #endif
