@@ -43,3 +43,5 @@ rbt_trigger_fifo.sv
 rbt_trigger_runs.sv
 rbt_trigger_sweep.sv
 rbt_trigger_unit.sv
+rbt_walk_table.sv
+rbt_walk.sv

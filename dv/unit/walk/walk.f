@@ -1,0 +1,3 @@
+-F ../../../rtl/rbt_top.f
+-F ../../models/models.f
+tb_rbt_walk.sv
