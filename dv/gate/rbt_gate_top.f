@@ -3,6 +3,7 @@
 ../../rtl/rbt_pkg.sv
 ../../rtl/rbt_reg_pkg.sv
 -F ../models/models.f
+../top/rbt_ref_walk_pkg.sv
 ../top/rbt_ref_capture_pkg.sv
 ../top/rbt_ref_stream_pkg.sv
 ../top/rbt_ref_regs_pkg.sv

@@ -17,6 +17,8 @@ module rbt_drv_macro
     output tap_cycle_t [NUM_CHANNELS-1:0] tap_cycle_o
 );
 
+  import rbt_ref_walk_pkg::*;
+
   localparam real FastPeriodNs = 1.6075;
   localparam real Forever = 1.0e15;
 
@@ -39,6 +41,15 @@ module rbt_drv_macro
     channel_t channel;
   } rise_entry_t;
 
+  // pulse with amplitude and walk, times in ticks from the first period
+  typedef struct {
+    channel_t channel;
+    real      truth;
+    real      rise;
+    real      fall;
+    real      amplitude;
+  } walk_record_t;
+
   // discriminator settings
   real              rate_mhz         [NUM_CHANNELS];
   real              width_min_ns;
@@ -53,6 +64,11 @@ module rbt_drv_macro
   int unsigned      delay_max;
   bit               avoid_last_bin;
   bit               log_rises;
+
+  // pulse amplitudes with walk, off unless +walk_pulses
+  bit               walk_pulses;
+  bit               walk_log_on;
+  ref_walk_pulse_t  walk_pulse;
 
   // macro state
   real              tap_offset       [NUM_CHANNELS] [TAPS];
@@ -72,6 +88,8 @@ module rbt_drv_macro
   longint unsigned  bubbles;
   longint unsigned  pulses_made;
   rise_entry_t      rise_log         [$];
+  longint unsigned  walk_pulses_made;
+  walk_record_t     walk_log         [$];
 
   // uniform draw in [0, 1)
   function automatic real uniform();
@@ -137,6 +155,38 @@ module rbt_drv_macro
     return add_pulse(c, rise, (width_ns <= 0.0) ? Forever : rise + width_ns / FastPeriodNs);
   endfunction
 
+  // pulse of a given amplitude at a true time, its edges placed by the walk curve; an
+  // amplitude of 0 draws one from the spectrum
+  function automatic bit add_walk_pulse(int c, real truth, real amplitude, bit keep_gap);
+    real rise;
+    real fall;
+    if (amplitude <= 0.0) amplitude = rbt_ref_walk::draw_amplitude(walk_pulse);
+    rise = truth + rbt_ref_walk::lead_ns(walk_pulse, amplitude) / FastPeriodNs;
+    fall = truth + rbt_ref_walk::trail_ns(walk_pulse, amplitude) / FastPeriodNs;
+    if (keep_gap && pulses[c].size() != 0 &&
+        pulses[c][$].fall + gap_min_ns / FastPeriodNs > rise) begin
+      return 0;
+    end
+    if (!add_pulse(c, rise, fall)) return 0;
+    walk_pulses_made++;
+
+    // log the edges where add_pulse placed them
+    if (walk_log_on) begin
+      if (avoid_last_bin) begin
+        rise = clear_last_bin(c, rise);
+        fall = clear_last_bin(c, fall);
+      end
+      walk_log.push_back('{channel: channel_t'(c), truth: truth, rise: rise, fall: fall,
+                           amplitude: amplitude});
+    end
+    return 1;
+  endfunction
+
+  // directed pulse of a given amplitude, true time a number of ticks from now
+  function automatic bit inject_walk(int c, real delay_ticks, real amplitude);
+    return add_walk_pulse(c, real'(period) + delay_ticks, amplitude, 1'b0);
+  endfunction
+
   // a burst on a set of channels within a few bins, as a Cherenkov ring gives
   task automatic ring_burst(int first, int count, real delay_ticks, real spread_ticks,
                             real width_ns);
@@ -161,6 +211,11 @@ module rbt_drv_macro
     bit  unused;
     if (rate_mhz[c] <= 0.0) return;
     while (next_poisson[c] < real'(period) + 4.0) begin
+      if (walk_pulses) begin
+        unused = add_walk_pulse(c, next_poisson[c], 0.0, 1'b1);
+        next_poisson[c] += exponential(1.0e3 / rate_mhz[c] / FastPeriodNs);
+        continue;
+      end
       width = width_min_ns + (width_max_ns - width_min_ns) * uniform();
       if (long_width_ppm != 0 && $urandom_range(999_999) < long_width_ppm) width = long_width_ns;
       if (pulses[c].size() == 0 ||
@@ -276,6 +331,10 @@ module rbt_drv_macro
     delay_max = MAX_TAP_DELAY;
     avoid_last_bin = $test$plusargs("avoid_last_bin");
     log_rises = 0;
+    walk_pulses = $test$plusargs("walk_pulses");
+    walk_log_on = 0;
+    walk_pulse = rbt_ref_walk::default_pulse();
+    walk_pulses_made = 0;
     snapshots = 0;
     two_edge_snapshots = 0;
     bubbles = 0;

@@ -1,6 +1,7 @@
 +incdir+.
 -F ../../rtl/rbt_top.f
 -F ../models/models.f
+rbt_ref_walk_pkg.sv
 rbt_ref_capture_pkg.sv
 rbt_ref_stream_pkg.sv
 rbt_ref_regs_pkg.sv
