@@ -14,6 +14,7 @@ module rbt_calib
     input  logic                               loss_valid_i,
     input  raw_hit_t                           hit_i,
     input  coarse_t                            watermark_i,
+    input  logic                               hold_i,
     output logic                               ready_o,
     output group_stream_t                      stream_o,
     input  logic                               calib_enable_i,
@@ -110,8 +111,9 @@ module rbt_calib
   ecc_total_t                        corrected_total;
   ecc_total_t                        uncorrectable_total;
 
-  // Take a beat unless the tables need the cycle
-  assign ready_o = !table_busy;
+  // Take a beat unless the tables need the cycle or the next unit holds the stream. Beats
+  // already taken still leave, so the next unit must have room for them.
+  assign ready_o = !table_busy && !hold_i;
   assign take = ready_o && !flush_i;
   assign hit_take = take && hit_valid_i;
 

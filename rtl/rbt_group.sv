@@ -6,68 +6,79 @@ module rbt_group
     parameter group_t GROUP = '0
 ) (
     // fast domain
-    input  logic                               clk_fast_i,
-    input  logic                               rst_fast_ni,
-    input  logic                               core_in_reset_i,
-    input  logic                               core_toggle_i,
-    input  coarse_t                            now_fast_i,
-    input  logic          [GROUP_CHANNELS-1:0] tap_valid_i,
-    input  snapshot_t     [GROUP_CHANNELS-1:0] tap_snapshot_i,
-    input  tap_cycle_t    [GROUP_CHANNELS-1:0] tap_cycle_i,
+    input  logic                                clk_fast_i,
+    input  logic                                rst_fast_ni,
+    input  logic                                core_in_reset_i,
+    input  logic                                core_toggle_i,
+    input  coarse_t                             now_fast_i,
+    input  logic           [GROUP_CHANNELS-1:0] tap_valid_i,
+    input  snapshot_t      [GROUP_CHANNELS-1:0] tap_snapshot_i,
+    input  tap_cycle_t     [GROUP_CHANNELS-1:0] tap_cycle_i,
     // core domain
-    input  logic                               clk_core_i,
-    input  logic                               rst_core_ni,
-    input  logic                               fast_in_reset_i,
-    input  coarse_t                            now_i,
-    input  chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_i,
-    input  orphan_t                            orphan_timeout_i,
-    input  latency_t                           latency_i,
+    input  logic                                clk_core_i,
+    input  logic                                rst_core_ni,
+    input  logic                                fast_in_reset_i,
+    input  coarse_t                             now_i,
+    input  chan_cfg_t      [GROUP_CHANNELS-1:0] chan_cfg_i,
+    input  orphan_t                             orphan_timeout_i,
+    input  latency_t                            latency_i,
     // calibration
-    input  logic                               calib_enable_i,
-    input  logic                               cfg_copy_i,
-    input  coarse_t                            cfg_time_i,
-    input  logic                               bos_i,
-    input  coarse_t                            bos_time_i,
-    input  calib_log2_t                        calib_log2_i,
-    input  logic          [GROUP_CHANNELS-1:0] calib_start_i,
-    input  logic          [GROUP_CHANNELS-1:0] calib_abort_i,
-    input  coarse_t                            calib_start_time_i,
-    input  calib_access_t                      calib_access_i,
-    output calib_answer_t                      calib_answer_o,
-    output calib_state_t                       calib_state_o,
-    output logic                               calib_done_o,
-    output logic          [               1:0] calib_skip_o,
-    output logic                               calib_swap_o,
-    output logic                               calib_fold_o,
-    output logic                               calib_ecc_corrected_o,
-    output logic                               calib_ecc_uncorrectable_o,
+    input  logic                                calib_enable_i,
+    input  logic                                cfg_copy_i,
+    input  coarse_t                             cfg_time_i,
+    input  logic                                bos_i,
+    input  coarse_t                             bos_time_i,
+    input  calib_log2_t                         calib_log2_i,
+    input  logic           [GROUP_CHANNELS-1:0] calib_start_i,
+    input  logic           [GROUP_CHANNELS-1:0] calib_abort_i,
+    input  coarse_t                             calib_start_time_i,
+    input  calib_access_t                       calib_access_i,
+    output calib_answer_t                       calib_answer_o,
+    output calib_state_t                        calib_state_o,
+    output logic                                calib_done_o,
+    output logic           [               1:0] calib_skip_o,
+    output logic                                calib_swap_o,
+    output logic                                calib_fold_o,
+    output logic                                calib_ecc_corrected_o,
+    output logic                                calib_ecc_uncorrectable_o,
+    // walk correction
+    input  walk_cfg_t                           walk_cfg_i,
+    input  logic                                walk_swap_request_i,
+    input  walk_access_t                        walk_access_i,
+    output walk_answer_t                        walk_answer_o,
+    output walk_state_t                         walk_state_o,
+    output logic                                walk_swap_requested_o,
+    output logic                                walk_swap_o,
+    output logic                                walk_ecc_corrected_o,
+    output logic                                walk_ecc_uncorrectable_o,
+    output logic           [GROUP_CHANNELS-1:0] walk_loss_o,
     // requests
-    input  logic                               req_valid_i,
-    input  request_t                           req_i,
-    output logic                               req_pop_o,
-    input  logic                               req_stale_i,
-    input  logic                               oldest_valid_i,
-    input  coarse_t                            oldest_start_i,
+    input  logic                                req_valid_i,
+    input  request_t                            req_i,
+    output logic                                req_pop_o,
+    input  logic                                req_stale_i,
+    input  logic                                oldest_valid_i,
+    input  coarse_t                             oldest_start_i,
     // status and fragments to the event builder
-    output logic                               status_valid_o,
-    output status_t                            status_o,
-    input  logic                               status_pop_i,
-    output logic                               frag_valid_o,
-    output fragment_t                          frag_o,
-    input  logic                               frag_pop_i,
-    output fill_t                              frag_fill_o,
+    output logic                                status_valid_o,
+    output status_t                             status_o,
+    input  logic                                status_pop_i,
+    output logic                                frag_valid_o,
+    output walk_fragment_t                      frag_o,
+    input  logic                                frag_pop_i,
+    output fill_t                               frag_fill_o,
     // monitor pulses, one bit per slice
-    output logic          [GROUP_CHANNELS-1:0] chan_hit_o,
-    output logic          [GROUP_CHANNELS-1:0] glitch_o,
-    output logic          [GROUP_CHANNELS-1:0] dead_drop_o,
-    output logic          [GROUP_CHANNELS-1:0] repair_o,
-    output logic          [GROUP_CHANNELS-1:0] orphan_o,
-    output logic          [GROUP_CHANNELS-1:0] unpaired_trailing_o,
-    output logic          [GROUP_CHANNELS-1:0] queue_loss_o,
-    output logic          [GROUP_CHANNELS-1:0] ring_loss_o,
-    output logic          [               2:0] ecc_corrected_o,
-    output logic          [               2:0] ecc_uncorrectable_o,
-    output logic                               tmr_error_o
+    output logic           [GROUP_CHANNELS-1:0] chan_hit_o,
+    output logic           [GROUP_CHANNELS-1:0] glitch_o,
+    output logic           [GROUP_CHANNELS-1:0] dead_drop_o,
+    output logic           [GROUP_CHANNELS-1:0] repair_o,
+    output logic           [GROUP_CHANNELS-1:0] orphan_o,
+    output logic           [GROUP_CHANNELS-1:0] unpaired_trailing_o,
+    output logic           [GROUP_CHANNELS-1:0] queue_loss_o,
+    output logic           [GROUP_CHANNELS-1:0] ring_loss_o,
+    output logic           [               2:0] ecc_corrected_o,
+    output logic           [               2:0] ecc_uncorrectable_o,
+    output logic                                tmr_error_o
 );
 
   `include "rbt_assert.svh"
@@ -108,10 +119,12 @@ module rbt_group
 
   // Flush the hit path while the fast domain is blocked and for FLUSH_TAIL core cycles after
   // the block or a core reset ends. Core now is stale until the cycle after the block falls.
-  // The restart bound then takes a cycle each in the derandomizer and the merge and
-  // CALIB_LOOKUP_LATENCY + 1 in calibration before the level-1 buffer can start from it, and
-  // one cycle is kept spare.
-  localparam int unsigned FLUSH_TAIL = 3 + CALIB_LOOKUP_LATENCY + 1 + 1;
+  // The restart bound then takes a cycle each in the derandomizer and the merge,
+  // CALIB_LOOKUP_LATENCY + 1 in calibration and one in walk correction, which loads its whole
+  // pipeline with the newest watermark while flushed, before the level-1 buffer can start from
+  // it, and one cycle is kept spare. The tail must stay short, because capture holds its edges
+  // until the flush ends and must still deliver them within CAPTURE_BOUND.
+  localparam int unsigned FLUSH_TAIL = 3 + CALIB_LOOKUP_LATENCY + 1 + 1 + 1;
   localparam int unsigned TAIL_W = $clog2(FLUSH_TAIL + 1);
 
   typedef logic [TAIL_W-1:0] tail_t;
@@ -176,7 +189,8 @@ module rbt_group
 
   // Calibration: histograms, bin centers, correction tables and the fine-time lookup
   logic [GROUP_CHANNELS-1:0] chan_enable;
-  group_stream_t stream;
+  group_stream_t calib_stream;
+  logic walk_ready;
   logic calib_tmr_error;
 
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_chan_enable
@@ -193,8 +207,9 @@ module rbt_group
       .loss_valid_i             (raw_loss_valid),
       .hit_i                    (raw_hit),
       .watermark_i              (raw_watermark),
+      .hold_i                   (!walk_ready),
       .ready_o                  (calib_ready),
-      .stream_o                 (stream),
+      .stream_o                 (calib_stream),
       .calib_enable_i           (calib_enable_i),
       .cfg_copy_i               (cfg_copy_i),
       .cfg_time_i               (cfg_time_i),
@@ -216,13 +231,46 @@ module rbt_group
       .tmr_error_o              (calib_tmr_error)
   );
 
-  // Count the hits that enter the level-1 buffer
+  // Walk correction. Calibration stops taking hits while the walk unit's queue has no room
+  // for more than the hits calibration has already taken.
+  walk_stream_t stream;
+  logic walk_fold;
+  logic walk_tmr_error;
+
+  rbt_walk u_walk (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_ni),
+      .flush_i            (flush),
+      .stream_i           (calib_stream),
+      .ready_o            (walk_ready),
+      .stream_o           (stream),
+      .walk_cfg_i         (walk_cfg_i),
+      .cfg_copy_i         (cfg_copy_i),
+      .cfg_time_i         (cfg_time_i),
+      .bos_i              (bos_i),
+      .bos_time_i         (bos_time_i),
+      .fold_i             (calib_fold_o),
+      .swap_request_i     (walk_swap_request_i),
+      .access_i           (walk_access_i),
+      .answer_o           (walk_answer_o),
+      .state_o            (walk_state_o),
+      .swap_requested_o   (walk_swap_requested_o),
+      .swap_o             (walk_swap_o),
+      .fold_o             (walk_fold),
+      .ecc_corrected_o    (walk_ecc_corrected_o),
+      .ecc_uncorrectable_o(walk_ecc_uncorrectable_o),
+      .loss_o             (walk_loss_o),
+      .tmr_error_o        (walk_tmr_error)
+  );
+
+  // Count the hits that enter the level-1 buffer. A hit dropped for a walk table error is
+  // not one of them.
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
       chan_hit_o <= '0;
     end else begin
       for (int s = 0; s < GROUP_CHANNELS; s++) begin
-        chan_hit_o[s] <= stream.hit_valid && !flush && stream.hit.slice == slice_t'(s);
+        chan_hit_o[s] <= stream.hit_valid && !flush && stream.hit.hit.slice == slice_t'(s);
       end
     end
   end
@@ -232,7 +280,7 @@ module rbt_group
   coarse_t hold_start;
   logic ring_rd_req, ring_rd_gnt, ring_rd_valid, ring_rd_error;
   logic [RING_ADDR_W:0] ring_rd_ptr;
-  hit_t ring_rd_hit;
+  walk_hit_t ring_rd_hit;
   logic index_rd_req, index_rd_gnt, index_rd_valid, index_rd_error;
   bucket_t index_rd_bucket;
   logic [RING_ADDR_W:0] index_rd_ptr;
@@ -326,11 +374,12 @@ module rbt_group
   );
 
   assign tmr_error_o = capture_tmr_seen || tail_mismatch || derandomizer_tmr_error ||
-      calib_tmr_error || l1_tmr_error || engine_tmr_error;
+      calib_tmr_error || walk_tmr_error || l1_tmr_error || engine_tmr_error;
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(NoLanesInFlushTail, tail_q != '0 |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)
+  `RBT_ASSERT(WalkNeverFolds, !walk_fold, clk_core_i, rst_core_ni)
   `RBT_COVER(HitEntersRing, |chan_hit_o, clk_core_i, rst_core_ni)
 
 endmodule

@@ -120,6 +120,7 @@ module rbt_walk
   logic                                lookup_gnt;
   walk_segment_t                       segment;
   frac_t                               frac;
+  logic                                past_last;
   walk_entry_t                         entry;
   logic                                entry_uncorrectable;
   logic                                drop;
@@ -137,7 +138,8 @@ module rbt_walk
   ecc_total_t                          uncorrectable_total;
 
   // Queue hits and loss marks. Empty beats are not queued, so their watermark is taken up
-  // once the queue is empty.
+  // once the queue is empty. A flush empties every stage and loads each with the newest
+  // watermark, so the unit adds one register, not its latency, to the group's flush tail.
   assign queue_push = (stream_i.hit_valid || stream_i.loss_valid) && !flush_i;
   assign queue_pop = !stall && !queue_empty && !flush_i;
   assign ready_o = queue_fill <= QUEUE_FILL_W'(QUEUE_DEPTH - SKID);
@@ -212,7 +214,7 @@ module rbt_walk
     select_d = select_q;
     if (flush_i) begin
       select_d = '0;
-      select_d.beat.watermark = watermark_q;
+      select_d.beat.watermark = stream_i.watermark;
     end else if (!stall) begin
       select_d = '0;
       if (queue_empty) begin
@@ -245,8 +247,9 @@ module rbt_walk
     logic  [TOT_W-1:0] above;
     frac_t             mask;
     above = select_q.beat.hit.tot >> select_q.shift;
-    mask  = ~(frac_t'('1) << select_q.shift);
-    if (above >= TOT_W'(WALK_SEGMENTS)) begin
+    mask = ~(frac_t'('1) << select_q.shift);
+    past_last = above >= TOT_W'(WALK_SEGMENTS);
+    if (past_last) begin
       segment = walk_segment_t'(WALK_SEGMENTS - 1);
       frac = mask;
     end else begin
@@ -269,7 +272,7 @@ module rbt_walk
     };
     if (flush_i || stall) begin
       read_d = '0;
-      read_d.beat.watermark = flush_i ? select_q.beat.watermark : read_q.beat.watermark;
+      read_d.beat.watermark = flush_i ? stream_i.watermark : read_q.beat.watermark;
     end
   end
 
@@ -289,7 +292,7 @@ module rbt_walk
       entry_q <= '0;
     end else if (flush_i) begin
       entry_q <= '0;
-      entry_q.beat.watermark <= read_q.beat.watermark;
+      entry_q.beat.watermark <= stream_i.watermark;
     end else begin
       entry_q <= '{
           beat: read_q.beat,
@@ -325,7 +328,7 @@ module rbt_walk
       product_q <= '0;
     end else if (flush_i) begin
       product_q <= '0;
-      product_q.beat.watermark <= entry_q.beat.watermark;
+      product_q.beat.watermark <= stream_i.watermark;
     end else begin
       product_q <= '{
           beat: entry_q.beat,
@@ -367,6 +370,7 @@ module rbt_walk
       out_d.loss_valid = 1'b0;
       out_d.hit        = '0;
       out_d.loss_span  = '0;
+      out_d.watermark  = stream_i.watermark;
     end
   end
 
@@ -427,8 +431,12 @@ module rbt_walk
   `RBT_ASSERT_KNOWN(ReadyKnown, ready_o, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(StreamValidKnown, {stream_o.hit_valid, stream_o.loss_valid}, clk_i, rst_ni)
   `RBT_COVER(QueueBacksUp, !ready_o, clk_i, rst_ni)
+  `RBT_COVER(BeatInSkid, !ready_o && queue_push, clk_i, rst_ni)
   `RBT_COVER(LookupStalled, stall, clk_i, rst_ni)
   `RBT_COVER(HitDropped, drop, clk_i, rst_ni)
+  `RBT_COVER(SegmentPastLast, select_q.walk && past_last, clk_i, rst_ni)
+  `RBT_COVER(CorrectionClampedLow, product_q.walk && sum < 0, clk_i, rst_ni)
+  `RBT_COVER(CorrectionClampedHigh, product_q.walk && sum > sum_t'(WALK_CORR_MAX), clk_i, rst_ni)
   `RBT_COVER(
       CorrectionAtFloor,
       product_q.walk && clamped == product_q.limit && product_q.limit != walk_corr_t'(WALK_CORR_MAX),

@@ -81,6 +81,7 @@ module rbt_walk_table
     change_t [CHANGES-1:0]     pending;
     change_count_t             count;
     logic                      fix_cfg;
+    logic                      merged;
     logic                      requested;
     logic [GROUP_CHANNELS-1:0] loaded;
   } control_t;
@@ -234,13 +235,20 @@ module rbt_walk_table
 
     // Drop the change that calibration folded into the one after it. Calibration told of the
     // fold one cycle after the copy, so it is the change before the newest. A folded
-    // begin-of-spill moves its floor to the later time with it.
-    if (fold_i && control_d.count >= change_count_t'(2)) begin
+    // begin-of-spill sets no floor, so the kept change arms the floor only as the state before
+    // the folded one did, unless it is a begin-of-spill itself. A copy that found this queue
+    // full has already been merged in the same way.
+    if (fold_i && !control_q.merged && control_d.count >= change_count_t'(2)) begin
       for (int i = 0; i < CHANGES - 1; i++) begin
         if (change_count_t'(i) + change_count_t'(2) == control_d.count) begin
           kept = control_d.pending[i+1];
-          kept.spill = kept.spill || control_d.pending[i].spill;
-          control_d.pending[i] = kept;
+          if (!kept.spill) begin
+            kept.state.floor = control_d.current.floor;
+            for (int k = 0; k < CHANGES; k++) begin
+              if (k < i) kept.state.floor = control_d.pending[k].state.floor;
+            end
+          end
+          control_d.pending[i]   = kept;
           control_d.pending[i+1] = '0;
         end
       end
@@ -264,7 +272,9 @@ module rbt_walk_table
     end
     control_d.fix_cfg = cfg_copy_i;
 
-    // Queue a change at every copy. A full queue folds it into its last entry.
+    // Queue a change at every copy. A full queue merges it into its last entry as calibration's
+    // fold does. Calibration is then full at the same copy as long as this unit's stream lags
+    // calibration's by less than the 32 ticks a copy waits at least; MergeMatchesFold checks it.
     change.key_time = bos_i ? bos_time_i : cfg_time_i;
     change.spill = bos_i;
     change.state = control_d.current;
@@ -277,8 +287,9 @@ module rbt_walk_table
       change.state.valid = control_q.loaded;
     end
     merge = control_d.count == change_count_t'(CHANGES);
-    fold  = (cfg_copy_i || bos_i) && merge;
-    if (merge) change.spill = change.spill || control_d.pending[CHANGES-1].spill;
+    fold = (cfg_copy_i || bos_i) && merge;
+    control_d.merged = fold;
+    if (merge && !change.spill) change.state.floor = control_d.pending[CHANGES-2].state.floor;
     if (cfg_copy_i || bos_i) begin
       for (int i = 0; i < CHANGES; i++) begin
         if ((merge && i == CHANGES - 1) || (!merge && change_count_t'(i) == control_d.count)) begin
@@ -524,7 +535,7 @@ module rbt_walk_table
       tmr_error_o         <= 1'b0;
     end else begin
       swap_o <= swap_now;
-      fold_o <= fold;
+      fold_o <= control_q.merged && !fold_i;
       ecc_corrected_o <= 2'(look_corrected) + 2'(window_corrected);
       ecc_uncorrectable_o <= 2'(look_uncorrectable) + 2'(window_uncorrectable);
       tmr_error_o <= control_mismatch || apb_mismatch || writeback_mismatch || window_mismatch;
@@ -543,13 +554,16 @@ module rbt_walk_table
       FoldHasChanges,
       fold_i |-> control_q.count >= change_count_t'(2) || (control_q.count == change_count_t'(1) && (cfg_copy_i || bos_i)),
       clk_i, rst_ni)
-  `RBT_ASSERT(NoOwnFold, !fold, clk_i, rst_ni)
+  `RBT_ASSERT(MergeMatchesFold, control_q.merged |-> fold_i, clk_i, rst_ni)
   `RBT_ASSERT(WindowAnsweredSoon, apb_q.valid |-> ##[0:WINDOW_WAIT] !apb_q.valid, clk_i, rst_ni)
   `RBT_ASSERT(LookupNotDuringWriteBack,
               lookup_read[lookup_bank_i] |-> !writeback_port[lookup_bank_i], clk_i, rst_ni)
   `RBT_COVER(SwapTaken, swap_now, clk_i, rst_ni)
+  `RBT_COVER(SwapPending, in_flight, clk_i, rst_ni)
+  `RBT_COVER(WindowWriteRefused, apb_refused, clk_i, rst_ni)
   `RBT_COVER(SwapWaitsForStream, in_flight && bos_i && control_q.requested, clk_i, rst_ni)
   `RBT_COVER(CalibrationFolded, fold_i, clk_i, rst_ni)
+  `RBT_COVER(FullQueueMerged, fold, clk_i, rst_ni)
   `RBT_COVER(WriteBackDone, |writeback_port, clk_i, rst_ni)
   `RBT_COVER(LookupWaits, lookup_valid_i && !lookup_gnt_o, clk_i, rst_ni)
   `RBT_COVER(FloorUsed,

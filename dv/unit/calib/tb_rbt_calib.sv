@@ -154,6 +154,7 @@ module tb_rbt_calib;
   logic          ecc_corrected;
   logic          ecc_uncorrectable;
   logic          tmr_error;
+  logic          hold;
 
   // agent registry and the current request
   string         ram_paths        [$];
@@ -233,6 +234,11 @@ module tb_rbt_calib;
   longint        tmr_seen;
   longint        stall_cycles;
   longint        backpressure_cycles;
+  longint        held_for;
+  longint        held_cycles;
+  longint        held_runs;
+  longint        held_long_runs;
+  longint        beats_while_held;
 
   // window answers
   bit            answer_seen;
@@ -253,6 +259,7 @@ module tb_rbt_calib;
       .loss_valid_i            (loss_valid),
       .hit_i                   (hit_in),
       .watermark_i             (watermark_in),
+      .hold_i                  (hold),
       .ready_o                 (ready),
       .stream_o                (stream),
       .calib_enable_i          (calib_enable),
@@ -648,6 +655,29 @@ module tb_rbt_calib;
       if (wm < wm_in_abs) wm = wm_in_abs;
       wm_in_abs = wm;
       watermark_in <= coarse_t'(wm);
+    end
+  end
+
+  // While the next unit holds the stream, no beat is taken, and the beats already taken leave
+  // within the lookup pipeline's latency
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 || hold !== 1'b1) begin
+      held_for = 0;
+    end else begin
+      held_for++;
+      held_cycles++;
+      if (ready !== 1'b0) fail("ready high while the next unit holds the stream");
+      if (held_for <= CALIB_LOOKUP_LATENCY + 1) begin
+        if (stream.hit_valid || stream.loss_valid) beats_while_held++;
+      end else if (stream.hit_valid || stream.loss_valid) begin
+        fail($sformatf("beat left %0d cycles into a hold", held_for));
+      end
+      if (held_for == CALIB_LOOKUP_LATENCY + 3) begin
+        held_long_runs++;
+        if (expected.size() != 0)
+          fail($sformatf("%0d taken beats still inside %0d cycles into a hold", expected.size(),
+                         held_for));
+      end
     end
   end
 
@@ -1923,6 +1953,53 @@ module tb_rbt_calib;
     check(calibrated_out > 0, "hits were calibrated before the reset");
   endtask
 
+  // Bursts at one beat per cycle under random holds from the next unit, with window reads
+  // keeping the tables busy at times
+  task automatic run_hold();
+    bit error;
+    int value;
+    bit bursts_done;
+    chan_enable = '1;
+    copy_enable(1'b1);
+    bursts_done = 1'b0;
+    fork
+      begin
+        for (int b = 0; b < 30; b++) begin
+          for (int h = 0; h < 150; h++) void'(push_random($urandom_range(15), KIND_PAIRED));
+          for (int k = 0; k < 5; k++) push_loss($urandom_range(15), $urandom_range(300));
+          while (stim.size() > 0) @(posedge clk);
+          wait_cycles($urandom_range(10, 60));
+        end
+        bursts_done = 1'b1;
+      end
+      begin
+        while (!bursts_done) begin
+          @(negedge clk);
+          if ($urandom_range(9) == 0) begin
+            held_runs++;
+            hold = 1'b1;
+            repeat ($urandom_range(3) == 0 ? $urandom_range(8, 40) : $urandom_range(1, 5))
+              @(negedge clk);
+            hold = 1'b0;
+          end
+        end
+      end
+      begin
+        while (!bursts_done) begin
+          window(0, 0, $urandom_range(1), $urandom_range(15), $urandom_range(CODES - 1), 0,
+                 error, value);
+          wait_cycles($urandom_range(5, 30));
+        end
+      end
+    join
+    hold = 1'b0;
+    drain();
+    $display("  %0d holds (%0d long), %0d held cycles, %0d beats left in the first cycles of a hold",
+             held_runs, held_long_runs, held_cycles, beats_while_held);
+    check(held_long_runs > 20 && beats_while_held > 20,
+          "long holds met beats already taken, and those beats left");
+  endtask
+
   // a flush drops the hit path and the unit carries on
   task automatic run_flush();
     chan_enable = '1;
@@ -2233,6 +2310,12 @@ module tb_rbt_calib;
     calib_abort = '0;
     calib_start_time = '0;
     access = '0;
+    hold = 1'b0;
+    held_for = 0;
+    held_cycles = 0;
+    held_runs = 0;
+    held_long_runs = 0;
+    beats_while_held = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
     $display("scenario %s, watchdog %0d cycles", scenario, watchdog_cycles);
@@ -2272,6 +2355,7 @@ module tb_rbt_calib;
       "swap_twice": run_swap_twice();
       "fold": run_fold();
       "window_tmr": run_window_tmr();
+      "hold": run_hold();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

@@ -70,6 +70,7 @@ module tb_rbt_calib_smoke;
       .loss_valid_i             (loss_valid),
       .hit_i                    (hit),
       .watermark_i              (watermark),
+      .hold_i                   (1'b0),
       .ready_o                  (ready),
       .stream_o                 (stream),
       .calib_enable_i           (calib_enable),

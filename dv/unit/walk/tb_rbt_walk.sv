@@ -77,6 +77,8 @@ module tb_rbt_walk;
   beat_t                     stim             [$];
   group_stream_t             upstream         [$];
   longint                    wm_tick;
+  longint                    wm_sent;
+  int                        hold_watermark;
   int                        gap_percent;
   longint                    cycle;
   longint                    watchdog_cycles;
@@ -89,6 +91,10 @@ module tb_rbt_walk;
   epoch_t                    epochs           [$];
   logic         [CHANNELS-1:0] loaded;
   bit                        requested;
+  bit                        track_pending;
+  longint                    calib_waiting    [$];
+  longint                    merges_seen;
+  bit                        pending_model;
   int                        shadow_shift;
   logic         [CHANNELS-1:0] shadow_enable;
   expect_t                   expected         [$];
@@ -251,7 +257,10 @@ module tb_rbt_walk;
         beat.loss_valid = b.loss;
         beat.hit = b.hit;
       end
-      beat.watermark = coarse_t'(wm_tick);
+      // calibration held without taking keeps sending the watermark of its last taken beat
+      if (hold_watermark > 0) hold_watermark--;
+      else wm_sent = wm_tick;
+      beat.watermark = coarse_t'(wm_sent);
       upstream.push_back(beat);
       if (upstream.size() > UPSTREAM) stream_in <= upstream.pop_front();
       else stream_in <= '{watermark: beat.watermark, default: '0};
@@ -269,6 +278,7 @@ module tb_rbt_walk;
       if (ecc_corrected) corrected_seen++;
       if (ecc_uncorrectable) uncorrectable_seen++;
       if (swap_pulse) swaps_seen++;
+      if (dut.u_table.fold) merges_seen++;
       check(!fold_pulse, "fold pulse without a fold");
       check(!tmr_error, "voter mismatch without an upset");
       check($countones(loss_pulse) <= 1, "more than one loss pulse in a cycle");
@@ -468,8 +478,9 @@ module tb_rbt_walk;
     end
   endtask
 
-  // A configuration copy at a key time, with its begin-of-spill when asked
-  task automatic copy(bit spill, longint tick);
+  // A configuration copy at a key time, with its begin-of-spill when asked, and calibration's
+  // fold pulse in the cycle after it when asked
+  task automatic copy(bit spill, longint tick, bit folds = 1'b0);
     epoch_t e;
     e = epochs[$];
     e.from = tick;
@@ -478,7 +489,8 @@ module tb_rbt_walk;
     if (spill) begin
       e.floor = 1'b1;
       e.floor_tick = tick;
-      if (requested) begin
+      if (requested && !(track_pending && pending_model)) begin
+        pending_model = track_pending;
         e.bank = 1 - e.bank;
         e.valid = loaded;
         loaded = '0;
@@ -494,8 +506,26 @@ module tb_rbt_walk;
     @(posedge clk);
     cfg_copy <= 1'b0;
     bos <= 1'b0;
+    fold <= folds;
     walk_cfg <= '{shift: walk_shift_t'(shadow_shift), enable: shadow_enable};
+    if (folds) begin
+      @(posedge clk);
+      fold <= 1'b0;
+    end
   endtask
+
+  // Calibration folded the newest waiting copy into the one just made: that copy's change
+  // takes effect at the new copy's time, and a folded begin-of-spill sets no floor
+  function automatic void model_fold();
+    epoch_t kept;
+    kept = epochs[$];
+    if (!(kept.floor && kept.floor_tick == kept.from)) begin
+      kept.floor = epochs[$-2].floor;
+      kept.floor_tick = epochs[$-2].floor_tick;
+    end
+    epochs.delete(epochs.size() - 1);
+    epochs[$] = kept;
+  endfunction
 
   task automatic request_swap();
     @(posedge clk);
@@ -744,6 +774,58 @@ module tb_rbt_walk;
     end
   endtask
 
+  // Window reads of entries with a single-bit error count it only where the channel's table
+  // in that bank is valid or loaded, also while a swap is pending and the two banks differ
+  task automatic window_read_counts(int bank, int slice, int segment, bit counts, string what);
+    longint counted;
+    longint failed;
+    bit     error;
+    int     rd_offset;
+    int     rd_slope;
+    flip(bank, slice, segment, 1'b0);
+    counted = corrected_seen;
+    failed = uncorrectable_seen;
+    if (counts) begin
+      read_entry(bank, slice, segment);
+    end else begin
+      // an entry never written holds whatever the RAM started with
+      window(1'b0, bank, slice, segment, 0, 0, error, rd_offset, rd_slope);
+      check(!error, "window read refused");
+    end
+    wait_cycles(4);
+    check(corrected_seen == counted + longint'(counts) && uncorrectable_seen == failed,
+          $sformatf("window read of %s (bank %0d slice %0d segment %0d): %0d corrected and %0d uncorrectable counted, expected %0d and 0",
+                    what, bank, slice, segment, corrected_seen - counted,
+                    uncorrectable_seen - failed, counts));
+    flipped_single[bank][slice][segment] = 1'b0;
+  endtask
+
+  task automatic run_window_ecc();
+    longint tick;
+    longint spill;
+    tick = 1000;
+    window_read_counts(0, 3, 4, 1'b0, "a table never loaded");
+    start_spill(tick);
+    window_read_counts(1, 5, 6, 1'b1, "the active bank");
+    load_bank(0, 16'h00FF, 1'b0);
+    window_read_counts(0, 2, 7, 1'b1, "a channel loaded in the idle bank");
+    window_read_counts(0, 12, 7, 1'b0, "a channel not loaded in the idle bank");
+    request_swap();
+    spill = tick + 30;
+    copy(1'b1, spill);
+    @(negedge clk);
+    check(state.swap_pending && state.active_bank == 1'b0, "swap pending while the stream waits");
+    window_read_counts(0, 2, 9, 1'b1, "a channel valid in the new bank, swap pending");
+    window_read_counts(0, 12, 9, 1'b0, "a channel not valid in the new bank, swap pending");
+    window_read_counts(1, 12, 10, 1'b1, "a channel valid in the old bank, swap pending");
+    tick = spill;
+    random_hits(tick, 100, 80);
+    drain();
+    check(!state.swap_pending, "swap done once the stream passed T");
+    window_read_counts(1, 12, 11, 1'b0, "the old bank after the swap, nothing loaded since");
+    window_read_counts(0, 3, 12, 1'b1, "a channel valid in the active bank");
+  endtask
+
   // Hits every cycle with window reads and write-backs taking the bank port
   task automatic run_backpressure();
     longint tick;
@@ -770,6 +852,213 @@ module tb_rbt_walk;
     end
     drain();
     check(not_ready_cycles > 0, "the unit never held calibration back");
+  endtask
+
+  // Copies on consecutive cycles with calibration's folds. Calibration keeps four copies,
+  // drops those its watermark (wm_tick, which the unit sees some cycles later) has passed, and
+  // folds a fifth into the newest of them.
+  task automatic copy_burst(bit spills[$], longint ticks[$], longint watermark = -1);
+    walk_cfg_t next_cfg;
+    bit        fold_next;
+    fold_next = 1'b0;
+    foreach (ticks[k]) begin
+      epoch_t e;
+      bit     folds;
+      shadow_shift = $urandom_range(WALK_SHIFT_MIN, 10);
+      shadow_enable = 16'($urandom()) | 16'h0101;
+      e = epochs[$];
+      e.from = ticks[k];
+      e.shift = shadow_shift;
+      e.enable = shadow_enable;
+      if (spills[k]) begin
+        e.floor = 1'b1;
+        e.floor_tick = ticks[k];
+        if (requested) begin
+          e.bank = 1 - e.bank;
+          e.valid = loaded;
+          loaded = '0;
+          requested = 1'b0;
+        end
+      end
+      if (k == 0 && watermark >= 0) begin
+        wm_tick = watermark;
+        hold_watermark = 3 + $urandom_range(6);
+      end
+      while (calib_waiting.size() > 0 && calib_waiting[0] <= wm_tick) begin
+        void'(calib_waiting.pop_front());
+      end
+      folds = calib_waiting.size() == 4;
+      if (folds) calib_waiting[$] = ticks[k];
+      else calib_waiting.push_back(ticks[k]);
+      @(posedge clk);
+      cfg_copy <= 1'b1;
+      cfg_time <= coarse_t'(ticks[k]);
+      bos <= spills[k];
+      bos_time <= coarse_t'(ticks[k]);
+      fold <= fold_next;
+      if (k > 0) walk_cfg <= next_cfg;
+      epochs.push_back(e);
+      if (folds) model_fold();
+      fold_next = folds;
+      next_cfg = '{shift: walk_shift_t'(shadow_shift), enable: shadow_enable};
+    end
+    @(posedge clk);
+    cfg_copy <= 1'b0;
+    bos <= 1'b0;
+    fold <= fold_next;
+    walk_cfg <= next_cfg;
+    @(posedge clk);
+    fold <= 1'b0;
+  endtask
+
+  // Four copies wait in calibration and in the unit. The watermark then passes them while
+  // calibration is held for a few cycles, so calibration drops them at once and the unit still
+  // keeps them, and a burst of five to eight copies fills the unit's eight places. The copy that finds them full is merged as
+  // calibration folds it, and calibration's fold pulse for it must change nothing more.
+  task automatic run_fold_full();
+    longint tick;
+    longint base;
+    int     idle;
+    bit     spills[$];
+    longint ticks[$];
+    tick = 1000;
+    start_spill(tick);
+    for (int round = 0; round < 12; round++) begin
+      idle = 1 - epochs[$].bank;
+      load_bank(idle, 16'($urandom()), 1'b0);
+      request_swap();
+      calib_waiting.delete();
+      base = tick + 20;
+      spills.delete();
+      ticks.delete();
+      for (int k = 0; k < 4; k++) begin
+        spills.push_back($urandom_range(3) == 0);
+        ticks.push_back(base + k);
+      end
+      copy_burst(spills, ticks);
+      spills.delete();
+      ticks.delete();
+      tick = base + 5;
+      for (int k = 0; k < 5 + $urandom_range(3); k++) begin
+        tick += 1 + $urandom_range(2);
+        spills.push_back(k == 2 || $urandom_range(2) == 0);
+        ticks.push_back(tick);
+      end
+      copy_burst(spills, ticks, base + 4);
+      for (longint t = base + 4; t < ticks[$] + 12; t++) begin
+        for (int h = 0; h < 3; h++) begin
+          stim.push_back(make_hit(t, $urandom_range(CHANNELS - 1), KIND_PAIRED,
+                                  $urandom_range(511), random_tot(shadow_shift)));
+        end
+      end
+      drain();
+      check(state.active_bank == 1'(idle) && !state.swap_pending, "swap of the burst done");
+      tick = ticks[$] + 12;
+      wm_tick = tick;
+      wait_cycles(10);
+    end
+    $display("%0d copies merged in a full queue", merges_seen);
+    check(merges_seen > 0, "no copy found the unit's queue full");
+  endtask
+
+  // Five copies a few ticks apart while the stream waits before the first. Calibration folds
+  // the fourth, a begin-of-spill with a swap, into the fifth, so the swap and the new settings
+  // take effect at the fifth copy's time, and only a fifth that is itself a begin-of-spill
+  // sets a floor there. Hits are keyed on every tick around the copies.
+  task automatic run_fold();
+    longint tick;
+    longint first;
+    longint spill_floor_before;
+    int gap;
+    int idle;
+    bit spill;
+    tick = 1000;
+    start_spill(tick);
+    for (int round = 0; round < 8; round++) begin
+      idle = 1 - epochs[$].bank;
+      load_bank(idle, 16'($urandom()), 1'b0);
+      gap = 1 + $urandom_range(4);
+      first = tick + 30;
+      for (int c = 0; c < 5; c++) begin
+        spill = (c == 3) || (c == 4 && round % 2 == 1) || (c < 3 && $urandom_range(2) == 0);
+        shadow_shift = $urandom_range(WALK_SHIFT_MIN, 10);
+        shadow_enable = 16'($urandom()) | 16'h0101;
+        if (c == 3) request_swap();
+        copy(spill, first + c * gap, c == 4);
+      end
+      spill_floor_before = clamped_floor;
+      model_fold();
+      check(epochs[$].bank == idle, "model: the folded swap is not carried by the kept change");
+      for (longint t = first - 4; t < first + 5 * gap + 12; t++) begin
+        for (int h = 0; h < 3; h++) begin
+          stim.push_back(make_hit(t, $urandom_range(CHANNELS - 1), KIND_PAIRED,
+                                  $urandom_range(511), random_tot(shadow_shift)));
+        end
+      end
+      drain();
+      check(state.active_bank == 1'(idle) && !state.swap_pending,
+            "swap of the folded begin-of-spill done once the stream passed the fifth copy");
+      tick = first + 5 * gap + 12;
+      wm_tick = tick;
+      wait_cycles(10);
+    end
+    check(swaps_seen == 9, $sformatf("%0d swaps counted, 9 expected", swaps_seen));
+    check(clamped_floor > 0, "no correction met a begin-of-spill floor");
+  endtask
+
+  // A begin-of-spill while the last swap is still pending keeps the banks and a request made
+  // in between, and the next begin-of-spill after the stream passed swaps
+  task automatic run_swap_pending();
+    longint tick;
+    longint first;
+    longint second;
+    int idle;
+    tick = 1000;
+    start_spill(tick);
+    track_pending = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      idle = 1 - epochs[$].bank;
+      load_bank(idle, 16'($urandom()), 1'b0);
+      request_swap();
+      first = tick + 30;
+      second = first + 1 + $urandom_range(6);
+      copy(1'b1, first);
+      @(negedge clk);
+      check(state.swap_pending && !swap_requested && state.active_bank == 1'(idle),
+            "swap pending and the request cleared after the first begin-of-spill");
+      request_swap();
+      @(negedge clk);
+      check(swap_requested, "request made while the swap is pending not shown");
+      write_entry(1 - idle, 4, 31, 7, 7, 1'b1);
+      copy(1'b1, second);
+      @(negedge clk);
+      check(swap_requested && state.swap_pending && state.active_bank == 1'(idle),
+            "begin-of-spill during a pending swap changed the banks or the request");
+      for (longint t = first - 4; t < second + 12; t++) begin
+        for (int h = 0; h < 3; h++) begin
+          stim.push_back(make_hit(t, $urandom_range(CHANNELS - 1), KIND_PAIRED,
+                                  $urandom_range(511), random_tot(shadow_shift)));
+        end
+      end
+      drain();
+      pending_model = 1'b0;
+      check(!state.swap_pending && swap_requested, "request kept once the pending swap ended");
+      tick = second + 12;
+      wm_tick = tick;
+      wait_cycles(10);
+      tick += 20;
+      copy(1'b1, tick);
+      @(negedge clk);
+      check(!swap_requested && state.active_bank == 1'(1 - idle),
+            "kept request swapped at the next begin-of-spill");
+      random_hits(tick, 60, 80);
+      drain();
+      pending_model = 1'b0;
+      tick += 20;
+      wm_tick = tick;
+      wait_cycles(10);
+    end
+    check(swaps_seen == 9, $sformatf("%0d swaps counted, 9 expected", swaps_seen));
   endtask
 
   // Everything at once, from a start near the counter wrap
@@ -817,10 +1106,15 @@ module tb_rbt_walk;
     errors = 0;
     cycle = 0;
     wm_tick = 0;
+    wm_sent = 0;
+    hold_watermark = 0;
     out_wm_tick = 0;
     gap_percent = 10;
     loaded = '0;
     requested = 1'b0;
+    track_pending = 1'b0;
+    pending_model = 1'b0;
+    merges_seen = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "arith";
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 400_000;
     if (!$value$plusargs("SHIFT=%d", shadow_shift)) shadow_shift = 9;
@@ -851,6 +1145,10 @@ module tb_rbt_walk;
       "ecc_double": run_ecc(1'b1);
       "backpressure": run_backpressure();
       "random": run_random();
+      "fold": run_fold();
+      "swap_pending": run_swap_pending();
+      "fold_full": run_fold_full();
+      "window_ecc": run_window_ecc();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
