@@ -5,56 +5,56 @@
 module rbt_l1_buffer
   import rbt_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               flush_i,
-    input  coarse_t                            now_i,
-    input  latency_t                           latency_i,
-    input  group_stream_t                      stream_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              flush_i,
+    input  coarse_t                           now_i,
+    input  latency_t                          latency_i,
+    input  walk_stream_t                      stream_i,
     // age-out hold from the matching engine
-    input  logic                               hold_valid_i,
-    input  coarse_t                            hold_start_i,
+    input  logic                              hold_valid_i,
+    input  coarse_t                           hold_start_i,
     // oldest request the engine has not popped, from the trigger FIFO
-    input  logic                               oldest_valid_i,
-    input  coarse_t                            oldest_start_i,
+    input  logic                              oldest_valid_i,
+    input  coarse_t                           oldest_start_i,
     // ring read port
-    input  logic                               ring_rd_req_i,
-    input  logic          [     RING_ADDR_W:0] ring_rd_ptr_i,
-    output logic                               ring_rd_gnt_o,
-    output logic                               ring_rd_valid_o,
-    output hit_t                               ring_rd_hit_o,
-    output logic                               ring_rd_error_o,
+    input  logic                              ring_rd_req_i,
+    input  logic         [     RING_ADDR_W:0] ring_rd_ptr_i,
+    output logic                              ring_rd_gnt_o,
+    output logic                              ring_rd_valid_o,
+    output walk_hit_t                         ring_rd_hit_o,
+    output logic                              ring_rd_error_o,
     // index read port
-    input  logic                               index_rd_req_i,
+    input  logic                              index_rd_req_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bucket_t                            index_rd_bucket_i,
+    input  bucket_t                           index_rd_bucket_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               index_rd_gnt_o,
-    output logic                               index_rd_valid_o,
-    output logic          [     RING_ADDR_W:0] index_rd_ptr_o,
-    output logic                               index_rd_error_o,
+    output logic                              index_rd_gnt_o,
+    output logic                              index_rd_valid_o,
+    output logic         [     RING_ADDR_W:0] index_rd_ptr_o,
+    output logic                              index_rd_error_o,
     // loss bits
     // Only the index bits of a bucket select its loss bit.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bucket_t                            loss_bucket_i,
+    input  bucket_t                           loss_bucket_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               loss_bit_o,
+    output logic                              loss_bit_o,
     // ring state
-    output logic                               started_o,
-    output coarse_t                            ring_wm_o,
-    output bucket_t                            fill_bucket_o,
-    output bucket_t                            freed_bucket_o,
-    output logic          [     RING_ADDR_W:0] head_o,
-    output logic          [     RING_ADDR_W:0] tail_o,
+    output logic                              started_o,
+    output coarse_t                           ring_wm_o,
+    output bucket_t                           fill_bucket_o,
+    output bucket_t                           freed_bucket_o,
+    output logic         [     RING_ADDR_W:0] head_o,
+    output logic         [     RING_ADDR_W:0] tail_o,
     // counter pulses: bit 0 ring, bit 1 index
-    output logic          [               1:0] ecc_corrected_o,
-    output logic          [               1:0] ecc_uncorrectable_o,
-    output logic          [GROUP_CHANNELS-1:0] ring_loss_o,
-    output logic                               tmr_error_o
+    output logic         [               1:0] ecc_corrected_o,
+    output logic         [               1:0] ecc_uncorrectable_o,
+    output logic         [GROUP_CHANNELS-1:0] ring_loss_o,
+    output logic                              tmr_error_o
 );
 
   localparam int unsigned PTR_W = RING_ADDR_W + 1;
-  localparam int unsigned CODE_W = HIT_W + secded_check_w(HIT_W);
+  localparam int unsigned CODE_W = WALK_HIT_W + secded_check_w(WALK_HIT_W);
   localparam int unsigned CLEAR_AHEAD = INDEX_DEPTH / 8;
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -166,7 +166,7 @@ module rbt_l1_buffer
   logic        [ RING_ADDR_W-1:0] ram_addr;
   logic        [      CODE_W-1:0] ram_rdata;
   logic                           read_issued_q;
-  hit_t                           read_hit;
+  walk_hit_t                      read_hit;
   logic                           read_corrected;
   logic                           read_uncorrectable;
 
@@ -177,7 +177,7 @@ module rbt_l1_buffer
 
   // Register the beat and encode its hit
   rbt_secded_enc #(
-      .DATA_W(HIT_W)
+      .DATA_W(WALK_HIT_W)
   ) u_enc (
       .data_i(stream_i.hit),
       .code_o(beat_code)
@@ -198,9 +198,9 @@ module rbt_l1_buffer
   end
 
   always_ff @(posedge clk_i) begin
-    beat_key_q <= stream_i.hit.key;
-    beat_last_q <= stream_i.hit.key.coarse + (stream_i.loss_valid ? stream_i.loss_span : '0);
-    beat_slice_q <= stream_i.hit.slice;
+    beat_key_q <= stream_i.hit.hit.key;
+    beat_last_q <= stream_i.hit.hit.key.coarse + (stream_i.loss_valid ? stream_i.loss_span : '0);
+    beat_slice_q <= stream_i.hit.hit.slice;
     beat_wm_q <= stream_i.watermark;
     beat_code_q <= beat_code;
   end
@@ -365,7 +365,7 @@ module rbt_l1_buffer
   );
 
   rbt_secded_dec #(
-      .DATA_W(HIT_W)
+      .DATA_W(WALK_HIT_W)
   ) u_dec (
       .code_i         (ram_rdata),
       .data_o         (read_hit),

@@ -5,59 +5,60 @@
 module rbt_match_engine
   import rbt_pkg::*;
 #(
-    parameter group_t GROUP = '0
+    parameter group_t      GROUP = '0,
+    parameter int unsigned REACH = WALK_REACH
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      flush_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flush_i,
     // requests from the trigger FIFO
-    input  logic                      req_valid_i,
+    input  logic                           req_valid_i,
     // Fields the event builder needs (spill, type, flags) pass the engine by.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  request_t                  req_i,
+    input  request_t                       req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                      req_pop_o,
+    output logic                           req_pop_o,
     // request queued before the last fast-domain reset
-    input  logic                      req_stale_i,
+    input  logic                           req_stale_i,
     // age-out hold to the level-1 buffer
-    output logic                      hold_valid_o,
-    output coarse_t                   hold_start_o,
+    output logic                           hold_valid_o,
+    output coarse_t                        hold_start_o,
     // ring read port
-    output logic                      ring_rd_req_o,
-    output logic      [RING_ADDR_W:0] ring_rd_ptr_o,
-    input  logic                      ring_rd_gnt_i,
-    input  logic                      ring_rd_valid_i,
-    input  hit_t                      ring_rd_hit_i,
-    input  logic                      ring_rd_error_i,
+    output logic                           ring_rd_req_o,
+    output logic           [RING_ADDR_W:0] ring_rd_ptr_o,
+    input  logic                           ring_rd_gnt_i,
+    input  logic                           ring_rd_valid_i,
+    input  walk_hit_t                      ring_rd_hit_i,
+    input  logic                           ring_rd_error_i,
     // index read port
-    output logic                      index_rd_req_o,
-    output bucket_t                   index_rd_bucket_o,
-    input  logic                      index_rd_gnt_i,
-    input  logic                      index_rd_valid_i,
-    input  logic      [RING_ADDR_W:0] index_rd_ptr_i,
-    input  logic                      index_rd_error_i,
+    output logic                           index_rd_req_o,
+    output bucket_t                        index_rd_bucket_o,
+    input  logic                           index_rd_gnt_i,
+    input  logic                           index_rd_valid_i,
+    input  logic           [RING_ADDR_W:0] index_rd_ptr_i,
+    input  logic                           index_rd_error_i,
     // loss bits
-    output bucket_t                   loss_bucket_o,
-    input  logic                      loss_bit_i,
+    output bucket_t                        loss_bucket_o,
+    input  logic                           loss_bit_i,
     // ring state
-    input  logic                      started_i,
-    input  coarse_t                   ring_wm_i,
-    input  bucket_t                   fill_bucket_i,
-    input  bucket_t                   freed_bucket_i,
-    input  logic      [RING_ADDR_W:0] head_i,
-    input  logic      [RING_ADDR_W:0] tail_i,
+    input  logic                           started_i,
+    input  coarse_t                        ring_wm_i,
+    input  bucket_t                        fill_bucket_i,
+    input  bucket_t                        freed_bucket_i,
+    input  logic           [RING_ADDR_W:0] head_i,
+    input  logic           [RING_ADDR_W:0] tail_i,
     // status FIFO read side
-    output logic                      status_valid_o,
-    output status_t                   status_o,
-    input  logic                      status_pop_i,
-    output logic                      status_corrected_o,
-    output logic                      status_uncorrectable_o,
+    output logic                           status_valid_o,
+    output status_t                        status_o,
+    input  logic                           status_pop_i,
+    output logic                           status_corrected_o,
+    output logic                           status_uncorrectable_o,
     // fragment FIFO read side
-    output logic                      frag_valid_o,
-    output fragment_t                 frag_o,
-    input  logic                      frag_pop_i,
-    output fill_t                     frag_fill_o,
-    output logic                      tmr_error_o
+    output logic                           frag_valid_o,
+    output walk_fragment_t                 frag_o,
+    input  logic                           frag_pop_i,
+    output fill_t                          frag_fill_o,
+    output logic                           tmr_error_o
 );
 
   localparam int unsigned PTR_W = RING_ADDR_W + 1;
@@ -70,17 +71,29 @@ module rbt_match_engine
   localparam int unsigned STATUS_DATA_W = $bits(status_t) - 1;
   localparam int unsigned STATUS_CODE_W = STATUS_DATA_W + secded_check_w(STATUS_DATA_W);
   localparam int unsigned LINGER_CYCLES = 3;
-  localparam int unsigned FRAG_DATA_W = $bits(fragment_t);
-  localparam int unsigned FRAG_CODE_W = FRAG_DATA_W + secded_check_w(FRAG_DATA_W);
   localparam int unsigned BACKLOG_W = 6;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
+  // fragment word as stored, without the group bits of the channel
+  typedef struct packed {
+    request_tag_t request_tag;
+    slice_t       slice;
+    hit_kind_e    kind;
+    logic         walk;
+    window_t      rel_coarse;
+    fine_t        fine;
+    tot_t         tot;
+  } frag_word_t;
+
+  localparam int unsigned FRAG_DATA_W = $bits(frag_word_t);
+  localparam int unsigned FRAG_CODE_W = FRAG_DATA_W + secded_check_w(FRAG_DATA_W);
+
   // decoded fragment head; dropped marks the cycle after an unreadable word was thrown away
   typedef struct packed {
-    logic      valid;
-    logic      dropped;
-    fragment_t data;
+    logic       valid;
+    logic       dropped;
+    frag_word_t data;
   } frag_head_t;
 
   typedef enum logic [2:0] {
@@ -101,6 +114,7 @@ module rbt_match_engine
     coarse_t               hold_start;
     coarse_t               start;
     coarse_t               window_end;
+    coarse_t               reach_end;
     bucket_t               last_bucket;
     window_t               len;
     hit_limit_t            limit;
@@ -126,81 +140,95 @@ module rbt_match_engine
     return time_before({a, BUCKET_SHIFT'(0)}, {b, BUCKET_SHIFT'(0)});
   endfunction
 
-  eng_ctrl_t                      ctrl_d;
-  eng_ctrl_t                      ctrl_q;
-  logic                           ctrl_mismatch;
+  eng_ctrl_t                          ctrl_d;
+  eng_ctrl_t                          ctrl_q;
+  logic                               ctrl_mismatch;
 
-  logic                           wm_ok_q;
-  logic                           indexed_q;
-  logic                           behind_q;
+  logic                               wm_ok_q;
+  logic                               indexed_q;
+  logic                               behind_q;
 
-  logic                           s1_valid_q;
-  logic                           s1_error_q;
-  hit_t                           s1_hit_q;
-  coarse_t                        s1_diff_q;
-  logic                           s2_valid_q;
-  logic                           s2_error_q;
-  hit_t                           s2_hit_q;
-  window_t                        s2_rel_q;
-  logic                           s2_before_q;
-  logic                           s2_inside_q;
+  logic                               s1_valid_q;
+  logic                               s1_error_q;
+  walk_hit_t                          s1_hit_q;
+  coarse_t                            s1_coarse_q;
+  fine_t                              s1_fine_q;
+  coarse_t                            raw_offset;
+  coarse_t                            raw_rest;
+  coarse_t                            corrected_offset;
+  coarse_t                            corrected_rest;
+  logic                               s2_valid_q;
+  logic                               s2_error_q;
+  // The fine time and the correction leave the hit after the first stage, and the tap
+  // position of the key is not sent.
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_hit_t                          s2_hit_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  window_t                            s2_rel_q;
+  fine_t                              s2_fine_q;
+  logic                               s2_past_q;
+  logic                               s2_inside_q;
 
-  logic                           busy;
-  logic                           abort;
-  logic                           at_head;
-  logic                           in_ring;
-  logic                           credit;
-  logic                           issue;
-  logic                           consume;
-  logic                           emit;
-  logic                           last_scan;
+  logic                               busy;
+  logic                               abort;
+  logic                               at_head;
+  logic                               in_ring;
+  logic                               credit;
+  logic                               issue;
+  logic                               consume;
+  logic                               emit;
+  logic                               last_scan;
 
-  fragment_t                      frag_in;
-  logic       [  FRAG_CODE_W-1:0] frag_code_in;
-  logic       [  FRAG_CODE_W-1:0] frag_code;
-  fragment_t                      frag_data;
-  logic                           frag_corrected;
-  logic                           frag_uncorrectable;
-  logic                           frag_fifo_pop;
-  frag_head_t                     frag_head_d;
-  frag_head_t                     frag_head_q;
-  logic                           frag_head_mismatch;
-  logic                           frag_full;
-  logic                           frag_empty;
-  logic       [  FRAG_FILL_W-1:0] frag_fill;
-  logic       [  FRAG_FILL_W-1:0] frag_held;
-  logic                           frag_tmr_error;
+  // The group bits of the channel are constant and are not stored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_fragment_t                     frag_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  frag_word_t                         frag_word_in;
+  logic           [  FRAG_CODE_W-1:0] frag_code_in;
+  logic           [  FRAG_CODE_W-1:0] frag_code;
+  frag_word_t                         frag_data;
+  logic                               frag_corrected;
+  logic                               frag_uncorrectable;
+  logic                               frag_fifo_pop;
+  frag_head_t                         frag_head_d;
+  frag_head_t                         frag_head_q;
+  logic                               frag_head_mismatch;
+  logic                               frag_full;
+  logic                               frag_empty;
+  logic           [  FRAG_FILL_W-1:0] frag_fill;
+  logic           [  FRAG_FILL_W-1:0] frag_held;
+  logic                               frag_tmr_error;
 
   // The uncorrectable bit of a new entry is not stored.
   /* verilator lint_off UNUSEDSIGNAL */
-  status_t                        status_in;
+  status_t                            status_in;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [STATUS_CODE_W-1:0] status_code_in;
-  logic       [STATUS_CODE_W-1:0] status_code;
-  logic       [STATUS_DATA_W-1:0] status_data;
-  logic                           status_corrected;
-  logic                           status_uncorrectable;
-  logic                           status_corrected_q;
-  logic                           status_uncorrectable_q;
-  logic                           status_fifo_pop;
-  logic                           status_head_d;
-  logic                           status_head_q;
-  logic                           status_head_mismatch;
-  status_t                        status_d;
-  status_t                        status_q;
-  logic                           status_data_mismatch;
-  logic       [    BACKLOG_W-1:0] corrected_backlog_d;
-  logic       [    BACKLOG_W-1:0] corrected_backlog_q;
-  logic       [    BACKLOG_W-1:0] uncorrectable_backlog_d;
-  logic       [    BACKLOG_W-1:0] uncorrectable_backlog_q;
-  logic                           status_push;
-  logic                           status_full;
-  logic                           status_empty;
+  logic           [STATUS_CODE_W-1:0] status_code_in;
+  logic           [STATUS_CODE_W-1:0] status_code;
+  logic           [STATUS_DATA_W-1:0] status_data;
+  logic                               status_corrected;
+  logic                               status_uncorrectable;
+  logic                               status_corrected_q;
+  logic                               status_uncorrectable_q;
+  logic                               status_fifo_pop;
+  logic                               status_head_d;
+  logic                               status_head_q;
+  logic                               status_head_mismatch;
+  status_t                            status_d;
+  status_t                            status_q;
+  logic                               status_data_mismatch;
+  logic           [    BACKLOG_W-1:0] corrected_backlog_d;
+  logic           [    BACKLOG_W-1:0] corrected_backlog_q;
+  logic           [    BACKLOG_W-1:0] uncorrectable_backlog_d;
+  logic           [    BACKLOG_W-1:0] uncorrectable_backlog_q;
+  logic                               status_push;
+  logic                               status_full;
+  logic                               status_empty;
   // The status FIFO is as deep as the trigger FIFO, so its level is unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [STATUS_FILL_W-1:0] status_fill;
+  logic           [STATUS_FILL_W-1:0] status_fill;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           status_tmr_error;
+  logic                               status_tmr_error;
 
   // Request in progress
   assign busy = ctrl_q.state inside {ENG_WAIT, ENG_LOCATE, ENG_INDEX, ENG_READ};
@@ -240,6 +268,7 @@ module rbt_match_engine
           ctrl_d.start      = req_i.window_start;
           ctrl_d.len        = req_i.window_len;
           ctrl_d.window_end = req_i.window_start + coarse_t'(req_i.window_len);
+          ctrl_d.reach_end  = req_i.window_start + coarse_t'(req_i.window_len) + coarse_t'(REACH);
           ctrl_d.limit      = req_i.hit_limit;
           ctrl_d.count      = '0;
           ctrl_d.scan       = bucket_of(req_i.window_start);
@@ -272,7 +301,7 @@ module rbt_match_engine
       end
 
       ENG_WAIT: begin
-        ctrl_d.last_bucket = bucket_of(ctrl_q.window_end - coarse_t'(1));
+        ctrl_d.last_bucket = bucket_of(ctrl_q.reach_end - coarse_t'(1));
         if (wm_ok_q && indexed_q) ctrl_d.state = ENG_LOCATE;
       end
 
@@ -299,7 +328,7 @@ module rbt_match_engine
       end
 
       ENG_READ: begin
-        // scan the loss bits of the buckets the window touches
+        // scan the loss bits of the buckets up to the reach end
         if (!ctrl_q.scan_done) begin
           ctrl_d.loss = ctrl_q.loss || loss_bit_i;
           if (last_scan) ctrl_d.scan_done = 1'b1;
@@ -317,7 +346,7 @@ module rbt_match_engine
               ctrl_d.truncated = 1'b1;
               ctrl_d.stop      = 1'b1;
             end
-          end else if (!s2_before_q) begin
+          end else if (s2_past_q) begin
             ctrl_d.stop = 1'b1;
           end
         end
@@ -379,7 +408,7 @@ module rbt_match_engine
       behind_q  <= 1'b0;
     end else begin
       wm_ok_q <= (ctrl_q.state == ENG_WAIT) && started_i && !flush_i && !time_before(
-          ring_wm_i, ctrl_q.window_end
+          ring_wm_i, ctrl_q.reach_end
       );
       indexed_q <= (ctrl_q.state == ENG_WAIT) && started_i && !flush_i && bucket_before(
           bucket_of(ctrl_q.start), fill_bucket_i
@@ -392,7 +421,7 @@ module rbt_match_engine
   assign index_rd_bucket_o = bucket_of(ctrl_q.start);
   assign loss_bucket_o     = ctrl_q.scan;
 
-  // Compare pipeline: offset from the window start, then its class
+  // Compare pipeline: corrected time, then the classes of the raw and the corrected time
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
@@ -403,32 +432,55 @@ module rbt_match_engine
     end
   end
 
+  // Subtract the correction from the raw key time
   always_ff @(posedge clk_i) begin
-    s1_error_q  <= ring_rd_error_i;
-    s1_hit_q    <= ring_rd_hit_i;
-    s1_diff_q   <= ring_rd_hit_i.key.coarse - ctrl_q.start;
+    s1_error_q <= ring_rd_error_i;
+    s1_hit_q <= ring_rd_hit_i;
+    {s1_coarse_q, s1_fine_q} <= {ring_rd_hit_i.hit.key.coarse, ring_rd_hit_i.hit.fine} -
+        (COARSE_W + FINE_W)'(ring_rd_hit_i.correction);
+  end
+
+  // Place both times against the window start, the window end and the reach end
+  assign raw_offset = s1_hit_q.hit.key.coarse - ctrl_q.start;
+  assign raw_rest = s1_hit_q.hit.key.coarse - ctrl_q.reach_end;
+  assign corrected_offset = s1_coarse_q - ctrl_q.start;
+  assign corrected_rest = s1_coarse_q - ctrl_q.window_end;
+
+  always_ff @(posedge clk_i) begin
     s2_error_q  <= s1_error_q;
     s2_hit_q    <= s1_hit_q;
-    s2_rel_q    <= s1_diff_q[WINDOW_W-1:0];
-    s2_before_q <= s1_diff_q[COARSE_W-1];
-    s2_inside_q <= !s1_diff_q[COARSE_W-1] && (s1_diff_q < coarse_t'(ctrl_q.len));
+    s2_rel_q    <= corrected_offset[WINDOW_W-1:0];
+    s2_fine_q   <= s1_fine_q;
+    s2_past_q   <= !raw_offset[COARSE_W-1] && !raw_rest[COARSE_W-1];
+    s2_inside_q <= !corrected_offset[COARSE_W-1] && corrected_rest[COARSE_W-1];
   end
 
   // Fragment FIFO
   assign frag_in = '{
           request_tag: ctrl_q.request_tag,
-          channel: {GROUP, s2_hit_q.slice},
-          kind: s2_hit_q.kind,
+          channel: {GROUP, s2_hit_q.hit.slice},
+          kind: s2_hit_q.hit.kind,
+          walk: s2_hit_q.walk,
           rel_coarse: s2_rel_q,
-          fine: s2_hit_q.fine,
-          tot: s2_hit_q.tot
+          fine: s2_fine_q,
+          tot: s2_hit_q.hit.tot
+      };
+
+  assign frag_word_in = '{
+          request_tag: frag_in.request_tag,
+          slice: frag_in.channel[SLICE_W-1:0],
+          kind: frag_in.kind,
+          walk: frag_in.walk,
+          rel_coarse: frag_in.rel_coarse,
+          fine: frag_in.fine,
+          tot: frag_in.tot
       };
 
   // Store fragment words with SECDED
   rbt_secded_enc #(
       .DATA_W(FRAG_DATA_W)
   ) u_frag_encode (
-      .data_i(frag_in),
+      .data_i(frag_word_in),
       .code_o(frag_code_in)
   );
 
@@ -487,7 +539,15 @@ module rbt_match_engine
 
   assign frag_held = frag_fill + FRAG_FILL_W'(frag_head_q.valid);
   assign frag_valid_o = frag_head_q.valid;
-  assign frag_o = frag_head_q.data;
+  assign frag_o = '{
+          request_tag: frag_head_q.data.request_tag,
+          channel: {GROUP, frag_head_q.data.slice},
+          kind: frag_head_q.data.kind,
+          walk: frag_head_q.data.walk,
+          rel_coarse: frag_head_q.data.rel_coarse,
+          fine: frag_head_q.data.fine,
+          tot: frag_head_q.data.tot
+      };
   assign frag_fill_o = fill_t'(frag_held);
 
   // Status FIFO, one entry per request after its last fragment word
@@ -642,8 +702,7 @@ module rbt_match_engine
               rst_ni)
 
 `ifndef SYNTHESIS
-  // Read bound: skipped hits lie in the start bucket, and at most PIPE_READS reads follow
-  // the read that stopped the request.
+  // Read bound: at most PIPE_READS reads follow the read that stopped the request
   int unsigned discarded_q;
   int unsigned reads_q;
   int unsigned consumed_q;
@@ -664,9 +723,21 @@ module rbt_match_engine
     end
   end
 
+  // Skipped hits keyed before the start lie in the start bucket. A hit corrected from the
+  // reach end or later into the window would be lost at the stop, which a REACH above the
+  // largest correction rules out.
+  coarse_t s2_raw_offset;
+  logic    s2_skipped;
+
+  assign s2_raw_offset = s2_hit_q.hit.key.coarse - ctrl_q.start;
+  assign s2_skipped = consume && !s2_error_q && !s2_inside_q && !s2_past_q;
+
   `RBT_ASSERT(SkipWithinStartBucket,
-              consume && !s2_error_q && s2_before_q && !ctrl_q.incomplete |-> bucket_of(
-              s2_hit_q.key.coarse) == bucket_of(ctrl_q.start), clk_i, rst_ni)
+              s2_skipped && s2_raw_offset[COARSE_W-1] && !ctrl_q.incomplete |-> bucket_of(
+              s2_hit_q.hit.key.coarse) == bucket_of(ctrl_q.start), clk_i, rst_ni)
+  `RBT_ASSERT(StopNeverInside, consume && !s2_error_q && s2_past_q |-> !s2_inside_q, clk_i, rst_ni)
+  `RBT_COVER(SkipCorrectedOut, s2_skipped && !s2_raw_offset[COARSE_W-1], clk_i, rst_ni)
+  `RBT_COVER(SentFromPastEnd, emit && s2_raw_offset >= coarse_t'(ctrl_q.len), clk_i, rst_ni)
   `RBT_ASSERT(
       ReadsBounded,
       ctrl_q.state == ENG_STATUS && !ctrl_q.expired && !flush_i && !ctrl_q.incomplete |-> discarded_q <= PIPE_READS && reads_q == consumed_q + discarded_q,

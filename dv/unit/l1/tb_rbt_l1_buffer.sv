@@ -15,7 +15,7 @@ module tb_rbt_l1_buffer;
   typedef logic [PTR_W-1:0] ptr_t;
 
   typedef struct {
-    hit_t hit;
+    walk_hit_t hit;
     ptr_t ptr;
   } stored_t;
 
@@ -30,14 +30,14 @@ module tb_rbt_l1_buffer;
   logic flush;
   coarse_t now;
   latency_t latency;
-  group_stream_t stream;
+  walk_stream_t stream;
   logic hold_valid;
   coarse_t hold_start;
   logic ring_rd_req;
   ptr_t ring_rd_ptr;
   logic ring_rd_gnt;
   logic ring_rd_valid;
-  hit_t ring_rd_hit;
+  walk_hit_t ring_rd_hit;
   logic ring_rd_error;
   logic index_rd_req;
   bucket_t index_rd_bucket;
@@ -254,6 +254,19 @@ module tb_rbt_l1_buffer;
     end
   endfunction
 
+  // Walk mark and correction of a hit, the extremes of the correction among them
+  function automatic walk_hit_t random_walk(hit_t h);
+    walk_hit_t w;
+    w.hit = h;
+    w.walk = 1'($urandom_range(0, 1));
+    case ($urandom_range(0, 3))
+      0: w.correction = '0;
+      1: w.correction = walk_corr_t'(WALK_CORR_MAX);
+      default: w.correction = walk_corr_t'($urandom);
+    endcase
+    return w;
+  endfunction
+
   // Drive one beat; the model stores or drops a hit as the specification says
   task automatic beat(bit want_hit, bit want_loss, bit hold_wm, coarse_t held_wm);
     hit_t h;
@@ -285,14 +298,14 @@ module tb_rbt_l1_buffer;
       h.tot = tot_t'($urandom);
       last_key_coarse = h.key.coarse;
       last_key_pos = h.key.pos;
-      stream.hit = h;
+      stream.hit = random_walk(h);
       if (want_hit) begin
         stream.hit_valid = 1'b1;
         if (model_full_hold && model.size() == RING_DEPTH) begin
           model_drops[h.slice]++;
           add_loss(key, '0);
         end else begin
-          model.push_back('{hit: h, ptr: model_head});
+          model.push_back('{hit: stream.hit, ptr: model_head});
           model_head++;
         end
       end else begin
@@ -315,7 +328,7 @@ module tb_rbt_l1_buffer;
   // Expected index entry of bucket b: the first stored hit at or after it
   function automatic ptr_t expected_entry(bucket_t b);
     foreach (model[i]) begin
-      if (!bucket_lt(bucket_of(model[i].hit.key.coarse), b)) return model[i].ptr;
+      if (!bucket_lt(bucket_of(model[i].hit.hit.key.coarse), b)) return model[i].ptr;
     end
     return model_head;
   endfunction
@@ -376,7 +389,7 @@ module tb_rbt_l1_buffer;
     stream.watermark = gen_wm;
   endtask
 
-  task automatic read_ring(ptr_t p, output hit_t h, output logic err);
+  task automatic read_ring(ptr_t p, output walk_hit_t h, output logic err);
     @(negedge clk);
     idle_stream();
     ring_rd_req = 1'b1;
@@ -418,7 +431,7 @@ module tb_rbt_l1_buffer;
 
   // Compare every held hit, some index entries and the loss bits with the model
   task automatic check_contents();
-    hit_t h;
+    walk_hit_t h;
     logic err;
     ptr_t p;
     bucket_t b;
@@ -443,7 +456,7 @@ module tb_rbt_l1_buffer;
                   now - coarse_t'(FLOOR_TICKS)
               ) + bucket_t'(2),
               bucket_of(
-                  model[i].hit.key.coarse)
+                  model[i].hit.hit.key.coarse)
           )) begin
         continue;
       end
@@ -721,7 +734,7 @@ module tb_rbt_l1_buffer;
   endtask
 
   initial begin
-    hit_t h;
+    walk_hit_t h;
     logic err;
     ptr_t p;
     coarse_t held;
@@ -1051,6 +1064,13 @@ module tb_rbt_l1_buffer;
 
     // ECC: single errors corrected, double errors flagged
     $display("[l1] ECC errors in ring and index");
+    // the 76-bit ring code still takes two 2048 x 39 macros side by side
+    if (dut.u_ring.WIDTH != 76 || dut.u_ring.TILE_DEPTH != 2048 || dut.u_ring.TILE_WIDTH != 39 ||
+        dut.u_ring.ROWS != 1 || dut.u_ring.COLUMNS != 2) begin
+      fail($sformatf("ring RAM of width %0d as %0d x %0d tiles of %0d x %0d", dut.u_ring.WIDTH,
+                     dut.u_ring.ROWS, dut.u_ring.COLUMNS, dut.u_ring.TILE_DEPTH,
+                     dut.u_ring.TILE_WIDTH));
+    end
     latency = 14'd2000;
     run_traffic(200, 500, 0, 1'b0);
     hold_start = {freed_bucket, BUCKET_SHIFT'(0)};
@@ -1058,7 +1078,7 @@ module tb_rbt_l1_buffer;
     settle(10);
     if (model.size() < 8) fail("too few hits for the ECC test");
     before_count = corrected_seen;
-    dut.u_ring.flip_bit(model[2].ptr[RING_ADDR_W-1:0], $urandom_range(0, HIT_W - 1));
+    dut.u_ring.flip_bit(model[2].ptr[RING_ADDR_W-1:0], $urandom_range(0, WALK_HIT_W - 1));
     read_ring(model[2].ptr, h, err);
     if (err || h != model[2].hit) fail("single-bit ring error not corrected");
     @(posedge clk);

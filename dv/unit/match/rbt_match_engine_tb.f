@@ -4,4 +4,5 @@
 ../../../rtl/rbt_l1_ageout.sv
 ../../../rtl/rbt_l1_buffer.sv
 ../../../rtl/rbt_match_engine.sv
+../../top/rbt_ref_walk_pkg.sv
 tb_rbt_match_engine.sv

@@ -4,6 +4,7 @@
 
 module tb_rbt_match_engine;
   import rbt_pkg::*;
+  import rbt_ref_walk_pkg::*;
 
   localparam int unsigned CLOCK_PS = 3215;
   localparam int unsigned PTR_W = RING_ADDR_W + 1;
@@ -16,6 +17,8 @@ module tb_rbt_match_engine;
   // expired bit two cycles after the visit, so an entry can still look live 2 * depth + 1
   // ticks past the expiry age. The model marks entries that late.
   localparam int unsigned SWEEP_LAG_TICKS = 2 * TRIG_FIFO_DEPTH + 1;
+  // reads the engine issues after the read of the hit that stops a request
+  localparam int unsigned STOP_READS = 4;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -28,6 +31,11 @@ module tb_rbt_match_engine;
     bit           may_be_incomplete;
     bit           before_reset;
     bit           after_reset;
+    bit           check_reads;
+    int unsigned  expected_reads;
+    int unsigned  reads;
+    bit           looked_up;
+    coarse_t      wm_at_lookup;
   } pending_t;
 
   logic clk = 1'b0;
@@ -35,7 +43,7 @@ module tb_rbt_match_engine;
   logic flush;
   coarse_t now;
   latency_t latency;
-  group_stream_t stream;
+  walk_stream_t stream;
   logic req_valid;
   request_t req;
   logic req_pop;
@@ -48,7 +56,7 @@ module tb_rbt_match_engine;
   ptr_t ring_rd_ptr;
   logic ring_rd_gnt;
   logic ring_rd_valid;
-  hit_t ring_rd_hit;
+  walk_hit_t ring_rd_hit;
   logic ring_rd_error;
   logic index_rd_req;
   bucket_t index_rd_bucket;
@@ -74,7 +82,7 @@ module tb_rbt_match_engine;
   logic status_corrected;
   logic status_uncorrectable;
   logic frag_valid;
-  fragment_t frag;
+  walk_fragment_t frag;
   logic frag_pop;
   fill_t frag_fill;
   logic engine_tmr_error;
@@ -163,7 +171,7 @@ module tb_rbt_match_engine;
   );
 
   // Reference state: the hits sent, the loss marks sent and the requests in order
-  hit_t sent[$];
+  walk_hit_t sent[$];
   int unsigned sent_index[$];
   int unsigned sent_count;
   int unsigned ecc_expected;
@@ -173,10 +181,11 @@ module tb_rbt_match_engine;
   coarse_t loss_keys[$];
   pending_t fifo[$];
   pending_t issued[$];
-  fragment_t got_frags[$];
+  walk_fragment_t got_frags[$];
   coarse_t gen_wm;
   coarse_t last_key_coarse;
   pos_t last_key_pos;
+  slice_t last_slice;
   event_num_t next_event;
   int unsigned errors;
   int unsigned cycle;
@@ -210,8 +219,9 @@ module tb_rbt_match_engine;
   int unsigned status_corrected_seen;
   int unsigned status_uncorrectable_seen;
   logic [$bits(status_t)-1:0] status_flipped[event_num_t];
-  // fragment words with injected errors: SECDED code width and the words dropped, by event
-  localparam int unsigned FragDataW = $bits(fragment_t);
+  // fragment words with injected errors: SECDED code width and the words dropped, by event.
+  // The engine stores a word without the group bits of its channel, request tag on top.
+  localparam int unsigned FragDataW = $bits(walk_fragment_t) - GROUP_W;
   localparam int unsigned FragCodeW = FragDataW + secded_check_w(FragDataW);
   int unsigned frag_dropped[request_tag_t];
   // requests popped since the reset, and the event-number jumps made
@@ -224,6 +234,16 @@ module tb_rbt_match_engine;
   int unsigned reset_sent;
   bit restart_hold_check;
   int unsigned restart_hold_cycles;
+  // hits planned at chosen keys, corrections of every hit off, and the read counts
+  walk_hit_t planned[$];
+  bit walk_off;
+  int unsigned reads_since_pop;
+  bit looked_up;
+  coarse_t wm_at_lookup;
+  int unsigned waits_checked;
+  // hits of a window keyed at or after its end
+  int unsigned late_keys;
+  int unsigned reads_checked;
   // watermark the ring starts from after a reset, while windows can still reach behind it
   bit ring_fresh;
   coarse_t ring_first;
@@ -237,10 +257,46 @@ module tb_rbt_match_engine;
     return d != 0 && d < coarse_t'(1 << (COARSE_W - 1));
   endfunction
 
-  // window [start, start + len) modulo the counter
-  function automatic bit in_window(coarse_t t, coarse_t start, window_t len);
-    coarse_t d = t - start;
-    return d < coarse_t'(len);
+  // Corrected time of a hit in fine units, in the key's own count
+  function automatic longint corrected_of(walk_hit_t h);
+    return longint'(h.hit.key.coarse) * 512 + longint'(h.hit.fine) - longint'(h.correction);
+  endfunction
+
+  function automatic bit hit_in_window(walk_hit_t h, coarse_t start, window_t len);
+    return rbt_ref_walk::in_window(corrected_of(h), longint'(start), longint'(len));
+  endfunction
+
+  // Raw key in [from, to) modulo the counter
+  function automatic bit key_in(coarse_t key, coarse_t from, coarse_t to);
+    return coarse_t'(key - from) < coarse_t'(to - from);
+  endfunction
+
+  // Ring reads of a request whose hits are all in the ring and that no write disturbs. The
+  // engine reads from the first hit of the start bucket up to the first hit keyed at or after
+  // end + REACH, which stops it, and issues STOP_READS more reads (as far as the ring holds
+  // hits) before the stop takes effect.
+  function automatic int unsigned reads_for(coarse_t start, window_t len);
+    coarse_t first;
+    coarse_t reach_end;
+    int unsigned scanned;
+    int unsigned after;
+    first = {bucket_of(start), BUCKET_SHIFT'(0)};
+    reach_end = start + coarse_t'(len) + coarse_t'(WALK_REACH);
+    scanned = 0;
+    after = 0;
+    foreach (sent[i]) begin
+      if (key_in(sent[i].hit.key.coarse, first, reach_end)) scanned++;
+      else if (!is_before(sent[i].hit.key.coarse, reach_end)) after++;
+    end
+    if (after == 0) return scanned;
+    return scanned + 1 + ((after - 1 < STOP_READS) ? after - 1 : STOP_READS);
+  endfunction
+
+  function automatic bit has_stop(coarse_t start, window_t len);
+    coarse_t reach_end;
+    reach_end = start + coarse_t'(len) + coarse_t'(WALK_REACH);
+    foreach (sent[i]) if (!is_before(sent[i].hit.key.coarse, reach_end)) return 1'b1;
+    return 1'b0;
   endfunction
 
   task automatic fail(string what);
@@ -272,6 +328,9 @@ module tb_rbt_match_engine;
           pending_t popped;
           popped = fifo.pop_front();
           popped.tag = pop_count;
+          popped.reads = reads_since_pop;
+          popped.looked_up = looked_up;
+          popped.wm_at_lookup = wm_at_lookup;
           pop_count++;
           issued.push_back(popped);
         end
@@ -289,6 +348,15 @@ module tb_rbt_match_engine;
         end
       end
       if (frag_pop) got_frags.push_back(frag);
+      if (req_pop) reads_since_pop <= 0;
+      else if (ring_rd_gnt) reads_since_pop <= reads_since_pop + 1;
+      // ring watermark when the request first asks for its index entry
+      if (req_pop) begin
+        looked_up <= 1'b0;
+      end else if (index_rd_req && !looked_up) begin
+        looked_up <= 1'b1;
+        wm_at_lookup <= ring_wm;
+      end
     end
   end
 
@@ -327,40 +395,85 @@ module tb_rbt_match_engine;
     frag_pop = frag_valid && !frag_hold && $urandom_range(0, 999) < frag_pop_permille;
   end
 
-  // Hit stream: random keys in order, watermark at now - CAPTURE_BOUND
+  // Walk mark and correction of a random hit: none with walk off, else a mix that holds
+  // both extremes of the correction
+  function automatic walk_hit_t with_walk(hit_t h);
+    walk_hit_t w;
+    w.hit = h;
+    w.walk = !walk_off && $urandom_range(0, 1) == 1;
+    w.correction = '0;
+    if (w.walk) begin
+      case ($urandom_range(0, 3))
+        0: w.correction = '0;
+        1: w.correction = walk_corr_t'(WALK_CORR_MAX);
+        default: w.correction = walk_corr_t'($urandom);
+      endcase
+    end
+    return w;
+  endfunction
+
+  // Note a hit sent into the ring
+  task automatic note_sent(walk_hit_t w);
+    stream.hit = w;
+    stream.hit_valid = 1'b1;
+    sent.push_back(w);
+    sent_index.push_back(sent_count);
+    sent_count++;
+    last_key_coarse = w.hit.key.coarse;
+    last_key_pos = w.hit.key.pos;
+    last_slice = w.hit.slice;
+  endtask
+
+  // Hit stream: random keys in order, watermark at now - CAPTURE_BOUND. Planned hits go
+  // first, each once time has reached its key, and hold the watermark at the next of them.
   task automatic beat();
     hit_t h;
     coarse_t lo;
+    coarse_t target;
     bit want_hit;
     bit want_loss;
     @(negedge clk);
     stream.hit_valid  = 1'b0;
     stream.loss_valid = 1'b0;
-    if (is_before(gen_wm, now - coarse_t'(CAPTURE_BOUND))) gen_wm = now - coarse_t'(CAPTURE_BOUND);
-    want_hit  = $urandom_range(0, 999) < hit_permille;
-    want_loss = !want_hit && $urandom_range(0, 999) < loss_permille;
-    if (want_hit || want_loss) begin
-      lo = is_before(last_key_coarse, gen_wm) ? gen_wm : last_key_coarse;
-      h = '0;
-      h.key.coarse = lo + coarse_t'($urandom_range(0, 8));
-      if (is_before(now, h.key.coarse)) h.key.coarse = now;
-      h.key.pos = (h.key.coarse == last_key_coarse) ? pos_t'($urandom_range(last_key_pos, 31)) :
-          pos_t'($urandom_range(0, 31));
-      h.fine = fine_t'({h.key.pos, 4'd8});
-      h.slice = slice_t'($urandom_range(0, 15));
-      h.kind = hit_kind_e'($urandom_range(0, 3));
-      h.tot = tot_t'($urandom);
-      last_key_coarse = h.key.coarse;
-      last_key_pos = h.key.pos;
-      stream.hit = h;
-      if (want_hit) begin
-        stream.hit_valid = 1'b1;
-        sent.push_back(h);
-        sent_index.push_back(sent_count);
-        sent_count++;
-      end else begin
-        stream.loss_valid = 1'b1;
-        loss_keys.push_back(h.key.coarse);
+    if (planned.size() > 0) begin
+      if (!is_before(now, planned[0].hit.key.coarse)) note_sent(planned.pop_front());
+      target = now - coarse_t'(CAPTURE_BOUND);
+      if (planned.size() > 0 && is_before(planned[0].hit.key.coarse, target)) begin
+        target = planned[0].hit.key.coarse;
+      end
+      if (is_before(gen_wm, target)) gen_wm = target;
+    end else begin
+      if (is_before(gen_wm, now - coarse_t'(CAPTURE_BOUND))) begin
+        gen_wm = now - coarse_t'(CAPTURE_BOUND);
+      end
+      want_hit  = $urandom_range(0, 999) < hit_permille;
+      want_loss = !want_hit && $urandom_range(0, 999) < loss_permille;
+      if (want_hit || want_loss) begin
+        lo = is_before(last_key_coarse, gen_wm) ? gen_wm : last_key_coarse;
+        h = '0;
+        h.key.coarse = lo + coarse_t'($urandom_range(0, 8));
+        if (is_before(now, h.key.coarse)) h.key.coarse = now;
+        h.key.pos = (h.key.coarse == last_key_coarse) ? pos_t'($urandom_range(last_key_pos, 31)) :
+            pos_t'($urandom_range(0, 31));
+        h.fine = fine_t'({h.key.pos, 4'($urandom)});
+        h.slice = slice_t'($urandom_range(0, 15));
+        h.kind = hit_kind_e'($urandom_range(0, 3));
+        h.tot = tot_t'($urandom);
+        // Hits of one key take rising slices, so no channel repeats a key
+        if (h.key.coarse == last_key_coarse && h.key.pos == last_key_pos) begin
+          if (last_slice == slice_t'(GROUP_CHANNELS - 1)) want_hit = 1'b0;
+          else h.slice = slice_t'($urandom_range(int'(last_slice) + 1, GROUP_CHANNELS - 1));
+        end
+        if (want_hit) begin
+          note_sent(with_walk(h));
+        end else begin
+          stream.hit = with_walk(h);
+          stream.loss_valid = 1'b1;
+          loss_keys.push_back(h.key.coarse);
+          last_key_coarse = h.key.coarse;
+          last_key_pos = h.key.pos;
+          last_slice = h.slice;
+        end
       end
     end
     stream.watermark = gen_wm;
@@ -369,7 +482,7 @@ module tb_rbt_match_engine;
     end
     // forget what no live request can reach
     while (sent.size() > 0 && is_before(
-        sent[0].key.coarse, now - coarse_t'(PRUNE_TICKS)
+        sent[0].hit.key.coarse, now - coarse_t'(PRUNE_TICKS)
     )) begin
       void'(sent.pop_front());
       void'(sent_index.pop_front());
@@ -399,6 +512,9 @@ module tb_rbt_match_engine;
     p.must_be_incomplete = must_be_incomplete;
     p.before_reset = 1'b0;
     p.after_reset = reset_done;
+    p.check_reads = 1'b0;
+    p.expected_reads = 0;
+    p.reads = 0;
     // A ring holds no hit keyed before the bucket of the watermark it started from, so a
     // window that starts in an earlier bucket is behind the age-out bound from the start.
     if (ring_fresh && !run && !time_invalid &&
@@ -430,8 +546,8 @@ module tb_rbt_match_engine;
   // Check one status entry and its fragment words against the reference
   task automatic check_event(status_t st);
     pending_t p;
-    hit_t expected[$];
-    fragment_t words[$];
+    walk_hit_t expected[$];
+    walk_fragment_t words[$];
     bit loss_required;
     bit loss_allowed;
     int unsigned n;
@@ -483,24 +599,42 @@ module tb_rbt_match_engine;
     foreach (sent[i]) begin
       if (p.before_reset && sent_index[i] >= reset_sent) continue;
       if (p.after_reset && sent_index[i] < reset_sent) continue;
-      if (in_window(sent[i].key.coarse, p.req.window_start, p.req.window_len)) begin
+      if (hit_in_window(sent[i], p.req.window_start, p.req.window_len)) begin
         expected.push_back(sent[i]);
       end
     end
+    // A loss keyed in [start, end + REACH) must set the loss bit, and one in the buckets that
+    // range touches may, because a mark keyed after the reach end can come after the read.
     loss_required = 1'b0;
     loss_allowed  = 1'b0;
     foreach (loss_keys[i]) begin
-      if (in_window(loss_keys[i], p.req.window_start, p.req.window_len)) loss_required = 1'b1;
-      if (!is_before(
-              bucket_of(loss_keys[i]) << BUCKET_SHIFT, bucket_of(p.req.window_start) << BUCKET_SHIFT
-          ) && !is_before(
-              bucket_of(
-                  p.req.window_start + coarse_t'(p.req.window_len) - 1
-              ) << BUCKET_SHIFT,
-              bucket_of(
-                  loss_keys[i]) << BUCKET_SHIFT
+      if (rbt_ref_walk::scanned(
+              longint'(loss_keys[i]), longint'(p.req.window_start), longint'(p.req.window_len)
+          )) begin
+        loss_required = 1'b1;
+      end
+      if (rbt_ref_walk::loss_flags(
+              longint'(loss_keys[i]), longint'(p.req.window_start), longint'(p.req.window_len)
           )) begin
         loss_allowed = 1'b1;
+      end
+    end
+
+    // the engine locates a window only once every hit keyed before end + REACH is in the ring
+    if (p.looked_up && !p.before_reset) begin
+      waits_checked++;
+      if (is_before(p.wm_at_lookup, p.req.window_start + coarse_t'(p.req.window_len) +
+                                    coarse_t'(WALK_REACH))) begin
+        fail($sformatf("event %0d: index read at ring watermark %0d, before end + REACH",
+                       p.req.event_num, p.wm_at_lookup));
+      end
+    end
+
+    if (p.check_reads) begin
+      reads_checked++;
+      if (p.reads != p.expected_reads) begin
+        fail($sformatf("event %0d: %0d ring reads, expected %0d", p.req.event_num, p.reads,
+                       p.expected_reads));
       end
     end
 
@@ -522,13 +656,16 @@ module tb_rbt_match_engine;
     // every word must be an expected hit in order: exactly the list, its head, or a subset
     k = 0;
     foreach (words[i]) begin
-      fragment_t w = words[i];
+      walk_fragment_t w = words[i];
       bit found = 1'b0;
       while (k < expected.size()) begin
-        hit_t h = expected[k];
+        walk_hit_t h = expected[k];
+        longint relative;
         k++;
-        if (w.channel == {GROUP, h.slice} && w.kind == h.kind && w.fine == h.fine &&
-            w.tot == h.tot && w.rel_coarse == window_t'(h.key.coarse - p.req.window_start)) begin
+        relative = rbt_ref_walk::relative(corrected_of(h), longint'(p.req.window_start));
+        if (w.channel == {GROUP, h.hit.slice} && w.kind == h.hit.kind && w.walk == h.walk &&
+            w.fine == fine_t'(relative % 512) && w.tot == h.hit.tot &&
+            w.rel_coarse == window_t'(relative / 512)) begin
           found = 1'b1;
           break;
         end
@@ -546,6 +683,10 @@ module tb_rbt_match_engine;
       end
     end
     hits_checked += words.size();
+    foreach (expected[i]) begin
+      if (coarse_t'(expected[i].hit.key.coarse - p.req.window_start) >= coarse_t'(p.req.window_len))
+        late_keys++;
+    end
     n = expected.size();
     if (st.ecc_error) begin
       // the corrupted hit is dropped and every other hit of the window is sent
@@ -599,6 +740,63 @@ module tb_rbt_match_engine;
       end
     end
   end
+
+  // Plan hits keyed around the edges of [start, end) with corrections of 0 and 4,095 fine
+  // and fine times at both ends of a tick, then tail hits keyed at or after end + REACH
+  task automatic plan_edges(coarse_t start, window_t len, int unsigned tail);
+    coarse_t window_end;
+    coarse_t reach_end;
+    coarse_t key;
+    int unsigned count;
+    window_end = start + coarse_t'(len);
+    reach_end = window_end + coarse_t'(WALK_REACH);
+    key = start - coarse_t'(4);
+    while (key != reach_end) begin
+      if (key_in(key, start - coarse_t'(2), start + coarse_t'(WALK_REACH + 1)) ||
+          key_in(key, window_end - coarse_t'(2), reach_end)) begin
+        count = $urandom_range(0, 2);
+      end else begin
+        count = ($urandom_range(0, 9) == 0);
+      end
+      plan_key(key, count);
+      key++;
+    end
+    while (tail > 0) begin
+      count = $urandom_range(1, (tail < 3) ? tail : 3);
+      plan_key(key, count);
+      tail -= count;
+      key++;
+    end
+  endtask
+
+  // Plan count hits at one key, in order of their fine times
+  task automatic plan_key(coarse_t key, int unsigned count);
+    int unsigned fines[$];
+    walk_hit_t w;
+    for (int unsigned i = 0; i < count; i++) begin
+      case ($urandom_range(0, 4))
+        0: fines.push_back(0);
+        1: fines.push_back(1);
+        2: fines.push_back(510);
+        3: fines.push_back(511);
+        default: fines.push_back($urandom_range(0, 511));
+      endcase
+    end
+    fines.sort();
+    // rising slices, so no channel repeats a key
+    foreach (fines[i]) begin
+      w = '0;
+      w.hit.slice = slice_t'(5 * i + $urandom_range(0, 4));
+      w.hit.key.coarse = key;
+      w.hit.fine = fine_t'(fines[i]);
+      w.hit.key.pos = pos_t'(fines[i] >> 4);
+      w.hit.kind = hit_kind_e'($urandom_range(0, 3));
+      w.hit.tot = tot_t'($urandom);
+      w.correction = ($urandom_range(0, 1) == 1) ? walk_corr_t'(WALK_CORR_MAX) : '0;
+      w.walk = w.correction != '0 || $urandom_range(0, 1) == 1;
+      planned.push_back(w);
+    end
+  endtask
 
   task automatic run(int unsigned cycles, int unsigned trigger_permille, int unsigned max_len,
                      int unsigned max_limit);
@@ -725,10 +923,19 @@ module tb_rbt_match_engine;
     gen_wm = now - coarse_t'(CAPTURE_BOUND);
     last_key_coarse = gen_wm;
     last_key_pos = '0;
+    last_slice = '0;
     stream.watermark = gen_wm;
     ring_fresh = 1'b1;
     ring_first = gen_wm;
+    planned.delete();
+    walk_off = $test$plusargs("WALK_OFF");
+    reads_since_pop = 0;
+    reads_checked = 0;
+    looked_up = 1'b0;
+    waits_checked = 0;
+    late_keys = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "overlap";
+    if (walk_off) $display("[match] walk correction off in every hit");
     // a falling edge resets every flop before the first clock edge
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -957,7 +1164,7 @@ module tb_rbt_match_engine;
         written = sent.size();
         repeat (8) beat();
         victim = written - 1;
-        while (!in_window(sent[victim].key.coarse, fifo[0].req.window_start, 400)) victim--;
+        while (!hit_in_window(sent[victim], fifo[0].req.window_start, 400)) victim--;
         ecc_expected = fifo[0].req.event_num;
         ecc_injected = 1'b1;
         u_buffer.u_ring.flip_bit(sent_index[victim] % RING_DEPTH, 5);
@@ -1018,7 +1225,8 @@ module tb_rbt_match_engine;
         int unsigned address;
         int unsigned first;
         int unsigned waited;
-        fragment_t victim;
+        logic [FragDataW-1:0] victim;
+        request_tag_t victim_tag;
         $display("[match] single- and double-bit errors in the fragment FIFO, head upsets");
         latency = 14'd100;
         run(2_000, 30, 200, 2047);
@@ -1049,10 +1257,11 @@ module tb_rbt_match_engine;
             if ($urandom_range(0, 1) == 0) begin
               singles++;
             end else begin
-              victim = fragment_t'(dut.u_frag_fifo.mem_q[address][FragDataW-1:0]);
+              victim = dut.u_frag_fifo.mem_q[address][FragDataW-1:0];
               if (first < FragDataW) victim[first] = !victim[first];
-              if (!frag_dropped.exists(victim.request_tag)) frag_dropped[victim.request_tag] = 0;
-              frag_dropped[victim.request_tag]++;
+              victim_tag = victim[FragDataW-1-:REQUEST_TAG_W];
+              if (!frag_dropped.exists(victim_tag)) frag_dropped[victim_tag] = 0;
+              frag_dropped[victim_tag]++;
               dut.u_frag_fifo.flip_bit(address, (first + $urandom_range(1, FragCodeW - 1)) % FragCodeW);
               doubles++;
             end
@@ -1091,7 +1300,7 @@ module tb_rbt_match_engine;
               0: u_buffer.u_state_q.upset($urandom_range(0, 2), $urandom_range(0, 60));
               1: u_buffer.u_index.u_fill_q.upset($urandom_range(0, 2), $urandom_range(0, 10));
               2: u_buffer.u_ageout.u_ctrl_q.upset($urandom_range(0, 2), $urandom_range(0, 11));
-              default: dut.u_ctrl_q.upset($urandom_range(0, 2), $urandom_range(0, 138));
+              default: dut.u_ctrl_q.upset($urandom_range(0, 2), $urandom_range(0, $bits(dut.ctrl_q) - 1));
             endcase
             upsets_done++;
           end
@@ -1122,10 +1331,74 @@ module tb_rbt_match_engine;
         if (hits_checked < 1000) fail("too few hits across the jumps");
       end
 
+      // Ring reads per request over hits with corrections of 0 and 4,095 fine keyed around the
+      // window edges (design review DR-15). A request's hits are all in the ring before it is
+      // read and no hit is written while it is read, so its read count is exact.
+      "walk_reads": begin
+        int unsigned rounds;
+        int unsigned edge_in;
+        int unsigned edge_out;
+        int unsigned no_stop;
+        coarse_t start;
+        window_t len;
+        $display("[match] ring reads per request, corrections of 0 and 4,095 fine");
+        watchdog_cycles = 2_000_000;
+        latency = 14'd2100;
+        hit_permille = 0;
+        loss_permille = 0;
+        frag_pop_permille = 1000;
+        rounds = 300;
+        edge_in = 0;
+        edge_out = 0;
+        no_stop = 0;
+        run(400, 0, 1, 0);
+        for (int unsigned round = 0; round < rounds; round++) begin
+          case ($urandom_range(0, 9))
+            0: len = window_t'(1);
+            1: len = window_t'(2);
+            2: len = window_t'($urandom_range(7, 9));
+            3: len = window_t'($urandom_range(63, 65));
+            4: len = window_t'(WINDOW_MAX);
+            default: len = window_t'($urandom_range(3, 200));
+          endcase
+          start = now + coarse_t'($urandom_range(40, 140));
+          plan_edges(start, len, $urandom_range(0, 6));
+          foreach (planned[i]) begin
+            if (key_in(planned[i].hit.key.coarse, start + coarse_t'(len),
+                       start + coarse_t'(len) + coarse_t'(WALK_REACH)) &&
+                hit_in_window(planned[i], start, len)) begin
+              edge_in++;
+            end
+            if (key_in(planned[i].hit.key.coarse, start, start + coarse_t'(WALK_REACH)) &&
+                !hit_in_window(planned[i], start, len)) begin
+              edge_out++;
+            end
+          end
+          while (is_before(now - coarse_t'(latency), start)) beat();
+          if (planned.size() != 0) fail("planned hits not sent before the trigger");
+          trigger(len, '1, 1'b0, 1'b0, 1'b0);
+          fifo[$].req.window_start = start;
+          fifo[$].check_reads = 1'b1;
+          fifo[$].expected_reads = reads_for(start, len);
+          if (!has_stop(start, len)) no_stop++;
+          drain();
+        end
+        report("walk reads");
+        $display("[match] %0d requests with read counts checked, %0d without a stopping hit",
+                 reads_checked, no_stop);
+        $display("[match] %0d hits keyed at or after the end corrected into the window, %0d keyed in the window corrected before it",
+                 edge_in, edge_out);
+        if (reads_checked != rounds) fail("read counts not checked for every request");
+        if (edge_in == 0 || edge_out == 0 || no_stop == 0) fail("edge cases not reached");
+      end
+
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
+    $display("[match] %0d index reads checked against the ring watermark", waits_checked);
+    $display("[match] %0d hits of a window keyed at or after its end", late_keys);
     if (events_checked == 0) fail("no event checked");
+    if (waits_checked == 0) fail("no index read checked");
     if (errors != 0) $fatal(1, "[match] FAILED with %0d errors", errors);
     $display("[match] PASSED after %0d cycles", cycle);
     $finish;
