@@ -5,27 +5,27 @@
 module rbt_event_builder
   import rbt_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          req_valid_i,
-    input  request_t                      req_i,
-    output logic                          req_pop_o,
-    input  request_tag_t                  commit_tag_i,
-    input  event_count_t                  commit_count_i,
-    input  logic         [NUM_GROUPS-1:0] status_valid_i,
-    input  status_t                       status_i            [NUM_GROUPS],
-    output logic         [NUM_GROUPS-1:0] status_pop_o,
-    input  logic         [NUM_GROUPS-1:0] frag_valid_i,
-    input  fragment_t                     frag_i              [NUM_GROUPS],
-    output logic         [NUM_GROUPS-1:0] frag_pop_o,
-    input  logic                          out_ready_i,
-    output logic                          out_valid_o,
-    output logic         [    DATA_W-1:0] out_data_o,
-    output logic                          out_last_o,
-    output logic                          count_event_o,
-    output logic                          count_truncated_o,
-    output logic                          count_status_error_o,
-    output logic                          tmr_error_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            req_valid_i,
+    input  request_t                        req_i,
+    output logic                            req_pop_o,
+    input  request_tag_t                    commit_tag_i,
+    input  event_count_t                    commit_count_i,
+    input  logic           [NUM_GROUPS-1:0] status_valid_i,
+    input  status_t                         status_i            [NUM_GROUPS],
+    output logic           [NUM_GROUPS-1:0] status_pop_o,
+    input  logic           [NUM_GROUPS-1:0] frag_valid_i,
+    input  walk_fragment_t                  frag_i              [NUM_GROUPS],
+    output logic           [NUM_GROUPS-1:0] frag_pop_o,
+    input  logic                            out_ready_i,
+    output logic                            out_valid_o,
+    output logic           [    DATA_W-1:0] out_data_o,
+    output logic                            out_last_o,
+    output logic                            count_event_o,
+    output logic                            count_truncated_o,
+    output logic                            count_status_error_o,
+    output logic                            tmr_error_o
 );
 
   typedef enum logic [2:0] {
@@ -103,7 +103,7 @@ module rbt_event_builder
   logic                            keep_hit;
   logic                            lowest_finish;
   logic                            in_groups;
-  fragment_t                       hit;
+  walk_fragment_t                  hit;
   logic                            count_error;
 
   logic                            word_valid_d;
@@ -117,7 +117,7 @@ module rbt_event_builder
 
   header0_word_t                   header0;
   header1_word_t                   header1;
-  hit_word_t                       hit_word;
+  walk_hit_word_t                  hit_word;
   trailer_word_t                   trailer;
   request_flags_t                  request_flags;
 
@@ -258,6 +258,7 @@ module rbt_event_builder
     hit_word.tag = TAG_HIT;
     hit_word.channel = hit.channel;
     hit_word.kind = hit.kind;
+    hit_word.walk = hit.walk;
     hit_word.rel_coarse = hit.rel_coarse;
     hit_word.fine = hit.fine;
     hit_word.tot = hit.tot;

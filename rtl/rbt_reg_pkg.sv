@@ -90,9 +90,7 @@ package rbt_reg_pkg;
     CNT_CALIB_FOLDS       = 5'd25,
     CNT_WALK_SWAPS        = 5'd26
   } counter_e;
-  localparam int unsigned NUM_COUNTERS = 26;
-  // count of counters with WALK_SWAPS
-  localparam int unsigned NUM_WALK_COUNTERS = 27;
+  localparam int unsigned NUM_COUNTERS = 27;
 
   // per-channel registers, 4 bytes a channel
   localparam apb_addr_t ADDR_CHAN_CFG = 12'h400;

@@ -31,6 +31,7 @@ module rbt_regs
     input  logic          [NUM_CHANNELS-1:0]                   chan_hit_i,
     input  logic          [NUM_CHANNELS-1:0]                   chan_queue_loss_i,
     input  logic          [NUM_CHANNELS-1:0]                   chan_ring_loss_i,
+    input  logic          [NUM_CHANNELS-1:0]                   chan_walk_loss_i,
     // active configuration
     output global_cfg_t                                        global_cfg_o,
     output chan_cfg_t     [NUM_CHANNELS-1:0]                   chan_cfg_o,
@@ -46,6 +47,13 @@ module rbt_regs
     input  calib_answer_t [  NUM_GROUPS-1:0]                   calib_answer_i,
     input  calib_state_t  [  NUM_GROUPS-1:0]                   calib_state_i,
     input  logic          [  NUM_GROUPS-1:0]                   calib_done_i,
+    // walk correction
+    output walk_cfg_t     [  NUM_GROUPS-1:0]                   walk_cfg_o,
+    output logic          [  NUM_GROUPS-1:0]                   walk_swap_request_o,
+    output walk_access_t  [  NUM_GROUPS-1:0]                   walk_access_o,
+    input  walk_answer_t  [  NUM_GROUPS-1:0]                   walk_answer_i,
+    input  walk_state_t   [  NUM_GROUPS-1:0]                   walk_state_i,
+    input  logic          [  NUM_GROUPS-1:0]                   walk_swap_requested_i,
     output logic                                               irq_o
 );
 
@@ -131,7 +139,7 @@ module rbt_regs
     return low <= high && high <= depth;
   endfunction
 
-  function automatic apb_data_t chan_word(chan_cfg_t cfg);
+  function automatic apb_data_t chan_word(chan_cfg_t cfg, logic walk);
     chan_cfg_reg_t word;
     word = '{
         reserved: '0,
@@ -140,7 +148,7 @@ module rbt_regs
         mode: cfg.mode,
         enable: cfg.enable
     };
-    return apb_data_t'(word);
+    return apb_data_t'(word) | (apb_data_t'(walk) << CHAN_CFG_WALK_BIT);
   endfunction
 
   // Reserved bits of the word are dropped
@@ -214,6 +222,16 @@ module rbt_regs
   apb_data_t calib_answer_rdata;
   logic calib_tmr_error;
 
+  // Walk correction registers
+  logic walk_mapped, walk_read_only, walk_range_error, walk_shadow_write;
+  apb_data_t walk_rdata;
+  logic walk_ready, walk_answer_valid, walk_answer_error;
+  apb_data_t walk_answer_rdata;
+  logic [NUM_CHANNELS-1:0] chan_walk_shadow, chan_walk_active;
+  logic [NUM_CHANNELS-1:0] loss_first, loss_second;
+  logic walk_lost;
+  logic walk_tmr_error;
+
   // Counters and monitors
   logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] pulse;
   apb_data_t [NUM_COUNTERS-1:0] count;
@@ -256,9 +274,10 @@ module rbt_regs
   assign mapped = sel_id || sel_version || sel_ctrl || sel_status || sel_sticky ||
       sel_irq_mask || sel_rate_gate || sel_shadow || sel_active || sel_counter ||
       sel_chan_cfg || sel_chan_active || sel_chan_hits || sel_chan_losses || sel_run ||
-      sel_run_active || calib_mapped;
+      sel_run_active || calib_mapped || walk_mapped;
   assign read_only = sel_id || sel_version || sel_status || sel_active || sel_counter ||
-      sel_chan_active || sel_chan_hits || sel_chan_losses || sel_run_active || calib_read_only;
+      sel_chan_active || sel_chan_hits || sel_chan_losses || sel_run_active || calib_read_only ||
+      walk_read_only;
 
   // Merge the strobed lanes into the old value
   always_comb begin
@@ -270,7 +289,7 @@ module rbt_regs
   always_comb begin
     old_word = '0;
     if (sel_shadow) old_word = global_word(shadow_q, global_index);
-    if (sel_chan_cfg) old_word = chan_word(chan_shadow_q[chan_index]);
+    if (sel_chan_cfg) old_word = chan_word(chan_shadow_q[chan_index], chan_walk_shadow[chan_index]);
     if (sel_irq_mask) old_word = apb_data_t'(irq_mask_q);
     if (sel_rate_gate) old_word = rate_gate_q;
     if (sel_run) old_word = run_word(run_shadow_q, run_index);
@@ -333,6 +352,7 @@ module rbt_regs
     if (sel_rate_gate) range_error = merged == '0;
     if (sel_run) range_error = run_range_error;
     if (calib_mapped) range_error = calib_range_error;
+    if (walk_mapped) range_error = walk_range_error;
   end
 
   // Build the new run configuration and check the frame length
@@ -380,7 +400,7 @@ module rbt_regs
       (apply_guard_q.spill_open || apply_guard_q.opening != '0);
   assign early_error = !mapped || (pwrite_i && (read_only || range_error));
   assign error = early_error_q || (pwrite_i && apply_refused) ||
-      (calib_answer_valid && calib_answer_error);
+      (calib_answer_valid && calib_answer_error) || (walk_answer_valid && walk_answer_error);
   assign access = psel_i && penable_i && pready_o;
   assign write_ok = access && pwrite_i && !error;
   assign apply = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY];
@@ -495,7 +515,7 @@ module rbt_regs
   assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
       rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch) ||
       run_shadow_mismatch || run_active_mismatch || apply_guard_mismatch || status_mismatch ||
-      calib_tmr_error || monitor_tmr_error;
+      calib_tmr_error || walk_tmr_error || monitor_tmr_error;
 
   // Calibration controls and the window onto the groups' tables and histograms
   rbt_regs_calib u_calib (
@@ -528,6 +548,48 @@ module rbt_regs
       .tmr_error_o   (calib_tmr_error)
   );
 
+  // Walk correction configuration, swap requests, state and the window onto the walk tables
+  rbt_regs_walk u_walk (
+      .clk_i,
+      .rst_ni,
+      .psel_i,
+      .penable_i,
+      .pwrite_i,
+      .paddr_i,
+      .pwdata_i,
+      .pstrb_i,
+      .write_i           (write_ok),
+      .complete_i        (access),
+      .copy_i            (copy),
+      .mapped_o          (walk_mapped),
+      .read_only_o       (walk_read_only),
+      .range_error_o     (walk_range_error),
+      .shadow_write_o    (walk_shadow_write),
+      .rdata_o           (walk_rdata),
+      .ready_o           (walk_ready),
+      .answer_valid_o    (walk_answer_valid),
+      .answer_rdata_o    (walk_answer_rdata),
+      .answer_error_o    (walk_answer_error),
+      .chan_write_i      (write_ok && sel_chan_cfg),
+      .chan_index_i      (chan_index),
+      .chan_walk_i       (merged[CHAN_CFG_WALK_BIT]),
+      .chan_walk_shadow_o(chan_walk_shadow),
+      .chan_walk_active_o(chan_walk_active),
+      .queue_loss_i      (chan_queue_loss_i),
+      .ring_loss_i       (chan_ring_loss_i),
+      .walk_loss_i       (chan_walk_loss_i),
+      .loss_first_o      (loss_first),
+      .loss_second_o     (loss_second),
+      .walk_lost_o       (walk_lost),
+      .walk_cfg_o,
+      .walk_swap_request_o,
+      .walk_access_o,
+      .walk_answer_i,
+      .walk_state_i,
+      .walk_swap_requested_i,
+      .tmr_error_o       (walk_tmr_error)
+  );
+
   // Count; a disagreement anywhere counts once per cycle
   always_comb begin
     pulse = cnt_pulse_i;
@@ -545,18 +607,20 @@ module rbt_regs
       .event_o(count_event)
   );
 
+  // The monitor adds two losses a cycle, so queue, ring and walk losses come on the two lanes
+  // that the walk registers fill
   rbt_monitor u_monitor (
       .clk_i,
       .rst_ni,
-      .rate_gate_i(rate_gate_q),
-      .restart_i  (gate_restart_q),
+      .rate_gate_i      (rate_gate_q),
+      .restart_i        (gate_restart_q),
       .chan_hit_i,
-      .chan_queue_loss_i,
-      .chan_ring_loss_i,
-      .clear_i    (clear_counters),
-      .hits_o     (chan_hits),
-      .losses_o   (chan_losses),
-      .tmr_error_o(monitor_tmr_error)
+      .chan_queue_loss_i(loss_first),
+      .chan_ring_loss_i (loss_second),
+      .clear_i          (clear_counters),
+      .hits_o           (chan_hits),
+      .losses_o         (chan_losses),
+      .tmr_error_o      (monitor_tmr_error)
   );
 
   // Pad the counters to the index range, so no read leaves the table
@@ -573,7 +637,7 @@ module rbt_regs
     set.resync_error = count_event[CNT_RESYNC_ERRORS];
     set.trigger_lost = count_event[CNT_LOST_TRIGGERS];
     set.event_dropped = count_event[CNT_DROPPED_EVENTS];
-    set.hit_lost = count_event[CNT_QUEUE_LOSSES] || count_event[CNT_RING_LOSSES];
+    set.hit_lost = count_event[CNT_QUEUE_LOSSES] || count_event[CNT_RING_LOSSES] || walk_lost;
     set.ecc_corrected = count_event[CNT_ECC_CORRECTED];
     set.ecc_uncorrectable = count_event[CNT_ECC_UNCORRECTABLE];
     set.tmr_disagree = count_event[CNT_TMR_DISAGREE];
@@ -616,13 +680,16 @@ module rbt_regs
     if (sel_shadow) rdata_d = global_word(shadow_q, global_index);
     if (sel_active) rdata_d = global_word(active_q, global_index);
     if (sel_counter) rdata_d = count_table[counter_index];
-    if (sel_chan_cfg) rdata_d = chan_word(chan_shadow_q[chan_index]);
-    if (sel_chan_active) rdata_d = chan_word(chan_active_q[chan_index]);
+    if (sel_chan_cfg) rdata_d = chan_word(chan_shadow_q[chan_index], chan_walk_shadow[chan_index]);
+    if (sel_chan_active) begin
+      rdata_d = chan_word(chan_active_q[chan_index], chan_walk_active[chan_index]);
+    end
     if (sel_chan_hits) rdata_d = chan_hits[chan_index];
     if (sel_chan_losses) rdata_d = chan_losses[chan_index];
     if (sel_run) rdata_d = run_word(run_shadow_q, run_index);
     if (sel_run_active) rdata_d = run_word(run_active_q, run_index);
     if (calib_mapped) rdata_d = calib_rdata;
+    if (walk_mapped) rdata_d = walk_rdata;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -648,7 +715,7 @@ module rbt_regs
       status_d.early_error = early_error;
     end
     status_d.sticky = sticky_d;
-    if (write_ok && (sel_shadow || sel_chan_cfg || sel_run)) begin
+    if (write_ok && (sel_shadow || sel_chan_cfg || sel_run || walk_shadow_write)) begin
       status_d.shadow_pending = 1'b1;
     end else if (copy) begin
       status_d.shadow_pending = 1'b0;
@@ -673,8 +740,13 @@ module rbt_regs
   assign calib_done_q = status_q.calib_done;
 
   // Window answers come from their own flops, after the wait states
-  assign prdata_o = calib_answer_valid ? calib_answer_rdata : rdata_q;
-  assign pready_o = ready_q && calib_ready;
+  always_comb begin
+    prdata_o = rdata_q;
+    if (calib_answer_valid) prdata_o = calib_answer_rdata;
+    if (walk_answer_valid) prdata_o = walk_answer_rdata;
+  end
+
+  assign pready_o = ready_q && calib_ready && walk_ready;
   assign core_ready_o = ready_q;
   assign pslverr_o = access && error;
   assign global_cfg_o = active_q;
@@ -690,12 +762,15 @@ module rbt_regs
               rst_ni)
   `RBT_ASSERT(NoErrorOutsideAccess, pslverr_o |-> psel_i && penable_i && pready_o, clk_i, rst_ni)
   `RBT_ASSERT(ActiveHoldsInSpill, spill_open_i && !bos_i |=> $stable(active_q) && $stable
-                                  (run_active_q), clk_i, rst_ni)
+                                  (run_active_q) && $stable(walk_cfg_o), clk_i, rst_ni)
   `RBT_ASSERT(HeldInWait, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
                           (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
               clk_i, rst_ni)
-  `RBT_ASSERT(WaitOnlyOnWindow, !pready_o && ready_q |-> psel_i && paddr_i == ADDR_CALIB_DATA,
-              clk_i, rst_ni)
+  `RBT_ASSERT(
+      WaitOnlyOnWindow,
+      !pready_o && ready_q |-> psel_i && (paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA),
+      clk_i, rst_ni)
+  `RBT_ASSERT(OneWindowAnswers, !(calib_answer_valid && walk_answer_valid), clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
   `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)
   `RBT_COVER(ApplyRefusedOpening, access && apply_refused && !apply_guard_q.spill_open, clk_i,

@@ -25,6 +25,7 @@ rbt_pair_slice.sv
 rbt_ram_1p.sv
 rbt_ram_macro.sv
 rbt_readout.sv
+rbt_regs_walk.sv
 rbt_regs.sv
 rbt_regs_calib.sv
 rbt_regs_counters.sv

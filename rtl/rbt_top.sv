@@ -75,8 +75,9 @@ module rbt_top
   assign timing_msg = timing_msg_t'(timing_msg_i);
 
   // Take timing messages from the first edge at which pready_o is high, as APB transfers,
-  // so both core-side ports leave reset together. The wait states of a CALIB_DATA access
-  // also hold pready_o low, so the gate takes the register block's reset state instead.
+  // so both core-side ports leave reset together. The wait states of a CALIB_DATA or
+  // WALK_DATA access also hold pready_o low, so the gate takes the register block's reset
+  // state instead.
   logic core_ready;
   logic timing_valid;
 
@@ -123,6 +124,14 @@ module rbt_top
   logic [NUM_GROUPS-1:0] calib_done, calib_swap, calib_fold;
   logic [NUM_GROUPS-1:0][1:0] calib_skip;
   logic [NUM_GROUPS-1:0] calib_ecc_corrected, calib_ecc_uncorrectable;
+  walk_cfg_t [NUM_GROUPS-1:0] walk_cfg;
+  logic [NUM_GROUPS-1:0] walk_swap_request;
+  walk_access_t [NUM_GROUPS-1:0] walk_access;
+  walk_answer_t [NUM_GROUPS-1:0] walk_answer;
+  walk_state_t [NUM_GROUPS-1:0] walk_state;
+  logic [NUM_GROUPS-1:0] walk_swap_requested, walk_swap;
+  logic [NUM_GROUPS-1:0] walk_ecc_corrected, walk_ecc_uncorrectable;
+  logic [NUM_CHANNELS-1:0] chan_walk_loss;
 
   // Trigger unit
   logic [CONSUMERS-1:0] req_valid, req_pop;
@@ -182,7 +191,7 @@ module rbt_top
   // Eight groups
   logic [NUM_GROUPS-1:0] status_valid, status_pop, frag_valid, frag_pop;
   status_t status[NUM_GROUPS];
-  fragment_t frag[NUM_GROUPS];
+  walk_fragment_t frag[NUM_GROUPS];
   fill_t frag_fill[NUM_GROUPS];
   logic [NUM_CHANNELS-1:0] glitch, dead_drop, decode_repair, orphan, unpaired_trailing;
   logic [NUM_GROUPS-1:0][2:0] group_ecc_corrected, group_ecc_uncorrectable;
@@ -227,6 +236,16 @@ module rbt_top
         .calib_fold_o             (calib_fold[g]),
         .calib_ecc_corrected_o    (calib_ecc_corrected[g]),
         .calib_ecc_uncorrectable_o(calib_ecc_uncorrectable[g]),
+        .walk_cfg_i               (walk_cfg[g]),
+        .walk_swap_request_i      (walk_swap_request[g]),
+        .walk_access_i            (walk_access[g]),
+        .walk_answer_o            (walk_answer[g]),
+        .walk_state_o             (walk_state[g]),
+        .walk_swap_requested_o    (walk_swap_requested[g]),
+        .walk_swap_o              (walk_swap[g]),
+        .walk_ecc_corrected_o     (walk_ecc_corrected[g]),
+        .walk_ecc_uncorrectable_o (walk_ecc_uncorrectable[g]),
+        .walk_loss_o              (chan_walk_loss[FIRST+:GROUP_CHANNELS]),
         .req_valid_i              (req_valid[g]),
         .req_i                    (req[g]),
         .req_pop_o                (req_pop[g]),
@@ -342,10 +361,12 @@ module rbt_top
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS] = readout_ecc_corrected;
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS+1] = trigger_ecc_corrected;
     cnt_pulse[CNT_ECC_CORRECTED][3*NUM_GROUPS+2+:NUM_GROUPS] = calib_ecc_corrected;
+    cnt_pulse[CNT_ECC_CORRECTED][4*NUM_GROUPS+2+:NUM_GROUPS] = walk_ecc_corrected;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS-1:0] = group_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS] = readout_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+1] = trigger_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+2+:NUM_GROUPS] = calib_ecc_uncorrectable;
+    cnt_pulse[CNT_ECC_UNCORRECTABLE][4*NUM_GROUPS+2+:NUM_GROUPS] = walk_ecc_uncorrectable;
     cnt_pulse[CNT_TMR_DISAGREE][0] = time_tmr_error || trigger_tmr_error ||
         (|group_tmr_error) || builder_tmr_error || readout_tmr_error || throttle_tmr_error;
     cnt_pulse[CNT_EVENTS][0] = count_event;
@@ -358,47 +379,55 @@ module rbt_top
     cnt_pulse[CNT_CALIB_SWAPS][NUM_GROUPS-1:0] = calib_swap;
     cnt_pulse[CNT_DECODE_REPAIRS] = decode_repair;
     cnt_pulse[CNT_CALIB_FOLDS][NUM_GROUPS-1:0] = calib_fold;
+    cnt_pulse[CNT_WALK_SWAPS][NUM_GROUPS-1:0] = walk_swap;
   end
 
   rbt_regs u_regs (
-      .clk_i             (clk_core_i),
-      .rst_ni            (rst_core_n),
-      .psel_i            (psel_i),
-      .penable_i         (penable_i),
-      .pwrite_i          (pwrite_i),
-      .paddr_i           (paddr_i),
-      .pwdata_i          (pwdata_i),
-      .pstrb_i           (pstrb_i),
-      .pprot_i           (pprot_i),
-      .prdata_o          (prdata_o),
-      .pready_o          (pready_o),
-      .pslverr_o         (pslverr_o),
-      .core_ready_o      (core_ready),
-      .bos_i             (bos),
-      .spill_open_i      (spill_open),
-      .time_valid_i      (time_valid),
-      .fast_in_reset_i   (fast_in_reset),
-      .busy_i            (busy),
-      .now_i             (now),
-      .bos_time_i        (bos_time),
-      .cnt_pulse_i       (cnt_pulse),
-      .chan_hit_i        (chan_hit),
-      .chan_queue_loss_i (chan_queue_loss),
-      .chan_ring_loss_i  (chan_ring_loss),
-      .global_cfg_o      (global_cfg),
-      .chan_cfg_o        (chan_cfg),
-      .run_cfg_o         (run_cfg),
-      .cfg_copy_o        (cfg_copy),
-      .cfg_time_o        (cfg_time),
-      .calib_log2_o      (calib_log2),
-      .calib_start_o     (calib_start),
-      .calib_abort_o     (calib_abort),
-      .calib_start_time_o(calib_start_time),
-      .calib_access_o    (calib_access),
-      .calib_answer_i    (calib_answer),
-      .calib_state_i     (calib_state),
-      .calib_done_i      (calib_done),
-      .irq_o             (irq_o)
+      .clk_i                (clk_core_i),
+      .rst_ni               (rst_core_n),
+      .psel_i               (psel_i),
+      .penable_i            (penable_i),
+      .pwrite_i             (pwrite_i),
+      .paddr_i              (paddr_i),
+      .pwdata_i             (pwdata_i),
+      .pstrb_i              (pstrb_i),
+      .pprot_i              (pprot_i),
+      .prdata_o             (prdata_o),
+      .pready_o             (pready_o),
+      .pslverr_o            (pslverr_o),
+      .core_ready_o         (core_ready),
+      .bos_i                (bos),
+      .spill_open_i         (spill_open),
+      .time_valid_i         (time_valid),
+      .fast_in_reset_i      (fast_in_reset),
+      .busy_i               (busy),
+      .now_i                (now),
+      .bos_time_i           (bos_time),
+      .cnt_pulse_i          (cnt_pulse),
+      .chan_hit_i           (chan_hit),
+      .chan_queue_loss_i    (chan_queue_loss),
+      .chan_ring_loss_i     (chan_ring_loss),
+      .chan_walk_loss_i     (chan_walk_loss),
+      .global_cfg_o         (global_cfg),
+      .chan_cfg_o           (chan_cfg),
+      .run_cfg_o            (run_cfg),
+      .cfg_copy_o           (cfg_copy),
+      .cfg_time_o           (cfg_time),
+      .calib_log2_o         (calib_log2),
+      .calib_start_o        (calib_start),
+      .calib_abort_o        (calib_abort),
+      .calib_start_time_o   (calib_start_time),
+      .calib_access_o       (calib_access),
+      .calib_answer_i       (calib_answer),
+      .calib_state_i        (calib_state),
+      .calib_done_i         (calib_done),
+      .walk_cfg_o           (walk_cfg),
+      .walk_swap_request_o  (walk_swap_request),
+      .walk_access_o        (walk_access),
+      .walk_answer_i        (walk_answer),
+      .walk_state_i         (walk_state),
+      .walk_swap_requested_i(walk_swap_requested),
+      .irq_o                (irq_o)
   );
 
 `ifndef SYNTHESIS

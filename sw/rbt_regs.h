@@ -57,6 +57,8 @@
 #define RBT_ADDR_WALK_ADDR      0x0B8u
 #define RBT_ADDR_WALK_DATA      0x0BCu
 #define RBT_ADDR_WALK_LOADED    0x0C0u
+#define RBT_ADDR_WALK_SHIFT_ACTIVE (RBT_ADDR_WALK_SHIFT + RBT_ACTIVE_OFFSET)
+#define RBT_WALK_LOADED_WORDS   4u
 #define RBT_WALK_LOADED(k)      (RBT_ADDR_WALK_LOADED + 4u * (uint32_t)(k))
 
 /* Counters, read only, cleared by CTRL.CLEAR_COUNTERS */
@@ -157,6 +159,7 @@ enum rbt_counter {
 #define RBT_CALIB_BINS         32u
 #define RBT_CALIB_TABLE_MASK   0x000001FFu
 #define RBT_CALIB_COUNT_MASK   0x001FFFFFu
+#define RBT_WALK_SHIFT_MASK    0x0000000Fu
 #define RBT_WALK_SHIFT_MIN     4u
 #define RBT_WALK_SHIFT_MAX     14u
 #define RBT_WALK_SEGMENTS      32u

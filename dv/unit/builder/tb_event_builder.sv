@@ -18,6 +18,8 @@ module tb_event_builder;
   localparam int unsigned OwedModulus = 131_072;
   // cycles without an output word, while words are expected, after which a wait gives up
   localparam int unsigned StallCycles = 10_000;
+  // hit word bit of the walk mark, from the interface specification
+  localparam int unsigned SPEC_WALK_BIT = 50;
 
   logic                       clk;
   logic                       rst_n;
@@ -30,7 +32,7 @@ module tb_event_builder;
   status_t                    status             [NUM_GROUPS];
   logic      [NUM_GROUPS-1:0] status_pop;
   logic      [NUM_GROUPS-1:0] frag_valid;
-  fragment_t                  frag               [NUM_GROUPS];
+  walk_fragment_t             frag               [NUM_GROUPS];
   logic      [NUM_GROUPS-1:0] frag_pop;
   logic                       ready;
   logic                       word_valid;
@@ -137,7 +139,7 @@ module tb_event_builder;
   typedef struct {
     bit        is_status;
     status_t   status;
-    fragment_t frag;
+    walk_fragment_t frag;
     int        gate;
   } item_t;
 
@@ -150,7 +152,7 @@ module tb_event_builder;
   int unsigned events_script  [         $];
   request_t    req_shown      [         $];
   item_t       stream         [NUM_GROUPS] [$];
-  fragment_t   frag_shown     [NUM_GROUPS] [$];
+  walk_fragment_t frag_shown     [NUM_GROUPS] [$];
   status_t     status_shown   [NUM_GROUPS] [$];
   int unsigned status_popped  [NUM_GROUPS];
   int unsigned status_scripted[NUM_GROUPS];
@@ -203,11 +205,12 @@ module tb_event_builder;
     return ~crc;
   endfunction
 
-  function automatic fragment_t random_hit(int unsigned group, request_tag_t tag);
-    fragment_t f;
+  function automatic walk_fragment_t random_hit(int unsigned group, request_tag_t tag);
+    walk_fragment_t f;
     f.request_tag = tag;
     f.channel = channel_t'(group * GROUP_CHANNELS + $urandom_range(15));
     f.kind = hit_kind_e'($urandom_range(3));
+    f.walk = 1'($urandom);
     f.rel_coarse = window_t'($urandom());
     f.fine = fine_t'($urandom());
     f.tot = tot_t'($urandom());
@@ -216,7 +219,7 @@ module tb_event_builder;
 
   // One group's share of one request
   typedef struct {
-    fragment_t    hits[$];
+    walk_fragment_t hits[$];
     status_t      status;
     int           stale;
     request_tag_t stale_tag;
@@ -413,7 +416,7 @@ module tb_event_builder;
               w.rel_coarse = shares[g].hits[i].rel_coarse;
               w.fine = shares[g].hits[i].fine;
               w.tot = shares[g].hits[i].tot;
-              words.push_back(w);
+              words.push_back(w | (DATA_W'(shares[g].hits[i].walk) << SPEC_WALK_BIT));
               kept++;
             end else begin
               event_flags.truncated = 1;

@@ -40,6 +40,12 @@ module tb_rbt_regs;
   localparam logic [31:0] CALIB_ADDR_FIELDS = 32'h0000_3FFF;
   localparam int unsigned BINS = 32;
   localparam int unsigned ANSWER_BOUND = 16;
+  localparam logic [31:0] WALK_SHIFT_RESET_VALUE = 32'd9;
+  localparam logic [31:0] WALK_ADDR_FIELDS = 32'h0000_1FFF;
+  localparam logic [31:0] CHAN_FIELDS = 32'h0001_FFFF;
+  localparam int unsigned SEGMENTS = 32;
+  localparam int unsigned WALK_SWAPS_INDEX = 26;
+  localparam int unsigned SPEC_COUNTERS = 27;
 
   logic clk;
   logic rst_n;
@@ -67,6 +73,13 @@ module tb_rbt_regs;
   calib_answer_t [NUM_GROUPS-1:0] calib_answer;
   calib_state_t [NUM_GROUPS-1:0] calib_state;
   logic [NUM_GROUPS-1:0] calib_done;
+  logic [NUM_CHANNELS-1:0] chan_walk_loss;
+  walk_cfg_t [NUM_GROUPS-1:0] walk_cfg;
+  logic [NUM_GROUPS-1:0] walk_swap_request;
+  walk_access_t [NUM_GROUPS-1:0] walk_access;
+  walk_answer_t [NUM_GROUPS-1:0] walk_answer;
+  walk_state_t [NUM_GROUPS-1:0] walk_state;
+  logic [NUM_GROUPS-1:0] walk_swap_requested;
 
   int unsigned cycle;
   int unsigned errors;
@@ -80,7 +93,7 @@ module tb_rbt_regs;
   logic [31:0] m_rate_gate;
   logic [31:0] m_sticky;
   logic m_pending;
-  longint unsigned m_count[NUM_COUNTERS];
+  longint unsigned m_count[SPEC_COUNTERS];
   longint unsigned m_losses[NUM_CHANNELS];
   logic [31:0] m_run[3];
   logic [31:0] m_run_active[3];
@@ -90,6 +103,12 @@ module tb_rbt_regs;
   logic [20:0] m_hist[NUM_GROUPS][GROUP_CHANNELS][BINS];
   logic [NUM_CHANNELS-1:0] m_exp_start, m_exp_abort;
   bit                 m_exp_copy;
+  logic [31:0] m_walk_shift;
+  logic [31:0] m_walk_shift_active;
+  logic [31:0] m_walk_addr;
+  logic [NUM_GROUPS-1:0] m_walk_requested;
+  logic [NUM_GROUPS-1:0] m_exp_swap;
+  logic [21:0] m_walk_table[NUM_GROUPS][2][GROUP_CHANNELS][SEGMENTS];
 
   // Group model: its own table and histogram contents, answer latency and read errors
   logic        [ 8:0] g_table             [NUM_GROUPS] [             2][GROUP_CHANNELS] [BINS];
@@ -99,6 +118,19 @@ module tb_rbt_regs;
   bit                 g_silent;
   int unsigned        g_answers;
   int unsigned        g_last_answer_cycle;
+
+  // Walk side of the group model: tables, requests taken from the pulses, answers
+  logic        [21:0] w_table             [NUM_GROUPS] [             2][GROUP_CHANNELS] [SEGMENTS];
+  logic [NUM_GROUPS-1:0] w_requested;
+  logic [NUM_GROUPS-1:0] w_taken_at_bos;
+  int unsigned        w_latency_max;
+  bit                 w_silent;
+  int unsigned        w_answers;
+  int unsigned        w_last_answer_cycle;
+  logic [NUM_GROUPS-1:0] seen_swap;
+  int unsigned swap_cycles;
+  int unsigned swap_edge;
+  int unsigned take_edge;
 
   // Pulses seen by the monitor since the last write
   logic [NUM_CHANNELS-1:0] seen_start, seen_abort;
@@ -130,6 +162,7 @@ module tb_rbt_regs;
       .chan_hit_i        (chan_hit),
       .chan_queue_loss_i (chan_queue_loss),
       .chan_ring_loss_i  (chan_ring_loss),
+      .chan_walk_loss_i  (chan_walk_loss),
       .global_cfg_o      (global_cfg),
       .chan_cfg_o        (chan_cfg),
       .run_cfg_o         (run_cfg),
@@ -143,6 +176,12 @@ module tb_rbt_regs;
       .calib_answer_i    (calib_answer),
       .calib_state_i     (calib_state),
       .calib_done_i      (calib_done),
+      .walk_cfg_o        (walk_cfg),
+      .walk_swap_request_o(walk_swap_request),
+      .walk_access_o     (walk_access),
+      .walk_answer_i     (walk_answer),
+      .walk_state_i      (walk_state),
+      .walk_swap_requested_i(walk_swap_requested),
       .irq_o             (irq)
   );
 
@@ -240,6 +279,97 @@ module tb_rbt_regs;
       calib_answer[g] = '0;
     end
   end
+
+  // Walk side of the group model: answer every window access after a random latency. A
+  // write is refused for the active bank and while a swap is requested or pending.
+  initial begin
+    walk_access_t req;
+    int g;
+    int unsigned latency;
+    walk_answer = '0;
+    w_answers = 0;
+    forever begin
+      @(negedge clk);
+      g = -1;
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        if (walk_access[k].valid) begin
+          if (g >= 0) fail("walk window access to two groups at once");
+          g = k;
+        end
+        if (rst_n && walk_access[k].valid && calib_access[k].valid) begin
+          fail("both windows asked at once");
+        end
+      end
+      if (g < 0 || !rst_n || w_silent) continue;
+      req = walk_access[g];
+      latency = $urandom_range(0, w_latency_max);
+      if (latency > 0) begin
+        repeat (latency) @(posedge clk);
+        #1;
+      end
+      walk_answer[g].done  = 1'b1;
+      walk_answer[g].error = 1'b0;
+      walk_answer[g].rdata = '0;
+      if (req.write) begin
+        if (req.bank == walk_state[g].active_bank || walk_state[g].swap_pending ||
+            w_requested[g]) begin
+          walk_answer[g].error = 1'b1;
+        end else begin
+          w_table[g][req.bank][req.slice][req.segment] = req.wdata;
+          if (req.segment == 5'd31) walk_state[g].loaded[req.slice] = 1'b1;
+        end
+      end else begin
+        walk_answer[g].rdata = w_table[g][req.bank][req.slice][req.segment];
+      end
+      w_answers++;
+      w_last_answer_cycle = cycle;
+      @(posedge clk);
+      #1;
+      walk_answer[g] = '0;
+    end
+  end
+
+  // Swap pulses: the group takes a request at the edge that samples the pulse. A
+  // begin-of-spill takes the requests held during its cycle and clears them, and a pulse in
+  // that cycle to a group it swaps changes nothing. Walk configuration changes only at the
+  // edge after a copy.
+  initial begin
+    logic [NUM_GROUPS-1:0] swap_v, taken_v, spec_taken_v;
+    logic bos_v, copy_v;
+    walk_cfg_t [NUM_GROUPS-1:0] walk_cfg_v;
+    w_requested = '0;
+    w_taken_at_bos = '0;
+    forever begin
+      @(negedge clk);
+      swap_v = walk_swap_request;
+      bos_v = bos;
+      copy_v = cfg_copy;
+      walk_cfg_v = walk_cfg;
+      taken_v = '0;
+      spec_taken_v = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        taken_v[g] = bos_v && w_requested[g] && !walk_state[g].swap_pending;
+        spec_taken_v[g] = bos_v && m_walk_requested[g] && !walk_state[g].swap_pending;
+      end
+      @(posedge clk);
+      #1;
+      if (!rst_n) begin
+        w_requested = '0;
+        continue;
+      end
+      if (bos_v) w_taken_at_bos = taken_v;
+      m_walk_requested &= ~spec_taken_v;
+      if (|swap_v) begin
+        swap_cycles++;
+        swap_edge = cycle;
+        seen_swap |= swap_v;
+      end
+      w_requested = (w_requested | swap_v) & ~taken_v;
+      if (walk_cfg !== walk_cfg_v && !copy_v) fail("walk configuration changed without a copy");
+    end
+  end
+
+  assign walk_swap_requested = w_requested;
 
   // Clock and watchdog
   initial begin
@@ -363,6 +493,19 @@ module tb_rbt_regs;
     m_calib_addr[11:0] = m_calib_addr[11:0] + 12'd1;
   endfunction
 
+  // Model: group and channel of the walk window pointer, stepped over segment and channel
+  function automatic int walk_group();
+    return m_walk_addr[11:9];
+  endfunction
+
+  function automatic int walk_slice();
+    return m_walk_addr[8:5];
+  endfunction
+
+  function automatic void walk_step();
+    m_walk_addr[11:0] = m_walk_addr[11:0] + 12'd1;
+  endfunction
+
   // Model: write; returns the expected pslverr
   function automatic logic model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
     logic [31:0] value;
@@ -370,6 +513,7 @@ module tb_rbt_regs;
     m_exp_start = '0;
     m_exp_abort = '0;
     m_exp_copy  = 1'b0;
+    m_exp_swap  = '0;
     if (addr[1:0] != 0) return 1'b1;
     if (addr >= 12'h040 && addr <= 12'h048) begin
       index = (addr - 12'h040) / 4;
@@ -387,6 +531,39 @@ module tb_rbt_regs;
       return 1'b0;
     end
     if (addr >= 12'h070 && addr <= 12'h0A0) return 1'b1;
+    if (addr == 12'h0B4 || (addr >= 12'h0C0 && addr <= 12'h0CC)) return 1'b1;
+    if (addr == 12'h0AC) begin
+      value = merge(m_walk_shift, data, strb) & 32'hF;
+      if (value < 4 || value > 14) return 1'b1;
+      m_walk_shift = value;
+      m_pending = 1'b1;
+      return 1'b0;
+    end
+    if (addr == 12'h0B0) begin
+      m_exp_swap = data[7:0] & merge('0, '1, strb) & 32'hFF;
+      m_walk_requested |= m_exp_swap;
+      return 1'b0;
+    end
+    if (addr == 12'h0B8) begin
+      m_walk_addr = merge(m_walk_addr, data, strb) & WALK_ADDR_FIELDS;
+      return 1'b0;
+    end
+    if (addr == 12'h0BC) begin
+      int g;
+      int slice;
+      int bank;
+      int segment;
+      g = walk_group();
+      slice = walk_slice();
+      bank = m_walk_addr[12];
+      segment = m_walk_addr[4:0];
+      if (bank == walk_state[g].active_bank || walk_state[g].swap_pending || m_walk_requested[g])
+        return 1'b1;
+      value = merge(32'(m_walk_table[g][bank][slice][segment]), data, strb);
+      m_walk_table[g][bank][slice][segment] = value[21:0];
+      walk_step();
+      return 1'b0;
+    end
     if (addr == 12'h04C) begin
       value = merge(m_calib_hits, data, strb) & 32'h1F;
       if (value < 12 || value > 20) return 1'b1;
@@ -423,7 +600,7 @@ module tb_rbt_regs;
     end
     if (addr >= 12'h400 && addr <= 12'h5FC) begin
       index = (addr - 12'h400) / 4;
-      value = merge(m_chan[index], data, strb) & 32'hFFFF;
+      value = merge(m_chan[index], data, strb) & CHAN_FIELDS;
       if (!chan_legal(value)) return 1'b1;
       m_chan[index] = value;
       m_pending = 1'b1;
@@ -458,6 +635,7 @@ module tb_rbt_regs;
   endfunction
 
   function automatic void model_copy();
+    m_walk_shift_active = m_walk_shift;
     m_active = m_shadow;
     m_chan_active = m_chan;
     m_run_active = m_run;
@@ -490,6 +668,24 @@ module tb_rbt_regs;
     return word;
   endfunction
 
+  // Model: WALK_STATUS and WALK_LOADED from the group state, one bit per group or channel
+  function automatic logic [31:0] walk_status_word();
+    logic [31:0] word;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      word[g] = m_walk_requested[g];
+      word[8+g] = walk_state[g].swap_pending;
+      word[16+g] = walk_state[g].active_bank;
+      word[24+g] = walk_state[g].active_valid;
+    end
+    return word;
+  endfunction
+
+  function automatic logic [31:0] walk_loaded_word(int k);
+    logic [31:0] word;
+    for (int i = 0; i < 32; i++) word[i] = walk_state[(32*k+i)/16].loaded[(32*k+i)%16];
+    return word;
+  endfunction
+
   function automatic void model_clear();
     foreach (m_count[n]) m_count[n] = 0;
     foreach (m_losses[c]) m_losses[c] = 0;
@@ -511,7 +707,7 @@ module tb_rbt_regs;
     if (addr >= 12'h140 && addr <= 12'h148) return m_run_active[(addr-12'h140)/4];
     if (addr >= 12'h050 && addr <= 12'h06C) return '0;
     if (addr >= 12'h070 && addr <= 12'h09C) return state_word((addr - 12'h070) / 16, addr[3:2]);
-    if (addr >= 12'h200 && addr < 12'h200 + 4 * NUM_COUNTERS) begin
+    if (addr >= 12'h200 && addr < 12'h200 + 4 * SPEC_COUNTERS) begin
       return m_count[(addr-12'h200)/4] > 32'hFFFF_FFFF ? 32'hFFFF_FFFF :
           32'(m_count[(addr-12'h200)/4]);
     end
@@ -541,6 +737,12 @@ module tb_rbt_regs;
       12'h04C: return m_calib_hits;
       12'h0A0: return bank_word();
       12'h0A4: return m_calib_addr;
+      12'h0AC: return m_walk_shift;
+      12'h0B0: return '0;
+      12'h0B4: return walk_status_word();
+      12'h0B8: return m_walk_addr;
+      12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC: return walk_loaded_word((addr - 12'h0C0) / 4);
+      12'h1AC: return m_walk_shift_active;
       default: begin
         mapped = 1'b0;
         return '0;
@@ -567,6 +769,10 @@ module tb_rbt_regs;
     m_run_active = RUN_RESET;
     m_calib_hits = CALIB_HITS_RESET_VALUE;
     m_calib_addr = '0;
+    m_walk_shift = WALK_SHIFT_RESET_VALUE;
+    m_walk_shift_active = WALK_SHIFT_RESET_VALUE;
+    m_walk_addr = '0;
+    m_walk_requested = '0;
   endtask
 
   // Fill the group model and the spec model with the same random contents
@@ -579,6 +785,8 @@ module tb_rbt_regs;
           for (int k = 0; k < 2; k++) begin
             g_table[g][k][s][b] = 9'($urandom);
             m_table[g][k][s][b] = g_table[g][k][s][b];
+            w_table[g][k][s][b] = 22'($urandom);
+            m_walk_table[g][k][s][b] = w_table[g][k][s][b];
           end
         end
       end
@@ -597,6 +805,40 @@ module tb_rbt_regs;
           swap_pending: $urandom_range(0, 3) == 0
       };
     end
+  endtask
+
+  // Random walk state of every group, without swaps pending
+  task automatic random_walk_state();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      walk_state[g] = '{
+          loaded: 16'($urandom),
+          active_bank: 1'($urandom),
+          active_valid: 1'($urandom),
+          swap_pending: 1'b0
+      };
+    end
+  endtask
+
+  // Read WALK_DATA and compare with the spec model; the pointer steps after every read
+  task automatic walk_data_read();
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic err;
+    int start;
+    expected = 32'(m_walk_table[walk_group()][m_walk_addr[12]][walk_slice()][m_walk_addr[4:0]]);
+    start = w_answers;
+    apb(1'b0, 12'h0BC, '0, '0, rdata, err);
+    if (w_answers != start + 1) begin
+      fail($sformatf("walk window read asked %0d times", w_answers - start));
+    end
+    if (err !== 1'b0) begin
+      fail($sformatf("walk window read at 0x%04h: pslverr", m_walk_addr));
+    end else if (rdata !== expected) begin
+      fail($sformatf(
+           "walk window read at 0x%04h: 0x%08h, expected 0x%08h", m_walk_addr, rdata, expected));
+    end
+    if (cycle <= w_last_answer_cycle) fail("walk window read completed before the answer");
+    walk_step();
   endtask
 
   // Read CALIB_DATA and compare with the spec model; the pointer steps after every read
@@ -629,6 +871,10 @@ module tb_rbt_regs;
     bit modelled;
     if (addr == 12'h0A8) begin
       data_read();
+      return;
+    end
+    if (addr == 12'h0BC) begin
+      walk_data_read();
       return;
     end
     expected = model_read(addr, mapped, modelled);
@@ -667,10 +913,21 @@ module tb_rbt_regs;
       fail("active busy readout");
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       word = {
-        16'd0, chan_cfg[c].glitch, chan_cfg[c].dead_time, chan_cfg[c].mode, chan_cfg[c].enable
+        15'd0,
+        walk_cfg[c/16].enable[c%16],
+        chan_cfg[c].glitch,
+        chan_cfg[c].dead_time,
+        chan_cfg[c].mode,
+        chan_cfg[c].enable
       };
       if (word !== m_chan_active[c]) begin
-        fail($sformatf("active channel %0d: 0x%04h, expected 0x%04h", c, word, m_chan_active[c]));
+        fail($sformatf("active channel %0d: 0x%05h, expected 0x%05h", c, word, m_chan_active[c]));
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (32'(walk_cfg[g].shift) !== m_walk_shift_active) begin
+        fail($sformatf("active walk shift of group %0d: %0d, expected %0d", g, walk_cfg[g].shift,
+                       m_walk_shift_active));
       end
     end
     if (32'(run_cfg.mode) !== m_run_active[0]) fail("active mode");
@@ -698,6 +955,19 @@ module tb_rbt_regs;
             end
           end
           if (g_hist[g][s][b] !== m_hist[g][s][b]) fail("a histogram changed");
+          for (int k = 0; k < 2; k++) begin
+            if (w_table[g][k][s][b] !== m_walk_table[g][k][s][b]) begin
+              fail($sformatf(
+                   "walk table of group %0d bank %0d channel %0d segment %0d: 0x%06h, expected 0x%06h",
+                   g,
+                   k,
+                   s,
+                   b,
+                   w_table[g][k][s][b],
+                   m_walk_table[g][k][s][b]
+                   ));
+            end
+          end
         end
       end
     end
@@ -705,9 +975,10 @@ module tb_rbt_regs;
 
   // Read every register
   task automatic check_all();
-    for (int a = 0; a <= 12'h0A4; a += 4) check_addr(12'(a));
+    for (int a = 0; a <= 12'h0FC; a += 4) check_addr(12'(a));
     for (int a = 12'h120; a <= 12'h148; a += 4) check_addr(12'(a));
-    for (int n = 0; n < NUM_COUNTERS; n++) check_addr(12'(12'h200 + 4 * n));
+    check_addr(12'h1AC);
+    for (int n = 0; n < SPEC_COUNTERS + 2; n++) check_addr(12'(12'h200 + 4 * n));
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       check_addr(12'(12'h400 + 4 * c));
       check_addr(12'(CHAN_ACTIVE_BASE + 4 * c));
@@ -720,16 +991,41 @@ module tb_rbt_regs;
   task automatic write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic expect_err;
     int answers;
+    int walk_answers;
     logic [13:0] pointer;
     pointer = m_calib_addr[13:0];
     expect_err = model_write(addr, data, strb);
     seen_start = '0;
     seen_abort = '0;
+    seen_swap = '0;
     pulse_cycles = 0;
+    swap_cycles = 0;
     copy_count = 0;
     answers = g_answers;
+    walk_answers = w_answers;
     write_check(addr, data, strb, expect_err);
+    take_edge = cycle;
     #1;
+    // A swap request leaves one edge after the write is taken
+    if (addr == 12'h0B0) begin
+      cycles(1);
+      #1;
+    end
+    if (seen_swap !== m_exp_swap) begin
+      fail($sformatf("write 0x%03h = 0x%08h: swap pulses 0x%02h, expected 0x%02h", addr, data,
+                     seen_swap, m_exp_swap));
+    end
+    if (|m_exp_swap && (swap_cycles != 1 || swap_edge != take_edge + 1)) begin
+      fail($sformatf("swap pulse in %0d cycles, at edge %0d of a write taken at edge %0d",
+                     swap_cycles, swap_edge, take_edge));
+    end
+    if (addr == 12'h0BC && w_answers != walk_answers + (strb[2:0] == 3'b111 ? 1 : 2)) begin
+      fail($sformatf("walk window write asked %0d times", w_answers - walk_answers));
+    end
+    if (addr == 12'h0BC && cycle <= w_last_answer_cycle) begin
+      fail("walk window write completed before the answer");
+    end
+    if (addr != 12'h0BC && w_answers != walk_answers) fail("walk window asked by another write");
     if (seen_start !== m_exp_start || seen_abort !== m_exp_abort) begin
       fail($sformatf("write 0x%03h = 0x%08h: start or abort pulses differ", addr, data));
     end
@@ -759,9 +1055,9 @@ module tb_rbt_regs;
             0, 3
         ))
           0: return 12'($urandom);
-          1: return 12'h040 + 12'(4 * $urandom_range(0, 27));
-          2: return 12'h140 + 12'(4 * $urandom_range(0, 3));
-          default: return 12'h0A8;
+          1: return 12'h040 + 12'(4 * $urandom_range(0, 35));
+          2: return $urandom_range(0, 1) ? 12'h1AC : 12'h140 + 12'(4 * $urandom_range(0, 3));
+          default: return $urandom_range(0, 1) ? 12'h0A8 : 12'h0BC;
         endcase
       end
       1: return 12'h000 + 12'(4 * $urandom_range(0, 6));
@@ -788,6 +1084,7 @@ module tb_rbt_regs;
           value = $urandom & 32'h7;
           value[8:3] = 6'($urandom_range(0, 4)) ^ ($urandom_range(0, 1) ? 6'd63 : 6'd0);
           value[15:9] = 7'($urandom_range(62, 66)) ^ ($urandom_range(0, 1) ? 7'd0 : 7'd64);
+          value[16] = 1'($urandom);
           return value;
         end
         case (addr)
@@ -802,6 +1099,8 @@ module tb_rbt_regs;
           12'h044:
           return $urandom_range(0, 1) ? $urandom_range(126, 129) : $urandom_range(1989, 1993);
           12'h04C: return $urandom_range(0, 1) ? $urandom_range(10, 13) : $urandom_range(19, 22);
+          12'h0AC: return $urandom_range(2, 16) | ($urandom_range(0, 1) ? 32'hFFFF_FFF0 : 32'h0);
+          12'h0B0: return $urandom_range(0, 3) == 0 ? 32'h0000_0100 << $urandom_range(0, 23) : value;
           default: return value;
         endcase
       end
@@ -884,6 +1183,16 @@ module tb_rbt_regs;
     now = coarse_t'($urandom);
     bos_time = '0;
     calib_done = '0;
+    chan_walk_loss = '0;
+    walk_state = '0;
+    w_latency_max = 8;
+    w_silent = 1'b0;
+    w_last_answer_cycle = 0;
+    seen_swap = '0;
+    swap_cycles = 0;
+    if (NUM_COUNTERS != SPEC_COUNTERS) begin
+      fail($sformatf("%0d counters, the specification has %0d", NUM_COUNTERS, SPEC_COUNTERS));
+    end
     g_latency_max = 8;
     g_last_answer_cycle = 0;
     foreach (g_read_error[g]) g_read_error[g] = 1'b0;
@@ -945,7 +1254,8 @@ module tb_rbt_regs;
     write(12'h01C, 32'h1);
     write(12'h021, 32'h20);
     write(12'h040, 32'h1);
-    write(12'h200 + 12'(4 * NUM_COUNTERS), 32'h1);
+    write(12'h200 + 12'(4 * SPEC_COUNTERS), 32'h1);
+    write(12'h200 + 12'(4 * SPEC_COUNTERS), 32'h1, 4'b0000);
     write(12'hC00, 32'h1);
     read_check(12'h01C, 0, 1'b1);
     read_check(12'h026, 0, 1'b1);
@@ -1040,7 +1350,7 @@ module tb_rbt_regs;
 
     // Sticky bits, W1C and irq masking
     $display("tb_rbt_regs: sticky bits and irq");
-    for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
+    for (int unsigned n = 0; n < SPEC_COUNTERS; n++) begin
       pulse_counters(n, 1 + n % 5, 1 + n % 3);
     end
     cycles(4);
@@ -1138,16 +1448,24 @@ module tb_rbt_regs;
       if (t % 2 == 0) chan_hit[127] = 1'b1;
       chan_queue_loss = '0;
       chan_ring_loss = '0;
+      chan_walk_loss = '0;
       chan_queue_loss[3] = 1'b1;
       if (t < 10) chan_ring_loss[3] = 1'b1;
       chan_ring_loss[64] = 1'b1;
+      // walk losses meet queue and ring losses of their channel
+      if (t % 3 == 0) chan_walk_loss[3] = 1'b1;
+      if (t < 6) chan_walk_loss[64] = 1'b1;
+      chan_walk_loss[90] = 1'b1;
       cycles(1);
     end
     chan_hit = '0;
     chan_queue_loss = '0;
     chan_ring_loss = '0;
-    m_losses[3] += 50;
-    m_losses[64] += 40;
+    chan_walk_loss = '0;
+    m_losses[3] += 50 + 14;
+    m_losses[64] += 40 + 6;
+    m_losses[90] += 40;
+    m_sticky |= 32'h20;
     cycles(300);
     read_check(12'h600 + 4 * 5, 32'd40, 1'b0);
     read_check(12'h600 + 4 * 100, 32'd7, 1'b0);
@@ -1155,6 +1473,7 @@ module tb_rbt_regs;
     read_check(12'h600 + 4 * 6, 32'd0, 1'b0);
     check_addr(12'h800 + 4 * 3);
     check_addr(12'h800 + 4 * 64);
+    check_addr(12'h800 + 4 * 90);
     cycles(300);
     read_check(12'h600 + 4 * 5, 32'd0, 1'b0);
     losses = dut.u_monitor.losses_q;
@@ -1163,9 +1482,11 @@ module tb_rbt_regs;
     #1 release dut.u_monitor.losses_q;
     chan_queue_loss[64] = 1'b1;
     chan_ring_loss[64]  = 1'b1;
+    chan_walk_loss[64]  = 1'b1;
     cycles(2);
     chan_queue_loss = '0;
     chan_ring_loss = '0;
+    chan_walk_loss = '0;
     m_losses[64] = 64'hFFFF_FFFF;
     cycles(3);
     check_addr(12'h800 + 4 * 64);
@@ -1504,6 +1825,319 @@ module tb_rbt_regs;
     cycles(4);
     write(12'h008, 32'h1);
     check_all();
+
+    // Walk configuration: shift range, strobes, walk bits of CHAN_CFG and their copies
+    $display("tb_rbt_regs: walk configuration");
+    spill_open = 1'b0;
+    write(12'h0AC, 32'd3);
+    write(12'h0AC, 32'd4);
+    write(12'h0AC, 32'd15);
+    write(12'h0AC, 32'd14);
+    write(12'h0AC, 32'h0000_0000, 4'b0010);
+    write(12'h0AC, 32'hFFFF_FF05, 4'b1110);
+    write(12'h0AC, 32'hFFFF_FF06);
+    write(12'h1AC, 32'd7);
+    check_addr(12'h0AC);
+    check_addr(12'h1AC);
+    check_addr(12'h00C);
+    write(12'h400 + 4 * 17, 32'h0001_0015);
+    write(12'h400 + 4 * 18, 32'h0001_0001);
+    write(12'h400 + 4 * 127, 32'h0000_0000, 4'b0100);
+    write(12'h400 + 4 * 127, 32'hFFFF_FFFF, 4'b0100);
+    write(12'h400 + 4 * 126, 32'h0001_0000, 4'b0100);
+    write(12'h400 + 4 * 126, 32'h0001_0000, 4'b1011);
+    check_outputs();
+    write(12'h008, 32'h1);
+    check_outputs();
+    check_addr(12'h1AC);
+    check_addr(12'h00C);
+    write(12'h0AC, 32'd12);
+    write(12'h400, 32'h0001_0014);
+    spill_open = 1'b1;
+    write(12'h008, 32'h1);
+    check_outputs();
+    #1 bos = 1'b1;
+    bos_time = coarse_t'($urandom);
+    model_copy();
+    cycles(1);
+    bos = 1'b0;
+    check_all();
+    spill_open = 1'b0;
+    // Walk writes that meet a copy stay pending, the copy takes the old shadow
+    write(12'h0AC, 32'd5);
+    write(12'h400 + 4 * 33, 32'h0001_0014);
+    model_copy();
+    fork
+      begin
+        write(12'h0AC, 32'd13);
+        model_copy();
+        write(12'h400 + 4 * 33, 32'h0000_0014);
+      end
+      begin
+        cycles(1);
+        bos = 1'b1;
+        cycles(1);
+        bos = 1'b0;
+        cycles(1);
+        bos = 1'b1;
+        cycles(1);
+        bos = 1'b0;
+      end
+    join
+    check_outputs();
+    check_addr(12'h00C);
+    check_addr(12'h0AC);
+    check_addr(12'h1AC);
+    check_addr(12'h400 + 4 * 33);
+    check_addr(12'hA00 + 4 * 33);
+    write(12'h008, 32'h1);
+    check_all();
+
+    // Clear the requests left by the random transfers with a begin-of-spill
+    #1 bos = 1'b1;
+    model_copy();
+    cycles(1);
+    bos = 1'b0;
+    cycles(2);
+    if (w_requested !== '0) fail("swap requests left after a begin-of-spill");
+
+    // Swap requests: one pulse an edge after the write, shown in WALK_STATUS at once
+    $display("tb_rbt_regs: walk swap requests");
+    random_walk_state();
+    write(12'h0B0, 32'h0000_0024);
+    check_addr(12'h0B4);
+    // WALK_STATUS read right after the request
+    begin
+      logic [31:0] rdata;
+      logic err;
+      apb(1'b1, 12'h0B0, 32'h0000_0008, 4'hF, rdata, err);
+      m_walk_requested[3] = 1'b1;
+      apb(1'b0, 12'h0B4, '0, '0, rdata, err);
+      if (err || rdata !== walk_status_word()) begin
+        fail($sformatf("WALK_STATUS right after a request: 0x%08h, expected 0x%08h", rdata,
+                       walk_status_word()));
+      end
+    end
+    write(12'h0B0, 32'h0000_00FF, 4'b0000);
+    write(12'h0B0, 32'h0000_FF81, 4'b0010);
+    write(12'h0B0, 32'h0000_FF81, 4'b0011);
+    check_addr(12'h0B4);
+    check_addr(12'h0B0);
+    write(12'h0B1, 32'h0000_0001);
+    for (int t = 0; t < 4; t++) begin
+      random_walk_state();
+      for (int a = 12'h0B0; a <= 12'h0CC; a += 4) if (a != 12'h0BC) check_addr(12'(a));
+    end
+    #1 bos = 1'b1;
+    model_copy();
+    cycles(1);
+    bos = 1'b0;
+    cycles(2);
+    if (w_taken_at_bos !== 8'hAD) begin
+      fail($sformatf("begin-of-spill took requests 0x%02h, expected 0xAD", w_taken_at_bos));
+    end
+    check_addr(12'h0B4);
+
+    // A request at the edge of a begin-of-spill waits for the next one; one a cycle earlier is
+    // taken. A request to a group whose request is set changes nothing.
+    $display("tb_rbt_regs: walk swap request meets begin-of-spill");
+    for (int d = -2; d <= 2; d++) begin
+      logic [NUM_GROUPS-1:0] bits;
+      logic [NUM_GROUPS-1:0] expected_taken;
+      logic [NUM_GROUPS-1:0] expected_left;
+      for (int g = 0; g < NUM_GROUPS; g++) walk_state[g].swap_pending = 1'b0;
+      if (d == 2) begin
+        write(12'h0B0, 32'h0000_0020);
+        bits = 8'h20;
+        expected_taken = 8'h20;
+        expected_left = 8'h00;
+      end else begin
+        bits = 8'h04;
+        expected_taken = d <= -1 ? 8'h04 : 8'h00;
+        expected_left = d <= -1 ? 8'h00 : 8'h04;
+      end
+      model_copy();
+      fork
+        begin
+          logic [31:0] rdata;
+          logic err;
+          apb(1'b1, 12'h0B0, 32'(bits), 4'hF, rdata, err);
+          if (err !== 1'b0) fail("swap request refused");
+        end
+        begin
+          cycles(d == 2 ? 2 : 2 - d);
+          bos = 1'b1;
+          bos_time = coarse_t'($urandom);
+          cycles(1);
+          bos = 1'b0;
+        end
+      join
+      cycles(3);
+      if (w_taken_at_bos !== expected_taken) begin
+        fail($sformatf("request %0d edges from a begin-of-spill: taken 0x%02h, expected 0x%02h",
+                       d, w_taken_at_bos, expected_taken));
+      end
+      m_walk_requested = expected_left;
+      check_addr(12'h0B4);
+      #1 bos = 1'b1;
+      model_copy();
+      cycles(1);
+      bos = 1'b0;
+      cycles(2);
+      check_addr(12'h0B4);
+    end
+
+    // Walk window: reads, writes, strobes, refusals, wraps and wait states
+    $display("tb_rbt_regs: walk window");
+    random_walk_state();
+    write(12'h0B8, 32'hFFFF_FFFF);
+    check_addr(12'h0B8);
+    write(12'h0B8, 32'h0000_1FFF, 4'b0001);
+    check_addr(12'h0B8);
+    // Entries across a channel boundary, written into the inactive bank and read back
+    write(12'h0B8, {19'd0, !walk_state[3].active_bank, 7'd53, 5'd29});
+    for (int t = 0; t < 6; t++) write(12'h0BC, $urandom);
+    check_addr(12'h0B8);
+    check_addr(12'h0C4);
+    write(12'h0B8, {19'd0, !walk_state[3].active_bank, 7'd53, 5'd29});
+    for (int t = 0; t < 6; t++) walk_data_read();
+    check_windows();
+    // Strobes merge with the stored entry
+    write(12'h0B8, {19'd0, !walk_state[0].active_bank, 7'd2, 5'd7});
+    write(12'h0BC, 32'hFFFF_FF5A, 4'b0001);
+    write(12'h0BC, 32'hFFFF_FFFF, 4'b0010);
+    write(12'h0BC, 32'hFFFF_FFFF, 4'b0100);
+    write(12'h0BC, 32'h0000_0000, 4'b0100);
+    write(12'h0BC, 32'h0000_0000, 4'b0000);
+    write(12'h0BC, 32'h1234_5678, 4'b1000);
+    write(12'h0BC, 32'h1234_5678, 4'b1111);
+    write(12'h0BC, 32'h8765_4321, 4'b0111);
+    check_windows();
+    // Writes to the active bank, during a swap and while requested are refused and keep the
+    // pointer; reads go on
+    write(12'h0B8, {19'd0, walk_state[6].active_bank, 7'd100, 5'd3});
+    write(12'h0BC, 32'h0000_0055);
+    write(12'h0BC, 32'h0000_0055, 4'b0001);
+    check_addr(12'h0B8);
+    walk_data_read();
+    check_addr(12'h0B8);
+    walk_state[6].swap_pending = 1'b1;
+    write(12'h0B8, {19'd0, !walk_state[6].active_bank, 7'd100, 5'd3});
+    write(12'h0BC, 32'h0000_0055);
+    check_addr(12'h0B8);
+    check_addr(12'h0B4);
+    walk_state[6].swap_pending = 1'b0;
+    write(12'h0B0, 32'h0000_0040);
+    write(12'h0BC, 32'h0000_0055);
+    check_addr(12'h0B8);
+    #1 bos = 1'b1;
+    model_copy();
+    cycles(1);
+    bos = 1'b0;
+    cycles(2);
+    check_addr(12'h0B4);
+    write(12'h0BC, 32'h0000_0055);
+    check_addr(12'h0B8);
+    // Segment 31 of a channel, then the pointer wraps from channel 127 to 0 with the bank kept
+    write(12'h0B8, {19'd0, !walk_state[7].active_bank, 7'd126, 5'd30});
+    for (int t = 0; t < 4; t++) write(12'h0BC, $urandom);
+    check_addr(12'h0B8);
+    check_addr(12'h0CC);
+    write(12'h0B8, {19'd0, 1'b1, 7'd127, 5'd30});
+    for (int t = 0; t < 4; t++) walk_data_read();
+    check_addr(12'h0B8);
+    // Answers in the same cycle and at the bound
+    for (int limit = 0; limit <= ANSWER_BOUND; limit += ANSWER_BOUND / 2) begin
+      w_latency_max = limit;
+      for (int t = 0; t < 60; t++) begin
+        if ($urandom_range(0, 1)) begin
+          walk_data_read();
+          if (limit < ANSWER_BOUND && last_waits > limit + 1) begin
+            fail($sformatf(
+                 "walk window read took %0d wait states for a %0d-cycle group", last_waits, limit));
+          end
+        end else begin
+          write(12'h0BC, $urandom, $urandom_range(0, 1) ? 4'hF : 4'($urandom));
+        end
+        if (t % 7 == 0) write(12'h0B8, $urandom);
+        if (t % 13 == 0) random_walk_state();
+      end
+    end
+    w_latency_max = 8;
+    check_windows();
+    check_all();
+
+    // A group that never answers: the transfer ends with an error and a write keeps the pointer
+    $display("tb_rbt_regs: walk window without an answer");
+    $assertoff(0, dut.u_walk.AnswerInTime);
+    w_silent = 1'b1;
+    write(12'h0B8, {19'd0, !walk_state[1].active_bank, 7'd20, 5'd5});
+    write_check(12'h0BC, 32'h0000_0123, 4'hF, 1'b1);
+    if (last_waits < 32) fail($sformatf("unanswered walk write ended after %0d", last_waits));
+    check_addr(12'h0B8);
+    read_check(12'h0BC, '0, 1'b1);
+    if (last_waits < 32) fail($sformatf("unanswered walk read ended after %0d", last_waits));
+    walk_step();
+    check_addr(12'h0B8);
+    w_silent = 1'b0;
+    $asserton(0, dut.u_walk.AnswerInTime);
+    check_windows();
+    check_all();
+
+    // Counters of the walk unit: swaps, and a row of ECC pulses with the walk pulses
+    $display("tb_rbt_regs: walk counters");
+    write(12'h008, 32'h2);
+    write(12'h010, STICKY_ALL);
+    pulse_counters(WALK_SWAPS_INDEX, NUM_GROUPS, 3);
+    pulse_counters(WALK_SWAPS_INDEX, 1, 2);
+    pulse_counters(CNT_ECC_CORRECTED, 42, 2);
+    pulse_counters(CNT_ECC_UNCORRECTABLE, 42, 1);
+    cycles(4);
+    check_all();
+    // A walk loss alone sets hit_lost
+    write(12'h010, STICKY_ALL);
+    chan_walk_loss[77] = 1'b1;
+    cycles(1);
+    chan_walk_loss = '0;
+    m_losses[77]++;
+    m_sticky |= 32'h20;
+    cycles(4);
+    check_addr(12'h010);
+    check_addr(12'h800 + 4 * 77);
+    write(12'h010, STICKY_ALL);
+
+    // Upsets of the walk registers are corrected and counted, also in mid-transfer
+    $display("tb_rbt_regs: upset of the walk registers");
+    write(12'h008, 32'h2);
+    dut.u_walk.u_shadow.upset(0, 3);
+    cycles(2);
+    dut.u_walk.u_active.upset(1, 20);
+    cycles(2);
+    dut.u_walk.u_pointer.upset(2, 7);
+    cycles(2);
+    dut.u_walk.u_swap.upset(0, 6);
+    cycles(4);
+    m_count[CNT_TMR_DISAGREE] = 4;
+    m_sticky |= sticky_of(CNT_TMR_DISAGREE);
+    if (w_requested !== '0) fail("an upset of one swap copy reached a group");
+    check_all();
+    write(12'h008, 32'h2);
+    write(12'h0B8, {19'd0, 1'b0, 7'd40, 5'd3});
+    for (int t = 0; t < 36; t++) begin
+      fork
+        walk_data_read();
+        begin
+          cycles(1 + t % 6);
+          dut.u_walk.u_window.upset(t % 3, $urandom_range(0, dut.u_walk.u_window.WIDTH - 1));
+        end
+      join
+      m_count[CNT_TMR_DISAGREE]++;
+      if (t % 9 == 0) write(12'h0B8, $urandom);
+    end
+    m_sticky |= sticky_of(CNT_TMR_DISAGREE);
+    check_windows();
+    check_all();
+    write(12'h008, 32'h2);
 
     // A core reset returns everything to reset values
     $display("tb_rbt_regs: core reset");

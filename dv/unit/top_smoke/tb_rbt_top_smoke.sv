@@ -16,6 +16,11 @@ module tb_rbt_top_smoke;
   localparam int unsigned HIT_POS[HITS] = '{5, 30, 0, 17};
   // Channel word: enabled, leading edges, dead time 2, no glitch filter
   localparam logic [31:0] CHAN_LEADING = 32'h0000_0011;
+  // Channel word: enabled, paired edges, dead time 2, and the walk bit
+  localparam logic [31:0] CHAN_PAIRED = 32'h0000_0015;
+  localparam logic [31:0] CHAN_WALK = 32'h0001_0000;
+  // Hit word bit of the walk mark
+  localparam int unsigned WALK_BIT = 50;
 
   logic clk_fast, clk_core;
   logic rst_fast_n, rst_core_n;
@@ -271,6 +276,7 @@ module tb_rbt_top_smoke;
       for (int w = 2; w < words.size() - 1; w++) begin
         hit = hit_word_t'(words[w]);
         if (hit.tag !== TAG_HIT) fail($sformatf("word %0d is not a hit", w));
+        if (words[w][WALK_BIT:39] !== '0) fail($sformatf("word %0d: walk or reserved bits set", w));
         if (hit.kind !== KIND_LEADING) fail($sformatf("word %0d kind %0d", w, hit.kind));
         if (hit.rel_coarse >= window_t'(WINDOW)) fail($sformatf("word %0d outside the window", w));
         seen[hit.channel]++;
@@ -347,6 +353,146 @@ module tb_rbt_top_smoke;
     hits_and_trigger(24'd10);
     check_event(24'd10, HITS, 1'b0);
     check_counter(CNT_EVENTS, 1);
+  endtask
+
+  // Load a walk table through the window, swap it in at begin-of-spill and check that one
+  // channel's paired hit is corrected by the table's constant offset and another is not
+  task automatic walk_window();
+    localparam int unsigned CHANNEL = 84;
+    localparam int unsigned OTHER = 85;
+    localparam int unsigned GROUP = CHANNEL / GROUP_CHANNELS;
+    localparam int unsigned ANSWER_BOUND = 16;
+    localparam int unsigned OFFSET = 1000;
+    localparam int unsigned POS = 9;
+    apb_data_t rdata;
+    logic err;
+    apb_data_t entry[32];
+    int unsigned time_of[2];
+    logic [DATA_W-1:0] hit_of[2];
+    int unsigned found;
+    $display("tb_rbt_top_smoke: walk window and swap");
+    read(ADDR_WALK_SHIFT, rdata);
+    if (rdata !== 32'd9) fail($sformatf("WALK_SHIFT %0d after reset", rdata));
+    read(ADDR_WALK_SHIFT + ACTIVE_OFFSET, rdata);
+    if (rdata !== 32'd9) fail($sformatf("active WALK_SHIFT %0d after reset", rdata));
+    read(ADDR_WALK_STATUS, rdata);
+    if (rdata !== '0) fail($sformatf("WALK_STATUS 0x%08h after reset", rdata));
+    for (int k = 0; k < 4; k++) begin
+      read(ADDR_WALK_LOADED + apb_addr_t'(4 * k), rdata);
+      if (rdata !== '0) fail($sformatf("WALK_LOADED[%0d] 0x%08h after reset", k, rdata));
+    end
+    apb(1'b1, ADDR_WALK_SHIFT, 32'd15, rdata, err);
+    if (!err) fail("WALK_SHIFT 15 taken");
+
+    // Write the 32 entries of the inactive bank: a constant offset, the slope in the bits
+    // that a lane write changes later
+    write(ADDR_WALK_ADDR, {19'd0, 1'b1, 7'(CHANNEL), 5'd0});
+    for (int s = 0; s < 32; s++) begin
+      entry[s] = apb_data_t'(OFFSET);
+      write(ADDR_WALK_DATA, entry[s]);
+      if (waits > ANSWER_BOUND) fail($sformatf("walk entry write took %0d wait states", waits));
+    end
+    read(ADDR_WALK_ADDR, rdata);
+    if (rdata !== {19'd0, 1'b1, 7'(CHANNEL + 1), 5'd0}) begin
+      fail($sformatf("WALK_ADDR 0x%08h after 32 writes", rdata));
+    end
+    read(ADDR_WALK_LOADED + 4 * (CHANNEL / 32), rdata);
+    if (rdata !== 32'h1 << (CHANNEL % 32)) fail($sformatf("WALK_LOADED 0x%08h", rdata));
+
+    // A write of lane 2 sets the slope bits and keeps the offset, then the entry is restored
+    write(ADDR_WALK_ADDR, {19'd0, 1'b1, 7'(CHANNEL), 5'd6});
+    apb(1'b1, ADDR_WALK_DATA, 32'h0023_0000, rdata, err, 4'b0100);
+    if (err) fail("walk write of one lane refused");
+    write(ADDR_WALK_ADDR, {19'd0, 1'b1, 7'(CHANNEL), 5'd6});
+    read(ADDR_WALK_DATA, rdata);
+    if (rdata !== (32'h0023_0000 | apb_data_t'(OFFSET))) begin
+      fail($sformatf("walk entry after a lane write reads 0x%08h", rdata));
+    end
+    write(ADDR_WALK_ADDR, {19'd0, 1'b1, 7'(CHANNEL), 5'd6});
+    write(ADDR_WALK_DATA, entry[6]);
+
+    // Read the entries back
+    write(ADDR_WALK_ADDR, {19'd0, 1'b1, 7'(CHANNEL), 5'd0});
+    for (int s = 0; s < 32; s++) begin
+      read(ADDR_WALK_DATA, rdata);
+      if (rdata !== entry[s]) fail($sformatf("walk entry %0d reads 0x%08h", s, rdata));
+      if (waits > ANSWER_BOUND) fail($sformatf("walk entry read took %0d wait states", waits));
+    end
+
+    // The active bank refuses writes and keeps the pointer
+    write(ADDR_WALK_ADDR, {19'd0, 1'b0, 7'(CHANNEL), 5'd4});
+    apb(1'b1, ADDR_WALK_DATA, 32'h55, rdata, err);
+    if (!err) fail("walk write into the active bank taken");
+    read(ADDR_WALK_ADDR, rdata);
+    if (rdata !== {19'd0, 1'b0, 7'(CHANNEL), 5'd4}) fail($sformatf("WALK_ADDR 0x%08h", rdata));
+
+    // Turn the walk bit on for one of two paired channels, request the swap and begin a spill
+    write(ADDR_CHAN_CFG + 4 * CHANNEL, CHAN_PAIRED | CHAN_WALK);
+    write(ADDR_CHAN_CFG + 4 * OTHER, CHAN_PAIRED);
+    write(ADDR_WALK_SWAP, 32'h1 << GROUP);
+    read(ADDR_WALK_STATUS, rdata);
+    if (rdata !== 32'h1 << GROUP) fail($sformatf("WALK_STATUS 0x%08h after the request", rdata));
+    write(ADDR_WALK_ADDR, {19'd0, 1'b1, 7'(CHANNEL), 5'd4});
+    apb(1'b1, ADDR_WALK_DATA, 32'h55, rdata, err);
+    if (!err) fail("walk write taken while the swap is requested");
+    begin_spill();
+    read(ADDR_WALK_STATUS, rdata);
+    if (rdata !== ((32'h1 << (8 + GROUP)) | (32'h1 << (16 + GROUP)) | (32'h1 << (24 + GROUP))))
+    begin
+      fail($sformatf("WALK_STATUS 0x%08h while the swap is pending", rdata));
+    end
+    // Wait for the group's stream to pass the begin-of-spill
+    for (int t = 0; t < 100 && rdata[8+GROUP]; t++) read(ADDR_WALK_STATUS, rdata);
+    if (rdata !== ((32'h1 << (16 + GROUP)) | (32'h1 << (24 + GROUP)))) begin
+      fail($sformatf("WALK_STATUS 0x%08h after the swap", rdata));
+    end
+    read(ADDR_WALK_LOADED + 4 * (CHANNEL / 32), rdata);
+    if (rdata !== '0) fail($sformatf("WALK_LOADED 0x%08h after the swap", rdata));
+    check_counter(CNT_WALK_SWAPS, 1);
+    read(ADDR_CHAN_CFG_ACTIVE + 4 * CHANNEL, rdata);
+    if (rdata !== (CHAN_PAIRED | CHAN_WALK)) fail($sformatf("active CHAN_CFG 0x%08h", rdata));
+
+    // One pulse of equal edges on both channels, in the middle of a window
+    core_cycles(20);
+    fork
+      begin
+        send_edge(CHANNEL, POS, 1'b1, 2);
+        repeat (8) @(posedge clk_fast);
+        send_edge(CHANNEL, 20, 1'b0, 2);
+      end
+      begin
+        send_edge(OTHER, POS, 1'b1, 2);
+        repeat (8) @(posedge clk_fast);
+        send_edge(OTHER, 20, 1'b0, 2);
+      end
+    join
+    core_cycles((LATENCY - WINDOW / 2) / 2);
+    send_message(MSG_TRIGGER, 24'd30);
+    while (lasts.size() == 0 || !lasts[$]) core_cycles(1);
+    core_cycles(50);
+    found = 0;
+    if (words.size() != 5) fail($sformatf("walk event of %0d words, expected 5", words.size()));
+    for (int w = 2; w < words.size() - 1; w++) begin
+      automatic hit_word_t hit = hit_word_t'(words[w]);
+      automatic int unsigned index = hit.channel == 7'(CHANNEL) ? 0 : 1;
+      if (hit.kind !== KIND_PAIRED) fail($sformatf("walk event word %0d kind %0d", w, hit.kind));
+      if (words[w][49:39] !== '0) fail($sformatf("walk event word %0d reserved bits set", w));
+      if (words[w][WALK_BIT] !== (index == 0)) begin
+        fail($sformatf("channel %0d walk bit %b", hit.channel, words[w][WALK_BIT]));
+      end
+      time_of[index] = 512 * hit.rel_coarse + hit.fine;
+      hit_of[index] = words[w];
+      found++;
+    end
+    if (found == 2) begin
+      if (hit_of[0][18:0] !== hit_of[1][18:0]) fail("ToT differs between the two channels");
+      if (time_of[1] - time_of[0] != OFFSET) begin
+        fail($sformatf("corrected time %0d, uncorrected %0d: difference is not %0d", time_of[0],
+                       time_of[1], OFFSET));
+      end
+    end
+    words.delete();
+    lasts.delete();
   endtask
 
   // Load a correction table through the window, swap it in at begin-of-spill and check that
@@ -505,6 +651,8 @@ module tb_rbt_top_smoke;
     check_event(24'd1, HITS, 1'b0);
     check_counter(CNT_EVENTS, 1);
     check_counter(CNT_TRIGGERS, 1);
+
+    walk_window();
 
     if ($test$plusargs("calib")) calib_window();
 
