@@ -14,7 +14,7 @@ module rbt_l1_ageout_fv
     input logic          flush_i,
     input coarse_t       now_i,
     input latency_t      latency_i,
-    input group_stream_t stream_i,
+    input walk_stream_t  stream_i,
     input logic          hold_valid_i,
     input coarse_t       hold_start_i,
     input logic          oldest_valid_i,
@@ -33,7 +33,7 @@ module rbt_l1_ageout_fv
   logic                         boot_q = 1'b0;
   logic                         ring_rd_gnt;
   logic                         ring_rd_valid;
-  hit_t                         ring_rd_hit;
+  walk_hit_t                    ring_rd_hit;
   logic                         ring_rd_error;
   logic                         index_rd_gnt;
   logic                         index_rd_valid;

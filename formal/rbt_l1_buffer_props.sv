@@ -20,7 +20,7 @@ module rbt_l1_buffer_props
     input latency_t                      latency_i,
     // Only the keys and the watermark of the stream are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input group_stream_t                 stream_i,
+    input walk_stream_t                  stream_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          hold_valid_i,
     input coarse_t                       hold_start_i,
@@ -191,7 +191,7 @@ module rbt_l1_buffer_props
   logic    hit_live;
 
   always_ff @(posedge clk_i) begin
-    beat_key_q  <= stream_i.hit.key;
+    beat_key_q  <= stream_i.hit.hit.key;
     write_key_q <= beat_key_q;
   end
 

@@ -6,13 +6,15 @@ module rbt_l1_match_fv
     parameter int unsigned LATENCY_MAX_FV = 224,
     parameter int unsigned WINDOW_MAX_FV = 128,
     parameter int unsigned WM_LAG_MAX = 128,
+    // walk reach of the engine in ticks, small to keep the waits short
+    parameter int unsigned REACH_FV = 2,
     // sweep reach of the trigger FIFO in ticks
     parameter int unsigned SWEEP_TICKS = 2 * (TRIG_FIFO_DEPTH + 4)
 ) (
     input logic          clk_i,
     input coarse_t       now_i,
     input latency_t      latency_i,
-    input group_stream_t stream_i,
+    input walk_stream_t  stream_i,
     input logic          req_new_i,
     input request_t      req_new_entry_i,
     input logic          req_expire_i,
@@ -36,7 +38,7 @@ module rbt_l1_match_fv
   logic      [         PTR_W-1:0] ring_rd_ptr;
   logic                           ring_rd_gnt;
   logic                           ring_rd_valid;
-  hit_t                           ring_rd_hit;
+  walk_hit_t                      ring_rd_hit;
   logic                           ring_rd_error;
   logic                           index_rd_req;
   bucket_t                        index_rd_bucket;
@@ -59,7 +61,7 @@ module rbt_l1_match_fv
   logic                           status_valid;
   status_t                        status;
   logic                           frag_valid;
-  fragment_t                      frag;
+  walk_fragment_t                 frag;
   fill_t                          frag_fill;
   logic                           engine_tmr_error;
   coarse_t                        req_age;
@@ -76,7 +78,8 @@ module rbt_l1_match_fv
   end
 
   rbt_stream_env #(
-      .WM_LAG_MAX(WM_LAG_MAX)
+      .WM_LAG_MAX(WM_LAG_MAX),
+      .REACH     (REACH_FV)
   ) u_env (
       .clk_i   (clk_i),
       .flush_i (flush),
@@ -92,30 +95,49 @@ module rbt_l1_match_fv
   always_ff @(posedge clk_i) begin
     if (stream_i.hit_valid) begin
       last_valid_q <= 1'b1;
-      last_key_q   <= stream_i.hit.key;
-      last_slice_q <= stream_i.hit.slice;
+      last_key_q   <= stream_i.hit.hit.key;
+      last_slice_q <= stream_i.hit.hit.slice;
     end
   end
 
 `ifdef RBT_FV_NARROW
-  // Latency holds still, and hits differ only in key and slice, because kind and ToT pass the
-  // ring as plain data. This narrows the search for the deep bounded check.
+  // Latency holds still, and hits differ only in key, slice and correction, because kind and
+  // ToT pass the ring as plain data. A correction of whole tap steps keeps the low fine bits.
+  // This narrows the search for the deep bounded check.
   latency_t latency_q;
 
   always_ff @(posedge clk_i) latency_q <= latency_i;
 
   always_comb begin
     if (rst_ni) assume (latency_i == latency_q);
-    assume (stream_i.hit.kind == hit_kind_e'(0));
-    assume (stream_i.hit.tot == '0);
+    assume (stream_i.hit.hit.kind == hit_kind_e'(0));
+    assume (stream_i.hit.hit.tot == '0);
+    assume (stream_i.hit.correction[3:0] == '0);
   end
 `endif
 
   always_comb begin
     if (stream_i.hit_valid) begin
-      assume (stream_i.hit.fine == fine_t'({stream_i.hit.key.pos, 4'd8}));
-      if (last_valid_q && stream_i.hit.key == last_key_q)
-        assume (stream_i.hit.slice > last_slice_q);
+      assume (stream_i.hit.hit.fine == fine_t'({stream_i.hit.hit.key.pos, 4'd8}));
+      if (last_valid_q && stream_i.hit.hit.key == last_key_q)
+        assume (stream_i.hit.hit.slice > last_slice_q);
+    end
+  end
+
+  // A loss span ends behind now, runs forward and reaches no further ahead of the index fill
+  // than the buffer clears, as the buffer's LossSpanForward and LossSpanAheadOfClear
+  // assertions require of its input. At this index depth that is one bucket, less than the
+  // stream's reach, so the loss watch needs it.
+  always_comb begin
+    if (stream_i.loss_valid) begin
+      assume (stream_i.loss_span <= coarse_t'(now_i - stream_i.hit.hit.key.coarse));
+    end
+    if (rst_ni && u_buffer.loss_set) begin
+      assume (!time_before(u_buffer.beat_last_q, u_buffer.beat_key_q.coarse));
+      if (u_buffer.state_q.started) begin
+        assume (time_before({u_buffer.last_bucket, BUCKET_SHIFT'(0)},
+                            {fill_bucket + bucket_t'(INDEX_DEPTH / 8), BUCKET_SHIFT'(0)}));
+      end
     end
   end
 
@@ -208,7 +230,9 @@ module rbt_l1_match_fv
       .tmr_error_o        (buffer_tmr_error)
   );
 
-  rbt_match_engine u_engine (
+  rbt_match_engine #(
+      .REACH(REACH_FV)
+  ) u_engine (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (flush),
@@ -250,7 +274,9 @@ module rbt_l1_match_fv
       .tmr_error_o      (engine_tmr_error)
   );
 
-  rbt_match_props u_props (
+  rbt_match_props #(
+      .REACH(REACH_FV)
+  ) u_props (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
@@ -258,21 +284,38 @@ module rbt_l1_match_fv
       .stream_i      (stream_i),
       .head_i        (head),
       .freed_bucket_i(freed_bucket),
+      .started_i     (started),
+      .ring_wm_i     (ring_wm),
       .req_valid_i   (req_valid_q),
       .req_i         (req_q),
       .req_pop_i     (req_pop),
       .frag_push_i   (u_engine.emit),
       .frag_i        (u_engine.frag_in),
+      .frag_key_i    (u_engine.s2_hit_q.hit.key),
       .status_push_i (u_engine.status_push),
       .status_i      (u_engine.status_in),
       .ring_rd_gnt_i (ring_rd_gnt),
       .ring_rd_valid_i(ring_rd_valid),
+      .ring_rd_hit_i (ring_rd_hit),
+      .ring_rd_error_i(ring_rd_error),
       .engine_state_i(u_engine.ctrl_q.state),
       .inflight_i    (u_engine.ctrl_q.inflight),
       .compare_valid_i({u_engine.s2_valid_q, u_engine.s1_valid_q}),
       .count_i       (u_engine.ctrl_q.count),
       .request_tag_i (u_engine.ctrl_q.request_tag)
   );
+
+  // Invariants that carry the wait rule's induction: the engine keeps the reach end of the
+  // request it holds and leaves the wait only after the watermark has reached it
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      ReachEndHeld :
+      assert (u_engine.ctrl_q.state == 3'd0 || u_engine.ctrl_q.reach_end == u_props.reach_end);
+      WaitEndsPastReach : assert (!u_engine.wm_ok_q || u_props.reach_seen_q);
+      ReadsPastReach :
+      assert (!(u_engine.ctrl_q.state inside {3'd2, 3'd3, 3'd4}) || u_props.reach_seen_q);
+    end
+  end
 
   // No error is reported without an upset
   always_ff @(posedge clk_i) begin
@@ -282,11 +325,28 @@ module rbt_l1_match_fv
     end
   end
 
-  // Reach a request that sends the watched hit without a flag
+  // Reach a request that sends the watched hit without a flag, one that sends it from a key
+  // at or after the window end, a step back in corrected time, reads behind a stopping hit, and
+  // a loss keyed at or after the window end that sets the loss bit
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       CleanHit :
       cover (u_engine.status_push && u_props.watch_q && u_props.matches_q == 2'd1 && u_props.clean);
+      ReachHitSent :
+      cover (u_engine.emit && u_props.frag_is_hit &&
+             !time_before(u_engine.s2_hit_q.hit.key.coarse,
+                          req_q.window_start + coarse_t'(req_q.window_len)));
+      FragmentStepsBack :
+      cover (u_engine.emit && u_props.emitted_any_q &&
+             u_engine.frag_in.rel_coarse < u_props.last_rel_q);
+      ReadsBehindStop :
+      cover (u_props.stop_seen_q &&
+             u_props.issued_q == u_props.stop_index_q + 2);
+      LossPastEndFlagged :
+      cover (u_engine.status_push && u_props.loss_watch_q && u_props.read_in_full &&
+             u_props.loss_offset >= coarse_t'(req_q.window_len) &&
+             u_props.loss_offset < coarse_t'(req_q.window_len) + coarse_t'(REACH_FV) &&
+             u_engine.status_in.loss);
     end
   end
 

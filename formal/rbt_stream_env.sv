@@ -4,12 +4,14 @@ module rbt_stream_env
   import rbt_pkg::*;
 #(
     // oldest watermark behind now, in ticks
-    parameter int unsigned WM_LAG_MAX = 256
+    parameter int unsigned WM_LAG_MAX = 256,
+    // walk corrections stay below this many ticks
+    parameter int unsigned REACH = WALK_REACH
 ) (
-    input logic          clk_i,
-    input logic          flush_i,
-    input coarse_t       now_i,
-    input group_stream_t stream_i
+    input logic         clk_i,
+    input logic         flush_i,
+    input coarse_t      now_i,
+    input walk_stream_t stream_i
 );
 
   logic    prior_q = 1'b0;
@@ -28,7 +30,7 @@ module rbt_stream_env
       key_valid_q <= 1'b0;
     end else if (stream_i.hit_valid) begin
       key_valid_q <= 1'b1;
-      key_q       <= stream_i.hit.key;
+      key_q       <= stream_i.hit.hit.key;
     end
   end
 
@@ -42,26 +44,32 @@ module rbt_stream_env
     // A beat carries a hit, a loss mark or neither
     assume (!(stream_i.hit_valid && stream_i.loss_valid));
 
+    // Only a marked hit carries a correction, and it stays below the reach
+    assume (stream_i.hit.walk || stream_i.hit.correction == '0);
+    assume (32'(stream_i.hit.correction) < REACH << FINE_W);
+
     // Watermark and keys lie behind now, within the stream's reach
     assume (!time_before(now_i, stream_i.watermark));
     assume (coarse_t'(now_i - stream_i.watermark) <= coarse_t'(WM_LAG_MAX));
     if (stream_i.hit_valid || stream_i.loss_valid) begin
-      assume (!time_before(now_i, stream_i.hit.key.coarse));
-      assume (coarse_t'(now_i - stream_i.hit.key.coarse) <= coarse_t'(WM_LAG_MAX));
+      assume (!time_before(now_i, stream_i.hit.hit.key.coarse));
+      assume (coarse_t'(now_i - stream_i.hit.hit.key.coarse) <= coarse_t'(WM_LAG_MAX));
     end
 
     // The watermark never moves back and no later mark falls behind it
     if (chained) begin
       assume (!time_before(stream_i.watermark, wm_q));
       if (stream_i.hit_valid || stream_i.loss_valid) begin
-        assume (!time_before(stream_i.hit.key.coarse, wm_q));
+        assume (!time_before(stream_i.hit.hit.key.coarse, wm_q));
       end
     end
 
     // Hits in nondecreasing key order
     if (chained && key_valid_q && stream_i.hit_valid) begin
-      assume (!time_before(stream_i.hit.key.coarse, key_q.coarse));
-      if (stream_i.hit.key.coarse == key_q.coarse) assume (stream_i.hit.key.pos >= key_q.pos);
+      assume (!time_before(stream_i.hit.hit.key.coarse, key_q.coarse));
+      if (stream_i.hit.hit.key.coarse == key_q.coarse) begin
+        assume (stream_i.hit.hit.key.pos >= key_q.pos);
+      end
     end
   end
 
