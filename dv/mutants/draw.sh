@@ -84,7 +84,7 @@ if [ ! -f "$table" ]; then
   printf '# of the tree by dv/mutants/run_mutants.sh and never to the product.\n' >>"$table"
   printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >>"$table"
 fi
-next_id=$(($(grep -vc '^#' "$table")))
+next_id=$(($(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > m) m = n } END { print m + 0 }' "$table") + 1))
 
 # List the candidates once, before the table grows
 pool=$(candidates)
