@@ -74,7 +74,9 @@ module rbt_checker
   end
 
   task automatic core_cycle();
-    if (!model.core_edge(rst_core_ni, pready_o)) begin
+    if (!model.core_edge(rst_core_ni, pready_o,
+                         psel_i === 1'b1 && (paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA),
+                         busy_o)) begin
       if (rst_core_ni !== 1'b1) begin
         core_reset_cycles++;
         if (core_reset_cycles > ResetQuietCycles && (m_axis_tvalid_o !== 1'b0 || pready_o !== 1'b0))
@@ -102,10 +104,10 @@ module rbt_checker
     else if (timing_valid_i) model.timing(timing_msg_i);
     if ($isunknown({psel_i, penable_i})) model.fail("psel_i or penable_i unknown");
     else if (psel_i && penable_i) begin
-      // only the calibration window inserts wait states, up to 16 cycles
+      // only the calibration and walk windows insert wait states, up to 16 cycles
       if (pready_o !== 1'b1) begin
         apb_waits++;
-        if (paddr_i != ADDR_CALIB_DATA || apb_waits > CalibWaitLimit)
+        if ((paddr_i != ADDR_CALIB_DATA && paddr_i != ADDR_WALK_DATA) || apb_waits > CalibWaitLimit)
           model.fail($sformatf("APB access at 0x%03h without pready_o (%0d wait states)", paddr_i,
                                apb_waits));
       end else begin
@@ -208,6 +210,56 @@ module rbt_checker
 
   function automatic real latency_mean_ns();
     return model.latency_count == 0 ? 0.0 : model.latency_sum / model.latency_count;
+  endfunction
+
+  // Walk correction as the model predicts it; keys are raw keys in tick_now()'s scale
+  function automatic void walk_tell_drop(int channel, longint key);
+    model.walk_tell_drop(channel, key);
+  endfunction
+
+  function automatic void walk_break_entry(int channel, int bank, int segment);
+    model.walk_break_entry(channel, bank, segment);
+  endfunction
+
+  function automatic bit walk_predict(int channel, longint key, output ref_walk_hit_t hit);
+    return model.walk_predict(channel, key, hit);
+  endfunction
+
+  function automatic void walk_hits(int channel, longint from_key, longint to_key,
+                                    ref ref_walk_hit_t hits[$]);
+    model.walk_hits(channel, from_key, to_key, hits);
+  endfunction
+
+  function automatic int walk_inactive_bank(int group);
+    return 1 - model.walk.bank[group];
+  endfunction
+
+  function automatic int walk_active_bank(int group);
+    return model.walk.bank[group];
+  endfunction
+
+  function automatic bit walk_valid(int channel);
+    return model.walk.valid[channel/GROUP_CHANNELS][channel%GROUP_CHANNELS];
+  endfunction
+
+  function automatic int walk_shift_active();
+    return model.regs.walk_shift_active;
+  endfunction
+
+  function automatic bit walk_enabled(int channel);
+    return rbt_ref_regs_pkg::rbt_ref_regs::walk_bit(model.regs.chan_active[channel]);
+  endfunction
+
+  function automatic bit walk_settled();
+    return model.walk_settled();
+  endfunction
+
+  function automatic longint walk_marked_hits();
+    return model.walk.marked_checked;
+  endfunction
+
+  function automatic longint walk_drops(int channel);
+    return model.walk.drops_total[channel];
   endfunction
 
   // Compare what is still waiting and print the summary

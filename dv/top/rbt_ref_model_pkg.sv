@@ -16,6 +16,7 @@ package rbt_ref_model_pkg;
   import rbt_ref_capture_pkg::*;
   import rbt_ref_regs_pkg::*;
   import rbt_ref_calib_pkg::*;
+  import rbt_ref_walk_pkg::*;
 
   // Periods after which every snapshot of a period has arrived
   localparam int SETTLE_TICKS = MAX_TAP_DELAY + 2;
@@ -88,6 +89,7 @@ package rbt_ref_model_pkg;
   localparam int STICKY_TRIGGER_LOST = 3;
   localparam int STICKY_EVENT_DROPPED = 4;
   localparam int STICKY_HIT_LOST = 5;
+  localparam int STICKY_ECC_UNCORRECTABLE = 7;
   localparam int STICKY_EXPIRED = 9;
   localparam int STICKY_TRUNCATED = 10;
   localparam int STICKY_TIME_INVALID = 11;
@@ -143,6 +145,534 @@ package rbt_ref_model_pkg;
     rbt_ref_trigger        trigger;
   endclass
 
+  // ------------------------------------------------------------------
+  // Time-walk correction
+
+  // Ticks a walk register change needs to show in a read
+  localparam longint WALK_STATE_SETTLE = 16;
+  // Ticks past a copy's longest wait until its swap has surely taken effect
+  localparam longint WALK_PENDING_MARGIN = 64;
+  // Ticks around a table upset in which a lookup may have read the entry before or after it
+  localparam longint WALK_BREAK_BEFORE = 2048;
+  localparam longint WALK_BREAK_AFTER = 16;
+  // Ticks after a dropped hit's trailing edge until its counts and sticky bits show
+  localparam longint WALK_DROP_SETTLE = 2048;
+  localparam longint WALK_FINE = 512;
+
+  // A hit with its walk correction, as the model predicts it
+  typedef struct {
+    longint key;
+    int     pos;
+    int     channel;
+    int     kind;
+    int     fine;
+    int     tot;
+    int     correction;
+    longint corrected;
+    bit     marked;
+    bit     certain;
+    bit     dropped;
+  } ref_walk_hit_t;
+
+  // Walk configuration in force for a group's hits from one key on
+  class rbt_walk_epoch;
+    longint          from_tick;
+    longint          copy_tick;
+    bit              certain;
+    int              shift;
+    bit              enable     [GROUP_CHANNELS];
+    int              bank;
+    bit              valid      [GROUP_CHANNELS];
+    ref_walk_table_t tables     [GROUP_CHANNELS];
+    longint          spill_tick;
+  endclass
+
+  // Drops the model expects, for the counters and sticky bits
+  typedef struct {
+    int     channel;
+    longint key;
+    longint settled;
+    longint cause_cycle;
+    bit     marked;
+  } ref_walk_drop_t;
+
+  class rbt_ref_walk_state;
+
+    // tables as loaded over APB, and what the model knows of each entry
+    ref_walk_table_t tables       [NUM_GROUPS][2][GROUP_CHANNELS];
+    bit              entry_known  [NUM_GROUPS][2][GROUP_CHANNELS][REF_WALK_SEGMENTS];
+    longint          broken_from  [NUM_GROUPS][2][GROUP_CHANNELS][REF_WALK_SEGMENTS];
+    longint          broken_until [NUM_GROUPS][2][GROUP_CHANNELS][REF_WALK_SEGMENTS];
+
+    // newest state of each group, as WALK_STATUS and WALK_LOADED show it
+    int              bank         [NUM_GROUPS];
+    bit              valid        [NUM_GROUPS][GROUP_CHANNELS];
+    bit              loaded       [NUM_GROUPS][GROUP_CHANNELS];
+    bit              request      [NUM_GROUPS];
+    bit              certain      [NUM_GROUPS];
+    longint          changed      [NUM_GROUPS];
+    longint          loaded_changed[NUM_GROUPS][GROUP_CHANNELS];
+    longint          request_changed[NUM_GROUPS];
+
+    // the last swap of each group, until its copy has passed
+    bit              swapped      [NUM_GROUPS];
+    longint          swap_key     [NUM_GROUPS];
+    longint          swap_forced  [NUM_GROUPS];
+    bit              swap_at_copy [NUM_GROUPS];
+    // earliest leading edge open now in each group, which holds its stream
+    longint          open_rise    [NUM_GROUPS];
+
+    // configuration by key, and keys a possible fold leaves in doubt
+    rbt_walk_epoch   epochs       [NUM_GROUPS][$];
+    longint          doubt_from   [NUM_GROUPS][$];
+    longint          doubt_to     [NUM_GROUPS][$];
+    longint          bos_key;
+
+    // window address
+    logic     [12:0] window_address;
+
+    // drops told by the tests, drops predicted, swaps for the counter
+    bit              told         [longint];
+    ref_walk_drop_t  drops        [longint];
+    longint          drops_total  [NUM_CHANNELS];
+    longint          swap_log     [$];
+    bit              swap_log_sure[$];
+
+    // results
+    int              errors;
+    int              errors_taken;
+    bit              allow_upsets;
+    longint          marked_checked;
+    longint          reads_checked;
+    longint          entries_loaded;
+    longint          swaps;
+    longint          uncertain_hits;
+
+    function new(bit upsets);
+      allow_upsets = upsets;
+      for (int g = 0; g < NUM_GROUPS; g++)
+        for (int b = 0; b < 2; b++)
+          for (int s = 0; s < GROUP_CHANNELS; s++)
+            for (int e = 0; e < REF_WALK_SEGMENTS; e++) begin
+              tables[g][b][s][e] = '{offset: 0, slope: 0};
+              entry_known[g][b][s][e] = 1'b0;
+              broken_from[g][b][s][e] = FOREVER;
+              broken_until[g][b][s][e] = FOREVER;
+            end
+      foreach (drops_total[c]) drops_total[c] = 0;
+      foreach (open_rise[g]) open_rise[g] = FOREVER;
+      reset_core(0);
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("checker: walk: %s", text);
+    endfunction
+
+    function int take_errors();
+      int fresh;
+      fresh = errors - errors_taken;
+      errors_taken = errors;
+      return fresh;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Resets and copies
+
+    function rbt_walk_epoch fresh_epoch(int g, longint from);
+      rbt_walk_epoch epoch;
+      epoch = new();
+      epoch.from_tick = from;
+      epoch.copy_tick = from;
+      epoch.certain = certain[g];
+      epoch.shift = SPEC_WALK_SHIFT_RESET;
+      epoch.bank = bank[g];
+      epoch.spill_tick = REF_WALK_NO_SPILL;
+      for (int s = 0; s < GROUP_CHANNELS; s++) begin
+        epoch.enable[s] = 1'b0;
+        epoch.valid[s] = valid[g][s];
+        epoch.tables[s] = tables[g][bank[g]][s];
+      end
+      return epoch;
+    endfunction
+
+    function void reset_core(longint now);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        bank[g] = 0;
+        request[g] = 1'b0;
+        certain[g] = 1'b1;
+        swapped[g] = 1'b0;
+        swap_at_copy[g] = 1'b0;
+        swap_forced[g] = FOREVER;
+        changed[g] = -FOREVER;
+        request_changed[g] = -FOREVER;
+        for (int s = 0; s < GROUP_CHANNELS; s++) begin
+          valid[g][s] = 1'b0;
+          loaded[g][s] = 1'b0;
+          loaded_changed[g][s] = -FOREVER;
+        end
+        epochs[g].delete();
+        epochs[g].push_back(fresh_epoch(g, -FOREVER));
+        doubt_from[g].delete();
+        doubt_to[g].delete();
+      end
+      window_address = '0;
+      bos_key = -FOREVER;
+    endfunction
+
+    // Every waiting copy applies, which ends a pending swap, and the clamp is gone
+    function void reset_fast(longint now);
+      rbt_walk_epoch epoch;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (swapped[g] && swap_forced[g] > now + 2 * CROSS_CYCLES) swap_forced[g] = now + 2 * CROSS_CYCLES;
+        epoch = new epochs[g][$];
+        epoch.from_tick = now;
+        epoch.copy_tick = now;
+        epoch.spill_tick = REF_WALK_NO_SPILL;
+        epochs[g].push_back(epoch);
+      end
+    endfunction
+
+    // 0: no swap pending, 1: surely pending, 2: either. The stream surely has not passed T
+    // before T + 32, nor while a leading edge keyed before T is open.
+    function int pending_state(rbt_ref_calib calib, int g, longint now);
+      if (!swapped[g]) return 0;
+      if (now >= swap_forced[g]) return 0;
+      if (swap_forced[g] != FOREVER) return 2;
+      if (now < swap_key[g] + COPY_WAIT_MIN || open_rise[g] < swap_key[g]) return 1;
+      if (calib.copy_latest(g, swap_key[g]) == NEVER) return 2;
+      if (now < calib.copy_latest(g, swap_key[g]) + WALK_PENDING_MARGIN) return 2;
+      swapped[g] = 1'b0;
+      return 0;
+    endfunction
+
+    // Begin-of-spill at key T: groups with a request and no pending swap swap their banks
+    function void begin_spill(rbt_ref_calib calib, longint now);
+      int pending;
+      bos_key = now;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        swap_at_copy[g] = 1'b0;
+        if (!request[g]) continue;
+        pending = pending_state(calib, g, now);
+        if (pending == 1) continue;
+        if (pending == 2 && certain[g]) begin
+          certain[g] = 1'b0;
+          $display("checker: walk: group %0d swap request meets a swap that may still be pending, group left undecided",
+                   g);
+        end
+        bank[g] = 1 - bank[g];
+        for (int s = 0; s < GROUP_CHANNELS; s++) begin
+          valid[g][s] = loaded[g][s];
+          loaded[g][s] = 1'b0;
+          loaded_changed[g][s] = now;
+        end
+        request[g] = 1'b0;
+        request_changed[g] = now;
+        changed[g] = now;
+        swapped[g] = 1'b1;
+        swap_key[g] = now;
+        swap_forced[g] = FOREVER;
+        swap_at_copy[g] = 1'b1;
+        swap_log.push_back(now);
+        swap_log_sure.push_back(certain[g]);
+        swaps++;
+      end
+    endfunction
+
+    // Copy of the configuration at key T, after calibration decided its folds
+    function void copy(int g, longint key, longint copy_tick, bit from_bos, int shift,
+                       bit enables[GROUP_CHANNELS], bit folded, bit maybe_folded,
+                       longint folded_tick);
+      rbt_walk_epoch epoch;
+      longint spill;
+
+      // a fold takes the newest waiting copy out, with its clamp
+      if (folded && epochs[g].size() > 1 && epochs[g][$].copy_tick == folded_tick) begin
+        if (swapped[g] && swap_key[g] == epochs[g][$].from_tick) swap_key[g] = key;
+        void'(epochs[g].pop_back());
+      end
+      if (maybe_folded) begin
+        for (int i = epochs[g].size() - 1; i > 0; i--) begin
+          if (epochs[g][i].copy_tick == folded_tick) begin
+            doubt_from[g].push_back(epochs[g][i].from_tick);
+            doubt_to[g].push_back(key);
+            break;
+          end
+        end
+      end
+      spill = epochs[g][$].spill_tick;
+      if (from_bos) spill = key;
+      epoch = fresh_epoch(g, key);
+      epoch.copy_tick = copy_tick;
+      epoch.shift = shift;
+      epoch.spill_tick = spill;
+      epoch.enable = enables;
+      epochs[g].push_back(epoch);
+    endfunction
+
+    function rbt_walk_epoch epoch_at(int g, longint key);
+      for (int i = epochs[g].size() - 1; i >= 0; i--) if (key >= epochs[g][i].from_tick) return epochs[g][i];
+      return epochs[g][0];
+    endfunction
+
+    // Forget epochs that no kept hit can reach
+    function void prune(longint floor);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        while (epochs[g].size() > 1 && epochs[g][1].from_tick < floor) void'(epochs[g].pop_front());
+        while (doubt_to[g].size() > 0 && doubt_to[g][0] < floor) begin
+          void'(doubt_from[g].pop_front());
+          void'(doubt_to[g].pop_front());
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Correction of one hit
+
+    function bit in_doubt(int g, longint key);
+      for (int i = 0; i < doubt_from[g].size(); i++) if (key >= doubt_from[g][i] && key < doubt_to[g][i]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Correction, mark and drop of a hit whose fine value and ToT are known. drop_doubt says
+    // that the hit may or may not be dropped.
+    function ref_walk_hit_t compute(ref_hit_t hit, output bit drop_doubt);
+      rbt_walk_epoch epoch;
+      ref_walk_result_t result;
+      ref_walk_place_t where;
+      ref_walk_hit_t walk;
+      int g;
+      int s;
+      g = hit.channel / GROUP_CHANNELS;
+      s = hit.channel % GROUP_CHANNELS;
+      epoch = epoch_at(g, hit.key);
+      result = rbt_ref_walk::apply(hit.key, hit.fine, hit.kind, hit.tot, epoch.enable[s], epoch.valid[s],
+                                   epoch.tables[s], epoch.shift, epoch.spill_tick);
+      walk.key = hit.key;
+      walk.pos = hit.pos;
+      walk.channel = hit.channel;
+      walk.kind = hit.kind;
+      walk.fine = hit.fine;
+      walk.tot = hit.tot;
+      walk.correction = result.correction;
+      walk.corrected = result.corrected;
+      walk.marked = result.marked;
+      walk.certain = epoch.certain && !in_doubt(g, hit.key);
+      walk.dropped = 1'b0;
+      drop_doubt = 1'b0;
+
+      // a double-bit entry drops every marked hit that reads it
+      if (result.marked) begin
+        where = rbt_ref_walk::place(hit.tot, epoch.shift);
+        if (hit.trail_key < broken_until[g][epoch.bank][s][where.segment]) begin
+          if (hit.trail_key > broken_from[g][epoch.bank][s][where.segment] + WALK_BREAK_AFTER)
+            walk.dropped = 1'b1;
+          else if (hit.trail_key >= broken_from[g][epoch.bank][s][where.segment] - WALK_BREAK_BEFORE)
+            drop_doubt = 1'b1;
+        end
+      end
+      if (told.exists(told_key(hit.channel, hit.key))) begin
+        walk.dropped = 1'b1;
+        drop_doubt = 1'b0;
+      end
+      return walk;
+    endfunction
+
+    static function longint told_key(int channel, longint key);
+      return (key << 8) | longint'(channel);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // APB
+
+    static function bit owns(logic [11:0] addr);
+      if (addr[1:0] != 0) return 1'b0;
+      return addr >= SPEC_WALK_SWAP && addr < SPEC_WALK_LOADED + 16;
+    endfunction
+
+    // One completed access of the swap, status, address, data or loaded words
+    function void apb(rbt_ref_calib calib, logic write, logic [11:0] addr, logic [31:0] wdata,
+                      logic [3:0] strobe, logic [31:0] rdata, logic slverr, longint now);
+      apb_data_t merged;
+      apb_data_t expected;
+      apb_data_t mask;
+      bit expect_error;
+      bit either;
+
+      either = 1'b0;
+      expect_error = 1'b0;
+      if (write) begin
+        if (addr == SPEC_WALK_SWAP) begin
+          merged = rbt_ref_regs::merge('0, wdata, strobe);
+          either = merged[31:8] != 0;
+          if (!slverr) begin
+            for (int g = 0; g < NUM_GROUPS; g++) begin
+              if (!merged[g] || request[g]) continue;
+              request[g] = 1'b1;
+              request_changed[g] = now;
+            end
+          end
+        end else if (addr == SPEC_WALK_ADDR) begin
+          merged = rbt_ref_regs::merge(apb_data_t'(window_address), wdata, strobe);
+          either = (merged & ~SPEC_WALK_ADDR_BITS) != 0;
+          if (!slverr) window_address = merged[12:0];
+        end else if (addr == SPEC_WALK_DATA) begin
+          load(calib, wdata, strobe, slverr, now, expect_error, either);
+        end else begin
+          expect_error = 1'b1;
+        end
+        if (!either && slverr != expect_error)
+          fail($sformatf("APB write 0x%03h data 0x%08h strobe %b: pslverr expected %0d, seen %0d", addr,
+                         wdata, strobe, expect_error, slverr));
+        return;
+      end
+
+      // reads; a window read ends with pslverr only after an upset
+      if (slverr) begin
+        if (addr == SPEC_WALK_DATA && allow_upsets) begin
+          window_address[11:0] = window_address[11:0] + 1;
+          return;
+        end
+        fail($sformatf("APB read 0x%03h refused", addr));
+        return;
+      end
+      expected = '0;
+      mask = '1;
+      if (addr == SPEC_WALK_SWAP) expected = '0;
+      else if (addr == SPEC_WALK_STATUS) status_word(calib, now, expected, mask);
+      else if (addr == SPEC_WALK_ADDR) expected = apb_data_t'(window_address);
+      else if (addr == SPEC_WALK_DATA) window_read(now, expected, mask);
+      else loaded_word((addr - SPEC_WALK_LOADED) >> 2, now, expected, mask);
+      reads_checked++;
+      if ((rdata & mask) != (expected & mask))
+        fail($sformatf("APB read 0x%03h: expected 0x%08h under mask 0x%08h, seen 0x%08h", addr,
+                       expected, mask, rdata));
+    endfunction
+
+    function void status_word(rbt_ref_calib calib, longint now, output apb_data_t value,
+                              output apb_data_t mask);
+      bit any_valid;
+      int pending;
+      value = '0;
+      mask = '1;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        any_valid = 1'b0;
+        for (int s = 0; s < GROUP_CHANNELS; s++) any_valid |= valid[g][s];
+        pending = pending_state(calib, g, now);
+        value[g] = request[g];
+        value[8+g] = pending == 1;
+        value[16+g] = bank[g];
+        value[24+g] = any_valid;
+        if (pending == 2) mask[8+g] = 1'b0;
+        if (now < request_changed[g] + WALK_STATE_SETTLE) mask[g] = 1'b0;
+        if (now < changed[g] + WALK_STATE_SETTLE) begin
+          mask[8+g] = 1'b0;
+          mask[16+g] = 1'b0;
+          mask[24+g] = 1'b0;
+        end
+        if (!certain[g]) begin
+          mask[g] = 1'b0;
+          mask[8+g] = 1'b0;
+          mask[16+g] = 1'b0;
+          mask[24+g] = 1'b0;
+        end
+      end
+    endfunction
+
+    function void loaded_word(int word, longint now, output apb_data_t value, output apb_data_t mask);
+      int c;
+      int g;
+      value = '0;
+      mask = '1;
+      for (int i = 0; i < 32; i++) begin
+        c = 32 * word + i;
+        g = c / GROUP_CHANNELS;
+        value[i] = loaded[g][c%GROUP_CHANNELS];
+        if (now < loaded_changed[g][c%GROUP_CHANNELS] + WALK_STATE_SETTLE || !certain[g]) mask[i] = 1'b0;
+      end
+    endfunction
+
+    // Selected entry, then the address moves on
+    function void window_read(longint now, output apb_data_t value, output apb_data_t mask);
+      int g;
+      int s;
+      int b;
+      int e;
+      e = window_address[4:0];
+      g = window_address[11:5] / GROUP_CHANNELS;
+      s = window_address[11:5] % GROUP_CHANNELS;
+      b = window_address[12];
+      value = rbt_ref_walk::word_of_entry(tables[g][b][s][e]);
+      mask = '1;
+      if (!entry_known[g][b][s][e] || broken_from[g][b][s][e] < broken_until[g][b][s][e] || !certain[g])
+        mask = '1 << REF_WALK_ENTRY_BITS;
+      window_address[11:0] = window_address[11:0] + 1;
+    endfunction
+
+    // Table write into the inactive bank; entry 31 marks the channel loaded
+    function void load(rbt_ref_calib calib, logic [31:0] wdata, logic [3:0] strobe, logic slverr,
+                       longint now, output bit expect_error, output bit either);
+      int g;
+      int s;
+      int b;
+      int e;
+      int pending;
+      apb_data_t merged;
+      e = window_address[4:0];
+      g = window_address[11:5] / GROUP_CHANNELS;
+      s = window_address[11:5] % GROUP_CHANNELS;
+      b = window_address[12];
+      pending = pending_state(calib, g, now);
+      expect_error = b == bank[g] || request[g] || pending == 1;
+      either = pending == 2 || !certain[g] || (allow_upsets && !expect_error) ||
+          now < request_changed[g] + WALK_STATE_SETTLE;
+      if (slverr) return;
+      merged = rbt_ref_regs::merge(rbt_ref_walk::word_of_entry(tables[g][b][s][e]), wdata, strobe);
+      tables[g][b][s][e] = rbt_ref_walk::entry_of_word(merged);
+      entry_known[g][b][s][e] = entry_known[g][b][s][e] || strobe[2:0] == 3'b111;
+      if (broken_from[g][b][s][e] != FOREVER && broken_until[g][b][s][e] == FOREVER) broken_until[g][b][s][e] = now;
+      entries_loaded++;
+      if (e == REF_WALK_SEGMENTS - 1) begin
+        loaded[g][s] = 1'b1;
+        loaded_changed[g][s] = now;
+      end
+      window_address[11:0] = window_address[11:0] + 1;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Counters
+
+    function bit swap_bounds(longint cleared, longint now, output longint low, output longint high);
+      low = 0;
+      high = 0;
+      foreach (certain[g]) if (!certain[g]) return 1'b0;
+      foreach (swap_log[i]) begin
+        if (swap_log[i] > cleared + WALK_STATE_SETTLE && swap_log[i] <= now - WALK_STATE_SETTLE) low++;
+        if (swap_log[i] >= cleared - WALK_STATE_SETTLE) high++;
+      end
+      return 1'b1;
+    endfunction
+
+    // Drops that have surely been counted since a clear, of one channel or all (-1)
+    function longint drops_since(int channel, longint cleared, longint now);
+      longint count;
+      count = 0;
+      foreach (drops[i]) begin
+        if (channel >= 0 && drops[i].channel != channel) continue;
+        if (drops[i].key > cleared + WALK_STATE_SETTLE && drops[i].settled <= now) count++;
+      end
+      return count;
+    endfunction
+
+    function void report();
+      longint total;
+      total = 0;
+      foreach (drops_total[c]) total += drops_total[c];
+      $display("checker: walk: %0d marked hits checked, %0d swaps, %0d entries loaded, %0d window and status reads checked, %0d hits dropped, %0d uncertain",
+               marked_checked, swaps, entries_loaded, reads_checked, total, uncertain_hits);
+    endfunction
+  endclass
+
   class rbt_ref_model;
     rbt_ref_regs           regs;
     rbt_ref_regs           regs_recent;
@@ -151,6 +681,11 @@ package rbt_ref_model_pkg;
     rbt_ref_channel        channels              [NUM_CHANNELS];
     rbt_ref_calib          calib;
     ref_hit_t              store                 [  NUM_GROUPS] [$];
+
+    // walk correction of each stored hit, at the same place as the hit
+    rbt_ref_walk_state     walk;
+    ref_walk_hit_t         store_walk            [  NUM_GROUPS] [$];
+    bit                    copy_from_bos;
 
     rbt_ref_trigger        pending               [           $];
     // alternative frame endings whose pair has left
@@ -339,6 +874,7 @@ package rbt_ref_model_pkg;
       handoff_until = -FOREVER;
       trace_channel = -1;
       void'($value$plusargs("rbt_trace_channel=%d", trace_channel));
+      walk = new(allow_upsets);
     endfunction
 
     function void fail(string text);
@@ -422,6 +958,7 @@ package rbt_ref_model_pkg;
         sticky_cause[STICKY_DECODE_REPAIR] = -FOREVER;
       foreach (tag_known[i]) tag_known[i] = 1'b0;
       calib.reset_fast(tick);
+      walk.reset_fast(tick);
 
       // the core learns of the reset a few cycles later
       time_state       = TIME_EITHER;
@@ -522,6 +1059,8 @@ package rbt_ref_model_pkg;
         place = store[group].size();
         while (place > 0 && hit_before(hit, store[group][place-1])) place--;
         store[group].insert(place, hit);
+        store_walk[group].insert(place, ref_walk_hit_t'{default: 0});
+        walk_set(group, place);
       end
     endfunction
 
@@ -678,7 +1217,9 @@ package rbt_ref_model_pkg;
       return 1'b0;
     endfunction
 
-    // Loss mask of one event against the capture loss spans of each group
+    // Loss mask of one event against the capture loss spans of each group. A loss keyed in
+    // [start, end + reach) needs the bit, one elsewhere in the buckets that range touches
+    // allows it.
     function void handoff_mask(int number, longint start, longint window, logic [7:0] mask);
       bit required;
       bit possible;
@@ -689,15 +1230,16 @@ package rbt_ref_model_pkg;
         which    = -1;
         for (int c = g * GROUP_CHANNELS; c < (g + 1) * GROUP_CHANNELS; c++) begin
           for (int i = 0; i < handoff_required[c].size(); i++) begin
-            if (span_touched(handoff_required[c][i], start, window)) begin
+            if (handoff_required[c][i].low < start + window + REF_WALK_REACH &&
+                handoff_required[c][i].high >= start) begin
               required = 1'b1;
               which    = c;
             end
           end
           for (int i = 0; i < handoff_possible[c].size(); i++)
-            if (span_touched(handoff_possible[c][i], start, window)) possible = 1'b1;
+            if (span_touched(handoff_possible[c][i], start, window + REF_WALK_REACH)) possible = 1'b1;
           for (int i = 0; i < overrun[c].size(); i++)
-            if (span_touched(overrun[c][i], start, window)) possible = 1'b1;
+            if (span_touched(overrun[c][i], start, window + REF_WALK_REACH)) possible = 1'b1;
         end
         if (required && !mask[g])
           fail($sformatf("event %0d: window touches the capture loss span of channel %0d, loss mask bit %0d clear",
@@ -718,6 +1260,7 @@ package rbt_ref_model_pkg;
         resolve();
         compare(deferred.pop_front());
       end
+      if ((tick & 63) == 0) walk_settle_drops();
       if ((tick & 1023) == 0) prune();
     endfunction
 
@@ -728,15 +1271,23 @@ package rbt_ref_model_pkg;
       foreach (deferred[i])
       if (deferred[i].trigger.start < floor) floor = deferred[i].trigger.start;
       foreach (store[g])
-      while (store[g].size() > 0 && store[g][0].key < floor) void'(store[g].pop_front());
+      while (store[g].size() > 0 && store[g][0].key < floor) begin
+        void'(store[g].pop_front());
+        void'(store_walk[g].pop_front());
+      end
       foreach (channels[c]) channels[c].prune_soft(floor);
+      walk.prune(floor);
+      walk_prune_drops(floor);
     endfunction
 
     // ------------------------------------------------------------------
     // Core domain
 
-    // Start of a core cycle; returns 1 when the core takes transfers
-    function bit core_edge(logic reset_n, logic ready);
+    // Start of a core cycle; returns 1 when the core takes transfers. window_waiting says that
+    // a CALIB_DATA or WALK_DATA access is presented, whose wait states can hold pready_o low.
+    function bit core_edge(logic reset_n, logic ready, bit window_waiting = 1'b0,
+                           logic busy = 1'b1);
+      bit window_release;
       cycle++;
       core_tick = tick;
       if (framer.reset_edge()) stream_fast_reset();
@@ -754,7 +1305,10 @@ package rbt_ref_model_pkg;
       // the core takes transfers from the first edge with pready_o high after the pin rose
       if (core_in_reset) begin
         if (core_pin_cycle == FOREVER) core_pin_cycle = cycle;
-        if (ready !== 1'b1) begin
+        // A window access presented at the release keeps pready_o low in its wait states, so
+        // the end of the reset is taken from busy_o, which falls two cycles after it
+        window_release = ready !== 1'b1 && window_waiting && busy === 1'b0 && cycle - core_pin_cycle > 2;
+        if (ready !== 1'b1 && !window_release) begin
           if (cycle - core_pin_cycle > 32) begin
             fail("pready_o still low 32 core cycles after the core reset pin rose");
             core_pin_cycle = cycle;
@@ -762,6 +1316,10 @@ package rbt_ref_model_pkg;
           return 1'b0;
         end
         core_reset_end();
+        if (window_release) begin
+          core_release_cycle = cycle - 2;
+          note("core reset end taken from busy_o under a window access");
+        end
       end
       if (!core_started) return 1'b0;
       if (time_state == TIME_EITHER && cycle >= time_invalid_at) begin
@@ -788,6 +1346,7 @@ package rbt_ref_model_pkg;
       if (core_started) note($sformatf("core reset drops %0d pending events", pending.size()));
       pending.delete();
       foreach (store[g]) store[g].delete();
+      foreach (store_walk[g]) store_walk[g].delete();
       arrivals.delete();
       holders.delete();
       freed_bound  = -FOREVER;
@@ -845,13 +1404,18 @@ package rbt_ref_model_pkg;
     function void copy_if_due();
       if (!copy_due) return;
       copy_due = 1'b0;
+      copy_from_bos = 1'b1;
       apply_copy(1'b0);
+      copy_from_bos = 1'b0;
     endfunction
 
     // Copy shadow to active, or reset both, and mark the keys the change makes uncertain
     function void apply_copy(bit reset_values);
       chan_cfg_reg_t previous_cfg[NUM_CHANNELS];
       global_cfg_t   old;
+      bit            had_copy[NUM_GROUPS];
+      longint        newest_copy[NUM_GROUPS];
+      int            doubts_before[NUM_GROUPS];
 
       previous_cfg = regs.chan_active;
       if (reset_values) framer.reset_config();
@@ -872,8 +1436,14 @@ package rbt_ref_model_pkg;
           calib.open_end[c/GROUP_CHANNELS] = channels[c].rise_tick + longint'(channels[c].rise_timeout);
         end
       end
+      foreach (had_copy[g]) begin
+        had_copy[g] = calib.copy_ticks[g].size() > 0;
+        newest_copy[g] = had_copy[g] ? calib.copy_ticks[g][$] : -FOREVER;
+        doubts_before[g] = calib.doubt_from[g].size();
+      end
       calib.copy(reset_values, tick);
       if (calib.fold_marked) mark_sticky(STICKY_CALIB_FOLD, cycle);
+      walk_copy(reset_values, had_copy, newest_copy, doubts_before);
       copy_cycle = cycle;
 
       // a fold moves a copy's key, so hits already taken between the two copies change
@@ -885,12 +1455,13 @@ package rbt_ref_model_pkg;
             hit = store[g][i];
             if (!calib.refine(hit)) channels[hit.channel].add_soft(hit.key, hit.key + 1);
             store[g][i] = hit;
+            walk_set(g, i);
           end
         end
         calib.refold_from = calib.refold_to;
       end
       foreach (channels[c]) begin
-        if (previous_cfg[c] != regs.chan_active[c]) begin
+        if ((apb_data_t'(previous_cfg[c]) & 32'h0000_ffff) != (apb_data_t'(regs.chan_active[c]) & 32'h0000_ffff)) begin
           if (channels[c].in_pulse && channels[c].rise_tick < tick)
             channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, tick + SOFT_ZONE);
           else channels[c].open_soft(tick - SOFT_MARGIN, tick + SOFT_ZONE);
@@ -963,6 +1534,8 @@ package rbt_ref_model_pkg;
       if (msg.kind == MSG_BOS) begin
         stream_begin_spill(msg.spill_num);
         old = regs.active;
+        walk_open_edges();
+        walk.begin_spill(calib, tick);
         calib.begin_spill(tick, regs.chan_active);
         copy_due            = 1'b1;
         regs.spill_open     = 1'b1;
@@ -1100,6 +1673,14 @@ package rbt_ref_model_pkg;
       if (stream_apb(write, addr, wdata, strobe, rdata, slverr)) return;
       kind = rbt_ref_regs::classify(addr, index);
 
+      // walk swap, status and table window
+      if (rbt_ref_walk_state::owns(addr)) begin
+        walk_open_edges();
+        walk.apb(calib, write, addr, wdata, strobe, rdata, slverr, tick);
+        errors += walk.take_errors();
+        return;
+      end
+
       // calibration registers and the table window
       if (rbt_ref_calib::owns(addr)) begin
         calib.apb(write, addr, wdata, strobe, rdata, slverr, tick);
@@ -1138,7 +1719,8 @@ package rbt_ref_model_pkg;
           regs = saved;
           return;
         end
-        if (kind == REG_GLOBAL || kind == REG_CHAN_CFG) status_change_cycle = cycle;
+        if (kind == REG_GLOBAL || kind == REG_CHAN_CFG || kind == REG_WALK_SHIFT)
+          status_change_cycle = cycle;
         if (kind == REG_IRQ_MASK) mask_change_cycle = cycle;
         if (apply) begin
           apply_copy(1'b0);
@@ -1176,6 +1758,9 @@ package rbt_ref_model_pkg;
           sticky_read_value = rdata;
         end
         REG_COUNTER: check_counter(index, rdata);
+        REG_CHAN_LOSSES:
+        check_range($sformatf("CHAN_LOSSES[%0d] (walk drops)", index), rdata,
+                    walk.drops_since(index, counters_cleared_tick, tick), 64'hffff_ffff);
         default: ;
       endcase
     endfunction
@@ -1315,6 +1900,13 @@ package rbt_ref_model_pkg;
           calib.fold_bounds(counters_cleared_tick, tick, low, high);
           check_range("CALIB_FOLDS", value, low, high);
         end
+        CNT_WALK_SWAPS: begin
+          if (walk.swap_bounds(counters_cleared_tick, tick, low, high))
+            check_range("WALK_SWAPS", value, low, high);
+        end
+        CNT_ECC_UNCORRECTABLE:
+        check_range("ECC_UNCORRECTABLE (walk drops)", value,
+                    walk.drops_since(-1, counters_cleared_tick, tick), 64'hffff_ffff);
         default: check_stream_counter(index, value);
       endcase
     endfunction
@@ -1457,7 +2049,7 @@ package rbt_ref_model_pkg;
           trailer.flags[7:6] != 0)
         fail($sformatf("event %0d: reserved or unbuilt field set", header0.event_num));
       for (int i = 2; i < size - 1; i++) begin
-        if (seen.words[i][50:39] != 0)
+        if (seen.words[i][49:39] != 0)
           fail($sformatf("event %0d: hit %0d reserved bits set", header0.event_num, i - 2));
       end
 
@@ -1546,7 +2138,7 @@ package rbt_ref_model_pkg;
 
       // hits wait until every pulse keyed in the window is decided
       if (header1.flags[FLAG_LOST] || header1.flags[FLAG_TIME_INVALID]) seen.ready_tick = tick;
-      else seen.ready_tick = trigger.start + trigger.window + DECIDE_TICKS;
+      else seen.ready_tick = trigger.start + trigger.window + REF_WALK_REACH + DECIDE_TICKS;
       deferred.push_back(seen);
     endfunction
 
@@ -1624,6 +2216,7 @@ package rbt_ref_model_pkg;
       trailer_word_t trailer;
       rbt_ref_trigger trigger;
       ref_hit_t expected[$];
+      ref_walk_hit_t expected_walk[$];
       bit matched[$];
       int index_of[longint];
       int pos_of[longint];
@@ -1691,7 +2284,8 @@ package rbt_ref_model_pkg;
         return;
       end
 
-      // expected hits of the window, in group, key and channel order
+      // expected hits of the window on corrected time, in group and raw key order; keys up
+      // to the window end plus the walk reach can be corrected into it
       for (int g = 0; g < NUM_GROUPS; g++) begin
         lo = 0;
         hi = store[g].size();
@@ -1701,43 +2295,42 @@ package rbt_ref_model_pkg;
           else hi = mid;
         end
         for (
-            int i = lo; i < store[g].size() && store[g][i].key < trigger.start + trigger.window; i++
+            int i = lo;
+            i < store[g].size() && store[g][i].key < trigger.start + trigger.window + REF_WALK_REACH;
+            i++
         ) begin
-          index_of[identity_of(store[g][i].key-trigger.start, store[g][i].pos, store[g][i].channel)]
-              = expected.size();
-          pos_of[fine_identity(store[g][i].key - trigger.start, store[g][i].fine, store[g][i].channel)] =
-              store[g][i].pos;
-          expected.push_back(store[g][i]);
+          ref_hit_t hit;
+          longint relative;
+          if (walk_dropped(g, i)) continue;
+          relative = store_walk[g][i].corrected / WALK_FINE - trigger.start;
+          if (relative < 0 || relative >= trigger.window) continue;
+          hit = store[g][i];
+          hit.fine = int'(store_walk[g][i].corrected % WALK_FINE);
+          index_of[identity_of(relative, hit.pos, hit.channel)] = expected.size();
+          pos_of[fine_identity(relative, hit.fine, hit.channel)] = hit.pos;
+          expected.push_back(hit);
+          expected_walk.push_back(store_walk[g][i]);
           matched.push_back(1'b0);
         end
+        walk_loss_check(g, number, trigger, header1, trailer);
       end
 
-      // seen hits: order, identity, fields
+      // seen hits: order by raw key, identity on corrected time, fields
       previous_order = -1;
       last_order     = -1;
       for (int i = 0; i < seen_count; i++) begin
-        hit_word_t hit;
+        walk_hit_word_t hit;
         longint key;
         int pos;
         int at;
 
-        hit      = hit_word_t'(seen.words[i+2]);
+        hit      = walk_hit_word_t'(seen.words[i+2]);
         pos      = hit.fine >> 4;
         if (pos_of.exists(fine_identity(hit.rel_coarse, hit.fine, hit.channel)))
           pos = pos_of[fine_identity(hit.rel_coarse, hit.fine, hit.channel)];
         key      = trigger.start + hit.rel_coarse;
         identity = identity_of(hit.rel_coarse, pos, hit.channel);
-        order    = (longint'(hit.channel / GROUP_CHANNELS) << 40) | identity;
         hits_checked++;
-        if (order <= previous_order)
-          fail($sformatf(
-               "event %0d: hit %0d (channel %0d, time %0d) out of order",
-               number,
-               i,
-               hit.channel,
-               hit.rel_coarse
-               ));
-        previous_order = order;
         if (hit.rel_coarse >= trigger.window)
           fail($sformatf(
                "event %0d: hit %0d time %0d outside window %0d",
@@ -1748,22 +2341,38 @@ package rbt_ref_model_pkg;
                ));
 
         if (!index_of.exists(identity)) begin
-          if (soft_key(hit.channel, key)) hits_soft++;
+          if (soft_key(hit.channel, key) || (hit.walk && walk_soft(hit.channel, key))) hits_soft++;
           else begin
             hits_extra++;
             fail($sformatf(
-                 "event %0d: unexpected hit channel %0d time %0d (tick %0d) fine %0d kind %0d",
+                 "event %0d: unexpected hit channel %0d time %0d (tick %0d) fine %0d kind %0d walk %0d%s",
                  number,
                  hit.channel,
                  hit.rel_coarse,
                  key,
                  hit.fine,
-                 hit.kind
+                 hit.kind,
+                 hit.walk,
+                 walk_near(hit.channel, key)
                  ));
           end
           continue;
         end
         at = index_of[identity];
+
+        // hits leave in raw key order, which walk correction can put out of time order
+        order = (longint'(hit.channel / GROUP_CHANNELS) << 40) |
+            identity_of(expected[at].key - trigger.start, expected[at].pos, hit.channel);
+        if (order <= previous_order)
+          fail($sformatf(
+               "event %0d: hit %0d (channel %0d, time %0d, raw key %0d) out of raw key order",
+               number,
+               i,
+               hit.channel,
+               hit.rel_coarse,
+               expected[at].key
+               ));
+        previous_order = order;
         if (matched[at]) begin
           hits_duplicated++;
           fail($sformatf(
@@ -1773,20 +2382,26 @@ package rbt_ref_model_pkg;
         end
         matched[at] = 1'b1;
         if (at > last_order) last_order = at;
-        if (hit.kind != expected[at].kind || hit.fine != expected[at].fine || hit.tot != expected[at].tot) begin
-          if (soft_key(hit.channel, key)) hits_soft++;
+        if (expected_walk[at].marked) walk.marked_checked++;
+        if (hit.kind != expected[at].kind || hit.fine != expected[at].fine || hit.tot != expected[at].tot ||
+            hit.walk != expected_walk[at].marked) begin
+          if (soft_key(hit.channel, expected[at].key) || !expected_walk[at].certain) hits_soft++;
           else
             fail($sformatf(
-                 "event %0d: channel %0d time %0d: expected kind %0d fine %0d tot %0d, seen kind %0d fine %0d tot %0d",
+                 "event %0d: channel %0d time %0d (raw key %0d): expected kind %0d fine %0d tot %0d walk %0d (correction %0d), seen kind %0d fine %0d tot %0d walk %0d",
                  number,
                  hit.channel,
                  hit.rel_coarse,
+                 expected[at].key,
                  expected[at].kind,
                  expected[at].fine,
                  expected[at].tot,
+                 expected_walk[at].marked,
+                 expected_walk[at].correction,
                  hit.kind,
                  hit.fine,
-                 hit.tot
+                 hit.tot,
+                 hit.walk
                  ));
         end
       end
@@ -1805,7 +2420,7 @@ package rbt_ref_model_pkg;
       foreach (expected[i]) begin
         int group;
         if (matched[i]) continue;
-        if (soft_key(expected[i].channel, expected[i].key)) begin
+        if (soft_key(expected[i].channel, expected[i].key) || !expected_walk[i].certain) begin
           hits_soft++;
           continue;
         end
@@ -1835,13 +2450,15 @@ package rbt_ref_model_pkg;
           end
         end else
           fail($sformatf(
-               "event %0d: hit channel %0d time %0d (tick %0d) fine %0d kind %0d missing, no flag allows it",
+               "event %0d: hit channel %0d time %0d (raw key %0d) fine %0d kind %0d walk %0d (correction %0d) missing, no flag allows it",
                number,
                expected[i].channel,
-               expected[i].key - trigger.start,
+               expected_walk[i].corrected / WALK_FINE - trigger.start,
                expected[i].key,
                expected[i].fine,
-               expected[i].kind
+               expected[i].kind,
+               expected_walk[i].marked,
+               expected_walk[i].correction
                ));
       end
       handoff_mask(number, trigger.start, trigger.window, trailer.loss_mask);
@@ -1887,7 +2504,7 @@ package rbt_ref_model_pkg;
       // keep the holders from the first one whose window is still open
       earlier_open = 1'b0;
       foreach (holders[i]) begin
-        if (at + HOLD_SLACK < holders[i].start + holders[i].window) earlier_open = 1'b1;
+        if (at + HOLD_SLACK < holders[i].start + holders[i].window + REF_WALK_REACH) earlier_open = 1'b1;
         if (!earlier_open) continue;
         kept.push_back(holders[i]);
         if (holders[i].start < bound) bound = holders[i].start;
@@ -2079,6 +2696,201 @@ package rbt_ref_model_pkg;
     endfunction
 
     // ------------------------------------------------------------------
+    // Time-walk correction
+
+    // Correction of the stored hit at a place, and its doubt and drop
+    function void walk_set(int g, int i);
+      ref_walk_hit_t result;
+      ref_walk_hit_t previous;
+      bit doubt;
+      longint id;
+      previous = store_walk[g][i];
+      result = walk.compute(store[g][i], doubt);
+      if (doubt) result.certain = 1'b0;
+      if (!result.certain && result.kind == KIND_PAIRED) begin
+        channels[result.channel].add_soft(result.key - REF_WALK_REACH, result.key + 1);
+        if (previous.certain || previous.key != result.key) walk.uncertain_hits++;
+      end
+      store_walk[g][i] = result;
+
+      // a sure drop is counted once, and undone when a later copy changes the hit's table
+      id = rbt_ref_walk_state::told_key(result.channel, result.key);
+      if (result.dropped && result.certain && !walk.drops.exists(id)) begin
+        walk.drops[id] = '{channel: result.channel, key: result.key,
+                           settled: store[g][i].trail_key + WALK_DROP_SETTLE,
+                           cause_cycle: cycle - (tick - store[g][i].trail_key) / 2, marked: 1'b0};
+        walk.drops_total[result.channel]++;
+        note($sformatf("walk: channel %0d hit at key %0d dropped", result.channel, result.key));
+      end else if (!(result.dropped && result.certain) && walk.drops.exists(id)) begin
+        walk.drops.delete(id);
+        walk.drops_total[result.channel]--;
+      end
+    endfunction
+
+    // Leading edges of paired channels open now, for the walk swaps that wait on them
+    function void walk_open_edges();
+      foreach (walk.open_rise[g]) walk.open_rise[g] = FOREVER;
+      foreach (channels[c]) begin
+        if (channels[c].in_pulse && !channels[c].decided && channels[c].rise_cfg.mode == MODE_PAIRED &&
+            channels[c].rise_tick < walk.open_rise[c/GROUP_CHANNELS])
+          walk.open_rise[c/GROUP_CHANNELS] = channels[c].rise_tick;
+      end
+    endfunction
+
+    function bit walk_dropped(int g, int i);
+      return store_walk[g][i].dropped && store_walk[g][i].certain;
+    endfunction
+
+    // Recompute the hits of a group keyed from a tick on
+    function void walk_refresh(int g, longint from_key);
+      for (int i = store[g].size() - 1; i >= 0 && store[g][i].key >= from_key; i--) walk_set(g, i);
+    endfunction
+
+    // Copy of the walk configuration, split by key at T and folded as calibration folded
+    function void walk_copy(bit reset_values, bit had_copy[NUM_GROUPS],
+                            longint newest_copy[NUM_GROUPS], int doubts_before[NUM_GROUPS]);
+      bit enables[GROUP_CHANNELS];
+      bit folded;
+      bit maybe_folded;
+      bit still_waiting;
+      longint key;
+      longint from;
+      if (reset_values) begin
+        walk.reset_core(tick);
+        return;
+      end
+      key = copy_from_bos ? walk.bos_key : tick;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        still_waiting = 1'b0;
+        for (int i = 0; i < calib.copy_ticks[g].size(); i++) if (calib.copy_ticks[g][i] == newest_copy[g]) still_waiting = 1'b1;
+        folded = had_copy[g] && !still_waiting && calib.copy_ticks[g].size() >= COPY_SLOTS;
+        maybe_folded = calib.doubt_from[g].size() > doubts_before[g];
+        for (int s = 0; s < GROUP_CHANNELS; s++)
+          enables[s] = rbt_ref_regs::walk_bit(regs.chan_active[g*GROUP_CHANNELS+s]);
+        from = key;
+        if ((folded || maybe_folded) && walk.epochs[g].size() > 1) from = walk.epochs[g][$].from_tick;
+        walk.copy(g, key, tick, copy_from_bos, regs.walk_shift_active, enables, folded, maybe_folded,
+                  newest_copy[g]);
+        walk_refresh(g, from < key ? from : key);
+      end
+    endfunction
+
+    // A seen walk hit's raw key lies up to the reach after its corrected time
+    function bit walk_soft(int channel, longint coarse);
+      for (longint key = coarse; key <= coarse + REF_WALK_REACH; key++) if (soft_key(channel, key)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The model's hits of a channel near a corrected time, for a failure message
+    function string walk_near(int channel, longint coarse);
+      string text;
+      int g;
+      g = channel / GROUP_CHANNELS;
+      text = "";
+      for (int i = 0; i < store[g].size(); i++) begin
+        if (store[g][i].channel != channel || store[g][i].key < coarse - 2 * REF_WALK_REACH ||
+            store[g][i].key > coarse + 2 * REF_WALK_REACH)
+          continue;
+        text = {text, $sformatf("; model hit raw key %0d fine %0d tot %0d walk %0d correction %0d corrected tick %0d fine %0d%s",
+                                store[g][i].key, store[g][i].fine, store[g][i].tot,
+                                store_walk[g][i].marked, store_walk[g][i].correction,
+                                store_walk[g][i].corrected / WALK_FINE,
+                                store_walk[g][i].corrected % WALK_FINE,
+                                store_walk[g][i].dropped ? " dropped" : "")};
+      end
+      return text;
+    endfunction
+
+    // A hit dropped at a raw key in [start, end + reach) needs the group's loss bit
+    function void walk_loss_check(int g, int number, rbt_ref_trigger trigger, header1_word_t header1,
+                                  trailer_word_t trailer);
+      if (trailer.loss_mask[g] || trailer.flags[DATA_EXPIRED] || trailer.flags[DATA_INCOMPLETE]) return;
+      foreach (walk.drops[id]) begin
+        if (walk.drops[id].channel / GROUP_CHANNELS != g) continue;
+        if (walk.drops[id].key < trigger.start ||
+            walk.drops[id].key >= trigger.start + trigger.window + REF_WALK_REACH)
+          continue;
+        fail($sformatf("event %0d: channel %0d hit at raw key %0d dropped for a walk table error, loss mask bit %0d clear",
+                       number, walk.drops[id].channel, walk.drops[id].key, g));
+        return;
+      end
+    endfunction
+
+    // Drops whose counts and sticky bits must show by now
+    function void walk_settle_drops();
+      foreach (walk.drops[id]) begin
+        if (walk.drops[id].marked || walk.drops[id].settled > tick) continue;
+        walk.drops[id].marked = 1'b1;
+        mark_sticky(STICKY_HIT_LOST, walk.drops[id].cause_cycle);
+        mark_sticky(STICKY_ECC_UNCORRECTABLE, walk.drops[id].cause_cycle);
+      end
+    endfunction
+
+    function void walk_prune_drops(longint floor);
+      longint gone[$];
+      foreach (walk.drops[id]) if (walk.drops[id].marked && walk.drops[id].key < floor - LATENCY_REACH) gone.push_back(id);
+      foreach (gone[i]) walk.drops.delete(gone[i]);
+    endfunction
+
+    // Place of a stored hit by channel and raw key, or -1
+    function int walk_find(int channel, longint key);
+      int g;
+      g = channel / GROUP_CHANNELS;
+      for (int i = store[g].size() - 1; i >= 0; i--) begin
+        if (store[g][i].key < key) break;
+        if (store[g][i].key == key && store[g][i].channel == channel) return i;
+      end
+      return -1;
+    endfunction
+
+    // A test says a hit was dropped for a double-bit table error
+    function void walk_tell_drop(int channel, longint key);
+      int at;
+      walk.told[rbt_ref_walk_state::told_key(channel, key)] = 1'b1;
+      at = walk_find(channel, key);
+      if (at >= 0) walk_set(channel / GROUP_CHANNELS, at);
+      note($sformatf("walk: told of a drop on channel %0d at key %0d", channel, key));
+    endfunction
+
+    // A test made a double-bit error in a table entry now
+    function void walk_break_entry(int channel, int bank, int segment);
+      int g;
+      int s;
+      g = channel / GROUP_CHANNELS;
+      s = channel % GROUP_CHANNELS;
+      walk.broken_from[g][bank][s][segment] = tick;
+      walk.broken_until[g][bank][s][segment] = FOREVER;
+      walk_refresh(g, tick - WALK_BREAK_BEFORE - LATENCY_REACH);
+      note($sformatf("walk: entry %0d of channel %0d bank %0d broken", segment, channel, bank));
+    endfunction
+
+    function bit walk_predict(int channel, longint key, output ref_walk_hit_t hit);
+      int at;
+      at = walk_find(channel, key);
+      if (at < 0) return 1'b0;
+      hit = store_walk[channel/GROUP_CHANNELS][at];
+      return 1'b1;
+    endfunction
+
+    function void walk_hits(int channel, longint from_key, longint to_key, ref ref_walk_hit_t hits[$]);
+      int g;
+      g = channel / GROUP_CHANNELS;
+      hits.delete();
+      for (int i = 0; i < store[g].size(); i++)
+      if (store[g][i].channel == channel && store[g][i].key >= from_key && store[g][i].key < to_key)
+        hits.push_back(store_walk[g][i]);
+    endfunction
+
+    function bit walk_settled();
+      walk_open_edges();
+      foreach (walk.request[g]) begin
+        if (walk.request[g]) return 1'b0;
+        if (walk.pending_state(calib, g, tick) != 0) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // ------------------------------------------------------------------
     // Results
 
     function void finish();
@@ -2124,6 +2936,7 @@ package rbt_ref_model_pkg;
       $display("checker: pulses glitch %0d, dead time %0d, unpaired %0d, orphan %0d",
                glitches.total, dead_drops.total, unpaired.total, orphans.total);
       calib.report();
+      walk.report();
     endfunction
   endclass
 

@@ -41,8 +41,13 @@ package rbt_ref_regs_pkg;
   localparam int SPEC_CALIB_HITS_MIN = 12;
   localparam int SPEC_CALIB_HITS_MAX = 20;
   localparam apb_data_t SPEC_CALIB_ADDR_BITS = 32'h0000_3fff;
-  localparam int SPEC_COUNTERS = 26;
+  localparam int SPEC_COUNTERS = 27;
   localparam apb_data_t SPEC_STICKY_BITS = 32'h0000_ffff;
+  localparam apb_data_t SPEC_CHAN_CFG_BITS = 32'h0001_ffff;
+  localparam int SPEC_WALK_SHIFT_RESET = 9;
+  localparam int SPEC_WALK_SHIFT_MIN = 4;
+  localparam int SPEC_WALK_SHIFT_MAX = 14;
+  localparam apb_data_t SPEC_WALK_ADDR_BITS = 32'h0000_1fff;
 
   // Last shadow configuration word, CALIB_ENABLE (index 10 from LATENCY)
   localparam apb_addr_t SPEC_GLOBAL_LAST = 12'h048;
@@ -54,6 +59,15 @@ package rbt_ref_regs_pkg;
   localparam apb_addr_t SPEC_CALIB_BANK = 12'h0A0;
   localparam apb_addr_t SPEC_CALIB_ADDR = 12'h0A4;
   localparam apb_addr_t SPEC_CALIB_DATA = 12'h0A8;
+
+  // Walk correction words
+  localparam apb_addr_t SPEC_WALK_SHIFT = 12'h0AC;
+  localparam apb_addr_t SPEC_WALK_SWAP = 12'h0B0;
+  localparam apb_addr_t SPEC_WALK_STATUS = 12'h0B4;
+  localparam apb_addr_t SPEC_WALK_ADDR = 12'h0B8;
+  localparam apb_addr_t SPEC_WALK_DATA = 12'h0BC;
+  localparam apb_addr_t SPEC_WALK_LOADED = 12'h0C0;
+  localparam apb_addr_t SPEC_WALK_SHIFT_ACTIVE = 12'h1AC;
 
   // What the model knows about one APB read
   typedef struct {
@@ -84,7 +98,14 @@ package rbt_ref_regs_pkg;
     REG_CALIB_COMMAND,
     REG_CALIB_STATUS,
     REG_CALIB_ADDR,
-    REG_CALIB_DATA
+    REG_CALIB_DATA,
+    REG_WALK_SHIFT,
+    REG_WALK_SHIFT_ACTIVE,
+    REG_WALK_SWAP,
+    REG_WALK_STATUS,
+    REG_WALK_ADDR,
+    REG_WALK_DATA,
+    REG_WALK_LOADED
   } reg_class_e;
 
   class rbt_ref_regs;
@@ -97,6 +118,8 @@ package rbt_ref_regs_pkg;
     apb_data_t     irq_mask;
     apb_data_t     rate_gate;
     apb_data_t     calib_hits;
+    int            walk_shift_shadow;
+    int            walk_shift_active;
     bit            spill_open;
     bit            shadow_pending;
 
@@ -123,6 +146,8 @@ package rbt_ref_regs_pkg;
       irq_mask       = '0;
       rate_gate      = SPEC_RATE_GATE;
       calib_hits     = SPEC_CALIB_HITS;
+      walk_shift_shadow = SPEC_WALK_SHIFT_RESET;
+      walk_shift_active = SPEC_WALK_SHIFT_RESET;
       spill_open     = 1'b0;
       shadow_pending = 1'b0;
     endfunction
@@ -136,7 +161,13 @@ package rbt_ref_regs_pkg;
       active = shadow;
       chan_active = chan_shadow;
       run_active = run_shadow;
+      walk_shift_active = walk_shift_shadow;
       shadow_pending = 1'b0;
+    endfunction
+
+    // Walk enable of a channel configuration word
+    static function bit walk_bit(chan_cfg_reg_t cfg);
+      return cfg.reserved[0];
     endfunction
 
     static function reg_class_e classify(apb_addr_t addr, output int index);
@@ -168,6 +199,16 @@ package rbt_ref_regs_pkg;
       end
       if (addr == SPEC_CALIB_ADDR) return REG_CALIB_ADDR;
       if (addr == SPEC_CALIB_DATA) return REG_CALIB_DATA;
+      if (addr == SPEC_WALK_SHIFT) return REG_WALK_SHIFT;
+      if (addr == SPEC_WALK_SHIFT_ACTIVE) return REG_WALK_SHIFT_ACTIVE;
+      if (addr == SPEC_WALK_SWAP) return REG_WALK_SWAP;
+      if (addr == SPEC_WALK_STATUS) return REG_WALK_STATUS;
+      if (addr == SPEC_WALK_ADDR) return REG_WALK_ADDR;
+      if (addr == SPEC_WALK_DATA) return REG_WALK_DATA;
+      if (addr >= SPEC_WALK_LOADED && addr < SPEC_WALK_LOADED + 16) begin
+        index = (addr - SPEC_WALK_LOADED) >> 2;
+        return REG_WALK_LOADED;
+      end
       if (addr >= ADDR_COUNTERS && addr < ADDR_COUNTERS + 4 * SPEC_COUNTERS) begin
         index = (addr - ADDR_COUNTERS) >> 2;
         return REG_COUNTER;
@@ -323,10 +364,31 @@ package rbt_ref_regs_pkg;
           either = 1'b1;
           return 1'b0;
         end
+        REG_WALK_SHIFT: begin
+          merged = merge(apb_data_t'(walk_shift_shadow), data, strobe);
+          either = merged[31:4] != 0;
+          merged &= 32'h0000_000f;
+          if (merged < SPEC_WALK_SHIFT_MIN || merged > SPEC_WALK_SHIFT_MAX) return 1'b1;
+          walk_shift_shadow = merged;
+          shadow_pending = 1'b1;
+          return 1'b0;
+        end
+
+        // Swap requests, the table address and the table window belong to the walk model;
+        // WALK_SWAP's reserved bits may be ignored or refused
+        REG_WALK_SWAP: begin
+          either = merge('0, data, strobe) > 32'h0000_00ff;
+          return 1'b0;
+        end
+        REG_WALK_ADDR: return 1'b0;
+        REG_WALK_DATA: begin
+          either = 1'b1;
+          return 1'b0;
+        end
         REG_CHAN_CFG: begin
           merged = merge(apb_data_t'(chan_shadow[index]), data, strobe);
-          either = merged[31:16] != 0;
-          merged &= 32'h0000_ffff;
+          either = (merged & ~SPEC_CHAN_CFG_BITS) != 0;
+          merged &= SPEC_CHAN_CFG_BITS;
           chan = chan_cfg_reg_t'(merged);
           if (chan.dead_time < SPEC_DEAD_TIME_MIN || chan.glitch > SPEC_GLITCH_MAX) return 1'b1;
           chan_shadow[index] = chan;
@@ -358,11 +420,15 @@ package rbt_ref_regs_pkg;
         REG_GLOBAL_ACTIVE: result.value = config_word(1'b1, index);
         REG_CALIB_HITS: result.value = calib_hits;
         REG_CALIB_COMMAND: result.value = '0;
+        REG_WALK_SHIFT: result.value = apb_data_t'(walk_shift_shadow);
+        REG_WALK_SHIFT_ACTIVE: result.value = apb_data_t'(walk_shift_active);
+        REG_WALK_SWAP: result.value = '0;
         REG_CHAN_CFG: result.value = apb_data_t'(chan_shadow[index]);
         REG_CHAN_CFG_ACTIVE: result.value = apb_data_t'(chan_active[index]);
 
-        // CALIB_ADDR moves with every CALIB_DATA access, reads included, which the model
-        // does not see, so the scenarios check it themselves
+        // CALIB_ADDR and WALK_ADDR move with every access of their window, reads included,
+        // which this model does not see, so the scenarios check them themselves. The walk
+        // status words belong to the walk model.
         default: result.known = 1'b0;
       endcase
       return result;

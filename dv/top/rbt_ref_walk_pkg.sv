@@ -21,6 +21,7 @@ package rbt_ref_walk_pkg;
   localparam int REF_WALK_TOT_MAX = (1 << 19) - 1;
   localparam int REF_WALK_KIND_PAIRED = 2;
   localparam longint REF_WALK_REACH = 8;
+  localparam int REF_WALK_ENTRY_BITS = 22;
 
   // Time base
   localparam longint REF_WALK_FINE_PER_TICK = 512;

@@ -88,6 +88,9 @@
       regs_read_model(ADDR_CHAN_CFG + apb_addr_t'(4 * c));
       regs_read_model(ADDR_CHAN_CFG_ACTIVE + apb_addr_t'(4 * c));
     end
+    regs_read_model(ADDR_WALK_SHIFT);
+    regs_read_model(ADDR_WALK_SHIFT + ACTIVE_OFFSET);
+    regs_read_model(ADDR_WALK_SWAP);
   endtask
 
   // Report a sweep as one check and start the next count
@@ -133,13 +136,14 @@
 
   // Unmapped addresses, one or more in every gap of the map
   function automatic void regs_unmapped(ref apb_addr_t list[$]);
-    list = '{12'h01C, 12'h0AC, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h268,
+    list = '{12'h01C, 12'h0D0, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h26C,
              12'h3FC, 12'hC00, 12'hD10, 12'hFFC};
   endfunction
 
   // Read-only addresses, a few of each kind
   function automatic void regs_read_only(ref apb_addr_t list[$]);
-    list = '{ADDR_ID, ADDR_VERSION, ADDR_STATUS};
+    list = '{ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_WALK_STATUS, ADDR_WALK_SHIFT + ACTIVE_OFFSET};
+    for (int k = 0; k < 4; k++) list.push_back(ADDR_WALK_LOADED + apb_addr_t'(4 * k));
     for (int i = 0; i < 8; i++) list.push_back(ADDR_LATENCY + ACTIVE_OFFSET + apb_addr_t'(4 * i));
     for (int n = 0; n < 19; n++) list.push_back(ADDR_COUNTERS + apb_addr_t'(4 * n));
     for (int k = 0; k < 4; k++) begin
@@ -223,6 +227,15 @@
 
     for (int n = 0; n < 19; n++) regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * n), 32'h0);
     regs_report("19 counters read 0");
+
+    regs_read_expect(ADDR_WALK_SHIFT, 32'd9);
+    regs_read_expect(ADDR_WALK_SHIFT + ACTIVE_OFFSET, 32'd9);
+    regs_read_expect(ADDR_WALK_SWAP, 32'h0);
+    regs_read_expect(ADDR_WALK_STATUS, 32'h0);
+    regs_read_expect(ADDR_WALK_ADDR, 32'h0);
+    for (int k = 0; k < 4; k++) regs_read_expect(ADDR_WALK_LOADED + apb_addr_t'(4 * k), 32'h0);
+    regs_read_expect(ADDR_COUNTERS + apb_addr_t'(4 * CNT_WALK_SWAPS), 32'h0);
+    regs_report("walk registers and WALK_SWAPS at reset values");
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       regs_read_expect(chan_addr(ADDR_CHAN_CFG, c), 32'h0000_0014);
@@ -343,6 +356,12 @@
       regs_write_limit(addr, {16'd1023, 16'd1}, 1);
       regs_write_limit(addr, {16'(limit), 16'd0}, 0);
     end
+    regs_write_limit(ADDR_WALK_SHIFT, 32'd4, 0);
+    regs_write_limit(ADDR_WALK_SHIFT, 32'd3, 1);
+    regs_write_limit(ADDR_WALK_SHIFT, 32'd14, 0);
+    regs_write_limit(ADDR_WALK_SHIFT, 32'd15, 1);
+    regs_write_limit(ADDR_WALK_SHIFT, 32'd0, 1);
+    regs_write_limit(ADDR_WALK_SHIFT, 32'd9, 0);
     regs_write_limit(ADDR_RATE_GATE, 32'd1, 0);
     regs_write_limit(ADDR_RATE_GATE, 32'd0, 1);
     regs_write_limit(ADDR_RATE_GATE, 32'hffff_ffff, 0);
@@ -479,8 +498,8 @@
     u_apb.write(chan_addr(ADDR_CHAN_CFG, 3), 32'hffff_0000 | chan_word(1, MODE_LEADING, 9, 3),
                 4'b1111, error);
     u_apb.read_ok(chan_addr(ADDR_CHAN_CFG, 3), value);
-    check(!error && value == chan_word(1, MODE_LEADING, 9, 3),
-          $sformatf("CHAN_CFG[3] with reserved bits: pslverr %0d, reads 0x%08h", error, value));
+    check(!error && value == (chan_word(1, MODE_LEADING, 9, 3) | (32'h1 << CHAN_CFG_WALK_BIT)),
+          $sformatf("CHAN_CFG[3] with reserved bits and walk: pslverr %0d, reads 0x%08h", error, value));
     u_apb.write(ADDR_IRQ_MASK, 32'hffff_dfff, 4'b1111, error);
     u_apb.read_ok(ADDR_IRQ_MASK, value);
     check(!error && value == 32'h0000_dfff,
@@ -1148,7 +1167,9 @@
     regs_write_model(ADDR_RATE_GATE, 32'd3110, 4'b1111, error);
     for (int c = 0; c < NUM_CHANNELS; c++)
       regs_write_model(chan_addr(ADDR_CHAN_CFG, c), chan_word(c < 32, MODE_LEADING, 3 + c % 40,
-                                                              c % 5), 4'b1111, error);
+                                                              c % 5) | (apb_data_t'(c % 3 == 0) << CHAN_CFG_WALK_BIT),
+                       4'b1111, error);
+    regs_write_model(ADDR_WALK_SHIFT, 32'd12, 4'b1111, error);
     regs_write_model(ADDR_CTRL, 32'h1 << CTRL_APPLY, 4'b1111, error);
   endtask
 

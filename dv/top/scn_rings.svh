@@ -336,7 +336,8 @@
       end
     end
 
-    // a loss bit of a window inside the clean spans needs a lost hit in a bucket it touches
+    // a loss bit of a window inside the clean spans needs a lost hit in a bucket that its
+    // span up to the window end plus the walk reach touches
     stray_bits = 0;
     loss_events = 0;
     foreach (index[i]) begin
@@ -350,13 +351,13 @@
         if (covered_first[middle] <= start[i] - RingsBucket) low = middle + 1;
         else high = middle;
       end
-      if (low == 0 || finish[i] + RingsBucket - 1 > covered_last[low-1]) continue;
+      if (low == 0 || finish[i] + longint'(WALK_REACH) + RingsBucket - 1 > covered_last[low-1]) continue;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (!u_sink.events[e].loss_mask[g]) continue;
         found = 0;
         for (int j = 0; j < lost_keys[g].size(); j++) begin
           if (lost_keys[g][j] >= start[i] - RingsBucket &&
-              lost_keys[g][j] < finish[i] + RingsBucket) begin
+              lost_keys[g][j] < finish[i] + longint'(WALK_REACH) + RingsBucket) begin
             found = 1;
             break;
           end

@@ -1376,6 +1376,93 @@ module tb_top;
     end
   endtask
 
+  //--------------------------------------------------------------------------------------
+  // Walk correction helpers
+  //--------------------------------------------------------------------------------------
+
+  task automatic walk_set_shift(int k);
+    u_apb.write_ok(ADDR_WALK_SHIFT, apb_data_t'(k));
+  endtask
+
+  // Set or clear CHAN_CFG.walk, keeping the channels' other shadow fields
+  task automatic walk_enable(int first, int count, bit on);
+    apb_data_t word;
+    for (int c = first; c < first + count; c++) begin
+      word = apb_data_t'(u_checker.model.regs.chan_shadow[c]);
+      word[CHAN_CFG_WALK_BIT] = on;
+      u_apb.write_ok(ADDR_CHAN_CFG + apb_addr_t'(4 * c), word);
+    end
+  endtask
+
+  // Load one channel's table into its group's inactive bank, segments 0 to 31 in order
+  task automatic walk_load(int channel, rbt_ref_walk_pkg::ref_walk_table_t entries,
+                           output bit refused);
+    bit error;
+    apb_data_t address;
+    address = (apb_data_t'(u_checker.walk_inactive_bank(channel / GROUP_CHANNELS)) << 12) |
+        (apb_data_t'(channel) << 5);
+    refused = 1'b0;
+    u_apb.write(ADDR_WALK_ADDR, address, 4'b1111, error);
+    if (error) begin
+      refused = 1'b1;
+      return;
+    end
+    for (int e = 0; e < rbt_ref_walk_pkg::REF_WALK_SEGMENTS; e++) begin
+      u_apb.write(ADDR_WALK_DATA, rbt_ref_walk_pkg::rbt_ref_walk::word_of_entry(entries[e]),
+                  4'b1111, error);
+      if (error) begin
+        refused = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic walk_load_range(int first, int count, rbt_ref_walk_pkg::ref_walk_table_t entries);
+    bit refused;
+    int refusals;
+    refusals = 0;
+    for (int c = first; c < first + count; c++) begin
+      walk_load(c, entries, refused);
+      refusals += refused;
+    end
+    check(refusals == 0, $sformatf("walk tables of channels %0d to %0d loaded (%0d refused)",
+                                   first, first + count - 1, refusals));
+  endtask
+
+  task automatic walk_request_swap(logic [NUM_GROUPS-1:0] groups);
+    u_apb.write_ok(ADDR_WALK_SWAP, apb_data_t'(groups));
+  endtask
+
+  // Wait until no swap is requested or pending in the model
+  task automatic walk_wait_settled(real timeout_us);
+    realtime limit;
+    limit = $realtime + timeout_us * 1.0e6;
+    while (!u_checker.walk_settled() && $realtime < limit) wait_core(8);
+    check(u_checker.walk_settled(), "walk swaps settled");
+  endtask
+
+  task automatic walk_swap(logic [NUM_GROUPS-1:0] groups);
+    walk_request_swap(groups);
+    begin_spill();
+    walk_wait_settled(20.0);
+  endtask
+
+  // One or two bits of a table entry flipped; a double-bit error is told to the model
+  task automatic walk_upset_entry(int channel, int bank, int segment, bit double);
+    int target;
+    int g;
+    g = channel / GROUP_CHANNELS;
+    target = -1;
+    foreach (ram_paths[i])
+    if (path_has(ram_paths[i], $sformatf("gen_group[%0d].", g)) &&
+        path_has(ram_paths[i], $sformatf("u_walk.u_table.g_bank[%0d].", bank)))
+      target = i;
+    check(target >= 0, $sformatf("walk table RAM of group %0d bank %0d found", g, bank));
+    if (target < 0) return;
+    if (double) u_checker.walk_break_entry(channel, bank, segment);
+    upset_words(target, ((channel % GROUP_CHANNELS) << 5) | segment, $urandom, double, 0);
+  endtask
+
   // scenario groups, each with its own dispatch task
   `include "scn_hardening.svh"
   `include "scn_regs.svh"
@@ -1388,6 +1475,8 @@ module tb_top;
   `include "scn_review_late.svh"
   `include "scn_rings.svh"
   `include "scn_random.svh"
+  `include "scn_walk.svh"
+  `include "scn_walk_review.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1454,6 +1543,8 @@ module tb_top;
         if (!found) dispatch_review_late(scenario, found);
         if (!found) dispatch_rings(scenario, found);
         if (!found) dispatch_random(scenario, found);
+        if (!found) dispatch_walk(scenario, found);
+        if (!found) dispatch_walk_review(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
