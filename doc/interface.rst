@@ -705,8 +705,9 @@ Loss mask. The level-1 buffer marks losses per bucket of 64 ticks, bucket ``b`` 
 key times ``64b`` to ``64b + 63``, by raw key. A hit is lost when its channel's queue is full
 in the group derandomizer, when its edges are lost at a full capture hand-off queue (see
 Resets), when the ring is full, or when its walk table entry has a double-bit error. Bit ``g``
-of the loss mask is set when a hit of group ``g`` was lost in any bucket that
-``[start, end + 8)`` touches, with ``end`` the window end. The 8 ticks cover hits keyed after
+of the loss mask is set when a hit of group ``g`` keyed in ``[start, end + 8)`` was lost, with
+``end`` the window end, and it can also be set by a loss elsewhere in the buckets that this
+range touches. The 8 ticks cover hits keyed after
 the window end whose corrected time lies inside it (see Time-walk correction). The hits of a
 group whose loss bit is clear are complete. A channel's derandomizer queue takes one write per
 core cycle, a hit or a loss mark. While a loss mark waits for that write, a hit of the channel
@@ -1140,7 +1141,11 @@ reset, and ``tap_valid_i`` is ignored during a fast reset.
 ``CALIB_DATA`` or ``WALK_DATA`` access, so it shows when a core reset ends: the core domain
 takes APB transfers and timing messages from the first core edge at which ``pready_o`` is
 high. From then on a timing message is taken at every core edge, also while a ``CALIB_DATA``
-or ``WALK_DATA`` access holds ``pready_o`` low. Likewise the fast domain takes snapshots again
+or ``WALK_DATA`` access holds ``pready_o`` low. A ``CALIB_DATA`` or ``WALK_DATA`` access that
+is already presented when the core reset ends starts its wait states at once, so ``pready_o``
+stays low through them, while the core already takes timing messages from the first edge
+after the reset ends. In that case you see the end of the reset by ``busy_o``, which falls two
+core cycles after it, and you hold timing messages until then. Likewise the fast domain takes snapshots again
 from the first fast cycle in which ``coarse_tag_o`` advances after a fast reset; ``C`` is 0 in
 the period before that advance. The core domain stops blocking the fast domain a few core
 cycles after that advance, at most 16. A begin-of-spill taken before then does not make time
