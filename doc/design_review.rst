@@ -330,3 +330,96 @@ Third review
      - ``reset_ctrl``, ``reset_ctrl_s2`` (the core edge at which the fast block rises, both
        cases reached); ``top_reset_fast_edges`` and ``top_reset_fast_edges_stream`` (triggers,
        end-of-spill and begin-of-spill messages at each of those edges)
+
+Review of the time-walk correction plan
+---------------------------------------
+
+The plan's section on time-walk correction was reviewed from the specification alone before
+the unit was built. DR-13 concerns the packed hit format, which is not built yet. The rows
+WR-1 to WR-4 were found while the unit was designed and wired into the group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 26 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-11
+     - Rated load, walk on, ``WALK_SHIFT`` 9. A hit keyed 64 ticks after the start of window
+       A with a ToT of 3,000 fine would be corrected by 2,885 fine into A, but its table entry
+       has a double-bit error. Passed on uncorrected, it misses A and lands in the next window
+       B, and neither event is flagged.
+     - silent misplacement
+     - The walk unit drops the hit, counts it in ``ECC_UNCORRECTABLE`` and ``CHAN_LOSSES``
+       and puts a loss mark at its raw key in its place. The loss mask of every window spans
+       ``[start, end + 8)``, so each window that could hold the hit carries the flag.
+     - ``walk_ecc_double`` (unit); ``top_walk_dr11``
+   * - DR-12
+     - Group 0 swaps walk banks at a begin-of-spill while a leading edge at ``T - 20`` waits for
+       its trailing edge at ``T + 300``. Software loads the now inactive bank at once, and the
+       hit, keyed before ``T``, later reads the new entries with good check bits and is
+       corrected wrongly without a flag.
+     - silent data corruption
+     - Each group swaps when its own hit stream passes ``T``. Until then the swap is pending,
+       and every ``WALK_DATA`` write to the group raises ``pslverr`` and changes nothing.
+       Write-backs go to the bank that was read.
+     - ``walk_swap``, ``walk_swap_pending`` (unit); ``top_walk_dr12`` (writes refused with nothing
+       changed until the swap takes effect, the open hit on the old bank, short hits at
+       ``T`` ± 6 split exactly by key)
+   * - DR-14
+     - Triggered spill, then a streaming spill with 128-tick frames. A hit keyed at ``T + 3``
+       is corrected by 7 ticks to ``T - 4``. Frame 0 starts at ``T`` and no window of the
+       spill before reaches ``T - 4``, so the hit is in no frame and no loss is flagged.
+     - silent data loss
+     - A hit keyed at or after a begin-of-spill's ``T`` is never corrected to before ``T``.
+     - ``walk_floor``, ``walk_fold`` (unit); ``top_walk_dr14`` (triggered to streaming and
+       streaming to streaming, corrections up to 4,095); ``top_walk_enable_bos`` (hits keyed
+       at ``T`` with the largest correction land exactly at ``T``)
+   * - DR-15
+     - At 32 M hits/s the 8 ticks past a window end hold 0.41 hits, not the plan's 0.3, and a
+       stop on corrected time would also read hits keyed up to 16 ticks past the end.
+     - minor, budget
+     - The engine stops at the first hit whose raw key is at or after the window end plus 8
+       ticks, which is exact and reads about 0.4 hits more per request.
+     - ``match_walk_reads`` (unit, read count per request with corrections of 0 and 4,095);
+       ``top_walk_edges*`` (a raw key at end + 7 corrected to one fine unit before the end is
+       sent, and one corrected to the end is not)
+   * - WR-1
+     - Calibration sends one hit per cycle without a stall, so a walk table write-back or a
+       ``WALK_DATA`` access, which takes the bank's port for a cycle, would have to drop a hit.
+     - data loss
+     - Calibration gained a hold input. The walk unit lowers its ready while fewer than five
+       of the eight places of its input queue are free, which covers the hits that
+       calibration has already taken.
+     - ``calib_hold``, ``walk_backpressure`` (unit); ``top_walk_rated``
+   * - WR-2
+     - Five configuration copies arrive while four wait in a group, so the newest waiting
+       copy folds and takes effect at the fifth copy's ``T``. If the folded copy was a
+       begin-of-spill, its hits keyed within 8 ticks of its ``T`` could be corrected to before
+       it, into no frame of a streaming spill.
+     - flagged loss in a corner
+     - The walk unit folds exactly as calibration does, and a folded begin-of-spill sets no
+       clamp of its own, as doc/interface.rst (Time-walk correction) states. The fold is
+       counted in ``CALIB_FOLDS`` and sets ``calib_fold``, so the loss is flagged, and you
+       check ``calib_fold`` as for calibration.
+     - ``walk_fold``, ``walk_fold_full`` (unit, folds told by calibration and merges into a full
+       change queue, begin-of-spill messages among them); not tested at the top level
+   * - WR-3
+     - The wider wait and loss mask span of ``[start, end + 8)`` change the loss flags of
+       events with walk correction off, so a reference model that widened them only for
+       walk-enabled channels would disagree with the design.
+     - test escape
+     - The reference model applies the wider span to every event, walk on or off, as the
+       specification states.
+     - every top-level test through the reference model
+   * - WR-4
+     - The plan budgets one RAM macro per walk bank. 512 entries of 28 bits are past the
+       flip-flop limit of the RAM wrapper, and the platform has no 512 × 28 macro, so each
+       bank takes four 512 × 8 macros of the same total area.
+     - budget
+     - Four macros per bank, the area of one 256 × 64 macro. Packing two entries into a wider
+       word would meet the count but needs a read-modify-write on every ``WALK_DATA`` write.
+     - ``make pnr`` (layout row of ``rbt_walk``)

@@ -126,6 +126,31 @@ Features
      - ``match_*``, ``match_hold_gap``, ``l1_index_port``; ``rbt_l1_match_fv``;
        ``top_overlap``, ``top_target_rated``
      - ``ReadsAtBound``
+   * - Time-walk correction of PAIRED hits from a 32-segment table per channel, ``WALK_SHIFT``
+       4 to 14, the walk bit of the hit word, the clamp at a begin-of-spill
+     - ``walk_arith``, ``walk_arith_shift4``, ``walk_arith_shift14``, ``walk_shifts``,
+       ``walk_floor``, ``walk_random*``, ``walk_model``, ``unit_top_smoke``; ``top_walk_rated``,
+       ``top_walk_edges_l16_w1``, ``top_walk_edges_l15926_w1991``, ``top_walk_edges_l16_w1991``
+       (regress), ``top_walk_edges_l15926_w1`` (regress), ``top_walk_enable_bos``,
+       ``top_walk_spread``
+     - ``SegmentPastLast``, ``CorrectionClampedLow``, ``CorrectionClampedHigh``, ``FloorUsed``,
+       ``CorrectionAtFloor``
+   * - Walk tables: two banks with SECDED, loading over ``WALK_ADDR`` and ``WALK_DATA``, the swap
+       at a begin-of-spill split by key, writes refused while a swap waits, write-back,
+       double-bit drop, the hold of calibration
+     - ``walk_swap``, ``walk_swap_pending``, ``walk_fold``, ``walk_fold_full``, ``walk_ecc``,
+       ``walk_ecc_double``, ``walk_window_ecc``, ``walk_backpressure``, ``calib_hold``,
+       ``regs``; ``top_walk_dr11``, ``top_walk_dr12``, ``top_walk_ecc_single``
+     - ``SwapTaken``, ``SwapPending``, ``SwapWaitsForStream``, ``WindowWriteRefused``,
+       ``HitDropped``, ``WriteBackDone``, ``QueueBacksUp``, ``BeatInSkid``, ``LookupStalled``,
+       ``LookupWaits``, ``CalibrationFolded``
+   * - Matching and frames on corrected time, the stop at window end + 8 ticks by raw key and the
+       loss mask over ``[start, end + 8)``
+     - ``match_walk_reads``, ``match_walk_off``, ``l1_buffer*``; ``rbt_l1_match_fv`` (REACH 2),
+       ``match_walk_reads_props``; ``top_walk_edges*``, ``top_walk_dr14``, every top-level
+       scenario through the checker
+     - ``SkipCorrectedOut``, ``SentFromPastEnd``, ``ReachHitSent``, ``FragmentStepsBack``,
+       ``ReadsBehindStop``, ``LossPastEndFlagged``
    * - Event builder: group order, header, trailer, word count, flags, hit limit, CRC-32
      - ``event_builder``, ``prim_crc32``; every top-level scenario, ``top_corner_*_mix``
        (hit limit), ``top_status_error`` (regress), ``top_number_jumps`` (regress)
@@ -163,7 +188,7 @@ Features
    * - Reset of each clock domain alone, in traffic, and an access in the first cycle after
      - ``reset_ctrl*``, ``unit_top_resets``; ``top_reset_core``,
        ``top_reset_fast``, ``top_regs_reset_core``,
-       ``top_regs_reset_fast``, ``top_stream_reset_core`` (regress),
+       ``top_regs_reset_fast``, ``top_walk_reset_core``, ``top_walk_reset_fast``, ``top_stream_reset_core`` (regress),
        ``top_stream_reset_fast`` (regress), ``top_calib_resets`` (regress),
        ``top_reset_fast_first_hits`` (regress), ``trigger_unit_x`` and ``regs_x`` (unit
        tests from X), ``capture_reset_wait`` and ``derand_capture_loss*`` (edges lost at a
@@ -278,6 +303,12 @@ Targets and invariants
        ``l1_latency_steps_props``, ``top_review_ageout`` (regress)
    * - Streaming frames tile time with no gap and no overlap
      - ``top_stream_tiling_*``; ``rbt_stream_framer_fv``, ``framer_props``
+   * - No hit lost or duplicated at rated load with walk correction in every channel over
+       2,000 events, and the first word within 1 µs
+     - ``top_walk_rated``
+   * - Spread of leading-edge times against the true pulse times before and after walk
+       correction over the pulse model's amplitude spectrum (measured and reported, no target)
+     - ``top_walk_spread``
 
 Design-review findings
 ----------------------
@@ -352,3 +383,20 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - CR-11
      - ``reset_ctrl``, ``reset_ctrl_s2``, ``top_reset_fast_edges``,
        ``top_reset_fast_edges_stream`` (regress)
+   * - DR-11
+     - ``walk_ecc_double``, ``top_walk_dr11``
+   * - DR-12
+     - ``walk_swap``, ``walk_swap_pending``, ``top_walk_dr12``
+   * - DR-14
+     - ``walk_floor``, ``walk_fold``, ``top_walk_dr14``, ``top_walk_enable_bos``
+   * - DR-15
+     - ``match_walk_reads``, ``match_walk_reads_props``; ``rbt_l1_match_fv`` (stop rule);
+       ``top_walk_edges*``
+   * - WR-1
+     - ``calib_hold``, ``walk_backpressure``, ``top_walk_rated``
+   * - WR-2
+     - ``walk_fold``, ``walk_fold_full``
+   * - WR-3
+     - every top-level scenario through the reference model
+   * - WR-4
+     - ``make pnr`` (``rbt_walk``)
