@@ -196,7 +196,7 @@ module rbt_regs
   logic status_mismatch;
 
   // Decoded access
-  logic access, write_ok;
+  logic access, direct_access, write_ok, sel_window;
   logic aligned;
   logic sel_id, sel_version, sel_ctrl, sel_status, sel_sticky, sel_irq_mask, sel_rate_gate;
   logic sel_shadow, sel_active, sel_counter, sel_chan_cfg, sel_chan_active;
@@ -402,7 +402,14 @@ module rbt_regs
   assign error = early_error_q || (pwrite_i && apply_refused) ||
       (calib_answer_valid && calib_answer_error) || (walk_answer_valid && walk_answer_error);
   assign access = psel_i && penable_i && pready_o;
-  assign write_ok = access && pwrite_i && !error;
+
+  // Qualify register writes without the window terms. Away from a window address both windows
+  // are ready and hold no answer, so the write is the same, and the windows' state and the
+  // groups' answers stay off the nets that fan out to every group. write_ok also rises in the
+  // wait states of a window write, where no register decodes it.
+  assign sel_window = paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA;
+  assign direct_access = psel_i && penable_i && ready_q;
+  assign write_ok = direct_access && pwrite_i && !early_error_q && !apply_refused;
   assign apply = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY];
   assign clear_counters = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_CLEAR_COUNTERS];
   assign copy = bos_i || apply;
@@ -771,6 +778,11 @@ module rbt_regs
       !pready_o && ready_q |-> psel_i && (paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA),
       clk_i, rst_ni)
   `RBT_ASSERT(OneWindowAnswers, !(calib_answer_valid && walk_answer_valid), clk_i, rst_ni)
+  `RBT_ASSERT(DirectAccessAgrees, psel_i && penable_i && !sel_window |-> direct_access == access,
+              clk_i, rst_ni)
+  `RBT_ASSERT(DirectWriteAgrees,
+              psel_i && penable_i && !sel_window |-> write_ok == (access && pwrite_i && !error),
+              clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
   `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)
   `RBT_COVER(ApplyRefusedOpening, access && apply_refused && !apply_guard_q.spill_open, clk_i,
