@@ -9,7 +9,8 @@ build=${BUILD_DIR:-build/gatecheck}
 pnr=${PNR_DIR:-build/pnr}
 gate_units=${GATE_UNITS:-rbt_regs rbt_time_base rbt_event_builder rbt_readout rbt_calib rbt_trigger_unit}
 required_kinds=("configuration" "state machines" "pointers" "time counters"
-  "calibration bank and table control" "calibration change queue" "framer frame state")
+  "calibration bank and table control" "calibration change queue" "framer frame state"
+  "walk table control")
 mkdir -p "$build"
 start=$(date +%s)
 status=0

@@ -9,6 +9,7 @@ import sys
 
 # Kinds of triplicated register, first match on "unit:register path"
 KINDS = [
+    ("walk table control", r"(^rbt_(walk|walk_table|regs_walk):|u_walk\.)"),
     ("calibration change queue", r"u_queue_state$"),
     ("calibration bank and table control",
      r"(^rbt_(calib|calib_table|calib_hist|calib_engine|regs_calib):|u_calib\.|u_table\.|u_hist\.|u_engine\.)"),
