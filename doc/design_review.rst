@@ -116,7 +116,7 @@ First review
        stands, and the report gives measured worst and median channels and the design's
        own rounding error separately.
      - ``top_calib_target``, a known issue: with 2^16 edges per channel on 16 channels, the
-       residual INL is 0.186 bin on the worst channel and 0.110 bin on the median one, and 9
+       residual INL is 0.1805 bin on the worst channel and 0.106 bin on the median one, and 9
        channels exceed 0.1 bin. The design's own rounding accounts for at most 0.031 bin;
        its histograms and centers equal the reference model's.
 
