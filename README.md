@@ -3,7 +3,8 @@
 Rabat-TDC is the digital core of a 128-channel time-to-digital converter for a
 ring-imaging Cherenkov photon detector. It decodes the thermometer snapshots of one
 tap-latch macro per channel into hits with 50 ps bins and time-over-threshold, corrects
-them with per-channel code-density calibration, holds them in eight level-1 rings of 2,048
+them with per-channel code-density calibration and for time walk from their
+time-over-threshold, holds them in eight level-1 rings of 2,048
 hits, and sends the hits of every trigger window, or in streaming mode of every time frame,
 as an event on a 64-bit AXI4-Stream. Control is APB4. The target is ASAP7 at 622.08 MHz
 (capture and time base) and 311.04 MHz (everything else).
@@ -15,6 +16,7 @@ as an event on a 64-bit AXI4-Stream. Control is APB4. The target is ASAP7 at 622
   | capture, 16 slices (622 MHz)                 |         | trigger unit  |
   |   -> edge pairing -> derandomizer (merge)    |         |  FIFO, runs,  |
   |   -> calibration (histograms, tables)        |<- req --|  expiry sweep |
+  |   -> walk correction (ToT tables)            |         |               |
   |   -> level-1 ring + time index               |         |  framer       |
   |   -> matching engine -> fragment, status     |         +------+--------+
   +----------------------+-----------------------+                |
@@ -47,6 +49,13 @@ doc/design_review.rst holds the design review. The C register header is sw/rbt_r
   cycles, swapped at begin-of-spill and split exactly by key time, folded configuration
   copies counted and flagged, a lookup of both edges of every hit, and an APB window onto
   tables and histograms with triplicated transfer state.
+- Per-group time-walk correction: 32 piecewise-linear segments of ToT per channel
+  (`WALK_SHIFT` 4 to 14), a correction of 0 to 4,095 fine units subtracted from every PAIRED
+  hit of an enabled channel and marked in bit 50 of its hit word, never back past a
+  begin-of-spill, two table banks with SECDED loaded over an APB window and swapped at
+  begin-of-spill exactly by key, writes refused while a swap waits for the group's stream,
+  write-back of corrected entries, and a hit with a double-bit table error dropped, counted
+  and replaced by a loss mark. Matching and frames select on the corrected time.
 - Level-1 ring of 2,048 hits per group with SECDED, a time index of 64-tick buckets,
   age-out that never frees what a pending request can reach, across any sequence of latency
   changes and without a search of the trigger FIFO, and overflow marking.
@@ -64,7 +73,7 @@ doc/design_review.rst holds the design review. The C register header is sw/rbt_r
 - Event builder with header, trailer, word count, data flags, loss mask and CRC-32, and
   request tags that keep fragments in step across event-number jumps.
 - Readout FIFO with SECDED, AXI4-Stream master, busy with hysteresis.
-- APB4 registers with shadow and active configuration, sticky errors, 26 counters,
+- APB4 registers with shadow and active configuration, sticky errors, 27 counters,
   per-channel hit-rate and loss monitors, level interrupt.
 - Triplicated configuration, state machines, pointers, time counters, channel state and
   dead-time references and the age-out export, SECDED on every RAM and on the fragment
@@ -93,7 +102,7 @@ stage failed. Each simulation runs on one thread (`SIM_THREADS` sets more), beca
 stages keep every core busy and extra threads cost more processor time than they save.
 
 CI runs a form of the suite that fits its time. `make test` leaves out the tests that
-`dv/lists/regress.txt` marks with `-` and runs the four others listed there with a shorter
+`dv/lists/regress.txt` marks with `-` and runs the eight others listed there with a shorter
 stimulus, and `make regress` runs every test at full length (see Regression). Every feature,
 corner case and design-review finding of doc/testplan.rst keeps at least one test in
 `make test`, and so does every target, `top_target_rated` (2,000 events) and
@@ -107,14 +116,17 @@ and a mutant run builds and runs that test alone.
 
 CI must finish within 120 minutes on a machine of as few as two cores, with 20% to spare,
 and aims at half an hour on eight. Both figures were measured on a clean clone with an empty
-HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`). On the 8 cores the
-run took 1,440 s (24 minutes) with 7,349 s (122 minutes) of processor time, and each stage
-passed: lint 117 s, elab 7 s, test 802 s, mutants 664 s, proofs 584 s and coverage 1,439 s,
-the stages running side by side. Coverage is the longest path, with 290 s to verilate and
-519 s to compile its top-level model and 498 s for its longest run
-(`top_review_calib_ecc_rated`). Pinned to two cores (`taskset -c 0,1` in front of the same
-command), the run took 3,343 s (56 minutes) with 6,633 s (111 minutes) of processor time,
-within the 96 minutes that the limit and its margin allow, and each stage passed.
+HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`). On the 8 cores, on
+the final RTL and testbench with time-walk correction, the run took 2,321 s (39 minutes) with
+9,388 s (156 minutes) of processor time, and each stage passed: lint 181 s, elab 14 s, test
+991 s, mutants 952 s, proofs 939 s and coverage 2,321 s, the stages running side by side.
+A `make regress` ran beside it at the lowest priority, so the wall times are longer than on
+an idle machine. Coverage is the longest path, with 419 s to verilate and 865 s to compile
+its top-level model and 678 s for its longest run (`top_review_calib_ecc_rated`). The run
+was not repeated on two cores. The last two-core run, before walk correction
+(`taskset -c 0,1` in front of the same command), took 3,343 s (56 minutes) with 6,633 s of
+processor time; the 9,388 s now would take 78 minutes on two busy cores, within the
+96 minutes that the limit and its margin allow, but that is an estimate, not a measurement.
 
 | command | what it does |
 |---|---|
@@ -139,13 +151,15 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 
 ## Regression
 
-`make regress` runs all 242 tests of `dv/lists/` at full length, outside CI. It is run and
+`make regress` runs all 275 tests of `dv/lists/` at full length, outside CI. It is run and
 must pass, apart from the listed known issues, before every release and at the end of each
-feature. Its last run, on the RTL and testbench of this release with the suite split as
-below, passed 239 tests and failed the three listed known issues (`top_calib_target`,
-`top_review_calib_ecc`, `top_stream_spill_run_dense`), in 1,840 s on 4 jobs and 145 minutes
-of processor time. The tests that left CI, or run shorter there, are below with their
-seconds in that run, and `dv/lists/regress.txt` gives the reason for each one.
+feature. Its last run, on the final RTL and testbench with time-walk correction, passed 272
+tests and failed the three listed known issues (`top_calib_target`,
+`top_review_calib_ecc`, `top_stream_spill_run_dense`), in 1,911 s on 8 jobs (the first half
+beside a CI run) and 198 minutes of processor time. The tests that left CI, or run shorter
+there, are below with their seconds, those of the walk tests from that run and the others
+from the run before walk correction on 4 jobs, and `dv/lists/regress.txt` gives the reason
+for each one.
 
 | tests (seconds) | why they left CI |
 |---|---|
@@ -158,6 +172,8 @@ seconds in that run, and `dv/lists/regress.txt` gives the reason for each one.
 | `top_reset_fast_edges_stream` (31), `top_reset_fast_first_hits` (29), `top_reset_fast_cr4_expiry` (29), `top_reset_capture_loss_2` (46) | further reset cases; `make test` keeps `top_reset_core`, `top_reset_fast`, `top_regs_reset_core`, `top_regs_reset_fast`, `top_reset_fast_edges`, `top_reset_fast_cr4`, `top_reset_capture_loss` and the reset unit tests |
 | `top_review_ageout` (43), `top_review_lost_run_tail` (22), `top_review_stream_flags` (48), `top_review_calib_folds` (38), `top_review_calib_negative_tot` (35), `top_review_calib_stale` (27), `top_review_calib_ecc` (54), `top_review_calib_ecc_rated` (86), `top_review_trigger_apb_wait` (30) | top-level forms of review findings whose unit tests or proofs stay in `make test` and `make formal` (doc/design_review.rst) |
 | `top_stream_tiling_short_long_frames` (66), `top_stream_tiling_long` (77), `top_stream_tiling_long_long_frames` (75), `top_stream_rated_backpressure` (118), `top_stream_mode_change` (50), `top_stream_mode_change_idle` (61), `top_stream_reset_core` (35), `top_stream_reset_fast` (39), `top_stream_overflow` (61), `top_stream_overflow_short` (61), `top_stream_spill_run` (43), `top_stream_spill_run_dense` (46) | further frame lengths, latencies, backpressure, mode changes, resets and overflows in streaming mode; `make test` keeps `top_stream_rated`, `top_stream_tiling_short`, the trigger unit and time base unit tests and `framer_props` |
+| `top_walk_rated` (721), `top_walk_spread` (160), `top_walk_dr11` (78), `top_walk_dr14` (90) | run shorter in `make test`: 100 events instead of 2,000, 4,000 pulses a spill instead of 10,000, one broken table entry instead of three, 6 µs of frames after each begin-of-spill instead of 15 µs, with every check of the long form; the long forms give the walk figures under Results |
+| `top_walk_edges_l16_w1991` (120), `top_walk_edges_l15926_w1` (129) | further corners of the walk edge cases; `make test` runs latency 16 with window 1 and latency 15,926 with window 1,991, which take each corner value |
 | `top_smoke_s2` (46), `top_lost_run_close` (40), `top_long_stall` (50), `top_dr3_short_pulses` (32), `top_timing_errors` (34) | a second seed and triggered cases whose rows keep `top_smoke`, `top_trigger_overflow`, `top_busy_hysteresis`, `capture_group` and `time_base` in `make test` |
 
 ## Results
@@ -165,15 +181,17 @@ seconds in that run, and `dv/lists/regress.txt` gives the reason for each one.
 | figure | target | measured | make target |
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
-| window close to first event word at that load, worst and mean | 1 µs | 327.9 ns worst, 78.5 ns mean | `make test` (`top_target_rated`) |
-| the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 308.6 ns worst, 79.0 ns mean | `make regress` (`top_target_rated_longest`) |
-| peak level-1 ring fill at that load | 2,048 hits per ring | 904 hits (lowest group peak 870) | `make regress` (`top_target_rated_longest`) |
+| window close to first event word at that load, worst and mean | 1 µs | 414.7 ns worst, 79.3 ns mean (327.9 ns and 78.5 ns before walk correction, which adds 8 ticks of wait per window and 6 core cycles to the hit path; the rest of the rise was not traced) | `make test` (`top_target_rated`) |
+| the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 286.1 ns worst, 77.3 ns mean | `make regress` (`top_target_rated_longest`) |
+| peak level-1 ring fill at that load | 2,048 hits per ring | 906 hits (lowest group peak 872) | `make regress` (`top_target_rated_longest`) |
 | all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,853 to 1,965 of 2,048 | `make test` (`top_rings_full`) |
 | all eight rings overrun together (9 MHz per channel for 7 µs at the longest latency) | every loss counted and flagged | 808 hits lost, 808 in `RING_LOSSES` and in `CHAN_LOSSES`, each under its group's loss bit, windows after the overrun exact | `make test` (`top_rings_overfill`) |
 | every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make regress` (`top_corner_l*`; `make test` runs 4 of them, which take each corner value and each edge mode) |
-| streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,041 frames | no loss | 0 lost, 0 duplicated, 0.848 words per core cycle, no busy | `make regress` (`top_stream_rated`; `make test` runs 300 frames) |
-| frame end to first frame word at that load, worst | | 408.3 ns | `make regress` (`top_stream_rated`) |
-| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.164 bin worst, 0.093 bin median, 7 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
+| streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,041 frames | no loss | 0 lost, 0 duplicated, 0.847 words per core cycle, no busy | `make regress` (`top_stream_rated`; `make test` runs 300 frames) |
+| frame end to first frame word at that load, worst | | 366.5 ns | `make regress` (`top_stream_rated`) |
+| hits lost or duplicated at that load with walk correction on in every channel and tables loaded from the pulse model's curve, over 2,000 events; window close to first event word, worst and mean | none, 1 µs | 0 lost, 0 duplicated, 49,629 hits corrected and marked; 356.9 ns worst, 82.5 ns mean | `make regress` (`top_walk_rated`; `make test` runs 100 events) |
+| spread of leading-edge time minus true pulse time over the pulse model's amplitude spectrum, `WALK_SHIFT` 9, about 10,500 pulses a spill: RMS and width of the central 99%, walk correction off and on | none, reported | off: 337.0 ps RMS, 1,780.2 ps; on: 22.8 ps RMS, 115.7 ps (the model's curve alone, without the TDC's bins: 337.9 and 1,761.5 ps off, 2.5 and 11.6 ps on) | `make regress` (`top_walk_spread`; `make test` measures 4,000 pulses a spill, 337.8 and 22.8 ps RMS) |
+| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.1805 bin worst, 0.106 bin median, 9 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
 | code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.33 to 0.39 LSB, largest INL 0.57 to 1.23 LSB per channel | `make regress` (`top_calib_code_density`) |
 | RMS of ToT over the interval fraction, ideal bins | pi/8 = 0.393 LSB | 0.394 LSB (0.396 LSB exact for the simulated bins) | `make test` (`top_calib_resolution`) |
 | RMS of ToT at each interval fraction f from 0.05 to 0.95, ideal bins | LSB·sqrt(f(1-f)), 0.218 to 0.497 LSB | 0.209 to 0.497 LSB, each within its tolerance (10% to 22%) of the exact figure for the simulated bins | `make test` (`top_calib_resolution`) |
@@ -183,16 +201,16 @@ seconds in that run, and `dv/lists/regress.txt` gives the reason for each one.
 | two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make regress` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +19.6 ps; clk_fast missed by 18.9 ps (see Known issues) | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | -33.3 ps and +97.3 ps, clk_fast missed (see Known issues); the tool's estimate of a layout of the whole design meets both with 8.3 ps | `make synth` |
-| size of the whole design | | 2,036,736 cells, 354,604 of them registers, 352,057 µm²; 86,535 triplicated register bits, none merged | `make synth` |
-| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 12 of 12 units; worst setup +67.2 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
-| routed unit netlists proved equal to their RTL | every unit | 12 of 12 routed netlists of the layout table | `make equiv` |
-| triplicated copies kept in the routed unit netlists | all | 26,631 of 26,631 in 12 units | `make gate-check` |
-| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,509 of 1,509 in 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
-| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 199 ns; control outputs known at 35,021 of 35,021 core edges | `make netlist-test` |
-| deliberate test bugs killed by their tests | every row, at most two waived | 51 of 53 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.5% of line points (604 of 607, Verilator's line points folded per source location) and 99.0% of branches (923 of 932) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches), 70 of 70 cover points | `make coverage` |
-| proof tasks decided at their depths | every task | 20 of 20 passed: 5 by induction, 10 bounded at the depths under Known issues, 5 covers; 478 s of processor time in the last CI run | `make formal` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | -330.1 ps and -776.9 ps, both missed after two attempts; the tool's estimate of a layout misses clk_core by 1,912 ps (see Known issues) | `make synth` |
+| size of the whole design | | 2,289,461 cells, 384,133 of them registers, 398,011 µm²; 103,797 triplicated register bits, none merged | `make synth` |
+| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 13 of 13 units; worst setup +67.2 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
+| routed unit netlists proved equal to their RTL | every unit | 13 of 13 routed netlists of the layout table | `make equiv` |
+| triplicated copies kept in the routed unit netlists | all | 29,718 of 29,718 in 13 units | `make gate-check` |
+| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 930 of 930 in the six new layouts and 1,509 of 1,509 in the run before over 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
+| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 225.1 ns; control outputs known at 35,027 of 35,027 core edges | `make netlist-test` |
+| deliberate test bugs killed by their tests | every row, at most two waived | 59 of 61 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
+| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (683 of 688, Verilator's line points folded per source location) and 98.7% of branches (1,060 of 1,074) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches; the walk unit's files 96.3% to 100%), 92 of 92 cover points | `make coverage` |
+| proof tasks decided at their depths | every task | 22 of 22 passed: 5 by induction, 12 bounded at the depths under Known issues, 5 covers; 737 s of processor time in the last CI run | `make formal` |
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
@@ -225,18 +243,17 @@ report is missing or unreadable. `PNR_UNITS` chooses a subset, `PNR_JOBS` (2) th
 run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
 `build/pnr/<unit>/results/asap7/<unit>/base/`.
 
-The table comes from `make pnr` runs on the final RTL, with slack in ps. The time base,
-capture group, derandomizer and trigger unit were laid out again after their last change,
-and the other eight units come from runs whose RTL has not changed since. The derandomizer
-and the level-1 buffer changed after their layout only in two key-order assertions, which
-sit outside synthesis (`ifndef SYNTHESIS`). The last column is
-the verdict of `make equiv` on that routed netlist. The gate check figures under Results
-join two runs of `make gate-check`. The trigger unit's come from a run on its new layout, and
-those of the other eleven units from the run before it, because the second run read an older
-capture group layout and failed on that unit alone. An earlier run, before the last two
-rounds of fixes, also passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`:
-243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC, no DRC); the group was not laid out
-again.
+The table comes from `make pnr` runs on the final RTL, with slack in ps. The six units that
+time-walk correction changed or added (calibration, the walk unit, the level-1 buffer, the
+matching engine, the event builder and the registers) were laid out again on it, and the
+other seven come from runs whose RTL has not changed since. Calibration and the walk table
+changed after their layout only in a port default and in comments, and their netlists,
+synthesized again from the final files, are identical. The last column is the verdict of
+`make equiv` on that routed netlist, proved against the final RTL. The gate check figures
+under Results join the run over the six new layouts with the run before it over the other
+seven units. An earlier run, before walk correction and the last two rounds of fixes, also
+passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`: 243,637 cells, setup
++55.8 ps at WC, hold +8.9 ps at BC, no DRC); the group was not laid out again.
 
 | unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | reset pins timed | DRC | unrouted | copies kept | equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -244,14 +261,15 @@ again.
 | `rbt_time_base` | 7,916 | 1,108.3 | 456.0 | 23.4 | 970.9 | 23.4 | 879.1 | 17.3 | 1038.3 | 17.3 | 1260/1260 | 0 | 0 | 1005/1005 | yes |
 | `rbt_capture_group` | 79,792 | 11,423.3 | 495.5 | 29.7 | 574.7 | 131.3 | 816.5 | 5.0 | 851.8 | 56.6 | 3960/3960 | 0 | 0 | 1878/1878 | yes |
 | `rbt_derandomizer` | 76,123 | 9,547.6 | 1189.2 | 39.4 | 1565.1 | 68.8 | 1732.1 | 23.1 | 1912.9 | 39.4 | 3520/3520 | 0 | 0 | 654/654 | yes |
-| `rbt_calib` | 50,281 | 7,892.7 | 188.9 | 42.7 | 1440.6 | 169.6 | 1242.9 | 11.7 | 1852.4 | 93.0 | 5198/5198 | 0 | 0 | 4830/4830 | yes |
-| `rbt_l1_buffer` | 15,586 | 9,304.9 | 548.3 | 52.9 | 1758.9 | 135.1 | 905.2 | 17.3 | 1991.8 | 91.3 | 967/967 | 0 | 0 | 402/402 | yes |
-| `rbt_match_engine` | 25,979 | 3,661.6 | 358.9 | 36.4 | 1903.2 | 113.9 | 811.5 | 11.3 | 2081.6 | 61.6 | 799/799 | 0 | 0 | 780/780 | yes |
+| `rbt_calib` | 49,430 | 7,813.4 | 713.2 | 38.1 | 1051.3 | 107.6 | 1103.5 | 9.1 | 1655.8 | 72.9 | 5198/5198 | 0 | 0 | 4830/4830 | yes |
+| `rbt_walk` | 26,722 | 5,168.7 | 686.8 | 48.9 | 1893.6 | 72.5 | 1492.7 | 17.9 | 2068.6 | 53.0 | 2655/2655 | 0 | 0 | 1983/1983 | yes |
+| `rbt_l1_buffer` | 16,883 | 9,429.4 | 531.4 | 43.3 | 1796.9 | 129.4 | 910.5 | 16.1 | 2021.8 | 77.0 | 967/967 | 0 | 0 | 402/402 | yes |
+| `rbt_match_engine` | 27,103 | 3,774.5 | 338.6 | 36.9 | 1890.2 | 85.9 | 800.9 | 8.9 | 2062.3 | 54.6 | 841/841 | 0 | 0 | 822/822 | yes |
 | `rbt_trigger_unit` | 49,117 | 6,811.6 | 67.2 | 51.7 | 1510.7 | 138.6 | 685.5 | 12.3 | 1885.2 | 68.9 | 4849/4849 | 0 | 0 | 2781/2781 | yes |
-| `rbt_event_builder` | 6,445 | 840.8 | 379.1 | 15.3 | 1808.4 | 35.9 | 832.7 | 8.5 | 2024.1 | 36.3 | 453/453 | 0 | 0 | 294/294 | yes |
+| `rbt_event_builder` | 6,460 | 841.6 | 456.8 | 17.1 | 1973.5 | 33.5 | 867.9 | 9.3 | 2106.0 | 33.3 | 453/453 | 0 | 0 | 294/294 | yes |
 | `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 101/101 | 0 | 0 | 84/84 | yes |
 | `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 0 | 0 | 9/9 | yes |
-| `rbt_regs` | 172,560 | 24,160.7 | 330.8 | 69.6 | 679.4 | 165.9 | 813.5 | 26.9 | 1488.3 | 86.5 | 29270/29270 | 0 | 0 | 13914/13914 | yes |
+| `rbt_regs` | 183,596 | 25,693.2 | 435.0 | 71.3 | 726.9 | 156.6 | 832.1 | 28.2 | 1511.1 | 88.0 | 30821/30821 | 0 | 0 | 14976/14976 | yes |
 
 ## Release
 
@@ -262,9 +280,9 @@ configuration register and channel field within the register map's ranges. In th
 `make pnr` passes every unit at both corners with reset recovery and removal timed, every
 routed netlist is proved equal to its RTL, the routed netlists keep every triplicated copy
 and correct and flag every upset forced into one, and the netlist test passes from X on the
-final RTL. `make synth` misses clk_fast on the final RTL by 33.3 ps in the synthesis tool's
-own timing, while its estimate of a layout meets both clocks, and one group synthesized
-alone misses clk_fast by 18.9 ps (Known issues). No hang is known, and no hit is lost or
+final RTL. `make synth` misses both clocks on the final RTL, clk_core by 776.9 ps, and its
+estimate of a layout misses too, from the register block's nets into the groups, and one
+group synthesized alone missed clk_fast by 18.9 ps before walk correction (Known issues). No hang is known, and no hit is lost or
 changed unflagged within the protection that doc/interface.rst (Errors, Upsets) states.
 
 Release 1.0 contains every unit of the specification, in triggered and streaming mode, with
@@ -272,7 +290,15 @@ calibration, triplication and SECDED, the C register header, the testbench with 
 reference model, the proofs of `make formal`, and the layout, equivalence proof, copy count
 and upset check of every unit.
 
-It does not contain the planned later work (time-walk correction, time-stamp compression, a
+Time-walk correction has been added since release 1.0 (Features, doc/interface.rst), and the
+`VERSION` register still reads 1.0. The spread figures under Results measure it through the
+design against the pulse model's true times. The model draws pulse amplitudes from a
+Landau-like spectrum (most probable 4, cut to 1.5 to 40 times the threshold) with a 4 ns
+linear rise and a 6 ns exponential fall, so the leading edge walks from 2.67 ns to 0.10 ns
+and ToT grows from 3.8 ns to 26 ns, and the test builds the tables from that curve. What is
+left after correction is mostly the TDC's own bins, uncalibrated in that test.
+
+It does not contain the rest of the planned later work (time-stamp compression, a
 redundant output lane, a coincidence trigger primitive, buffer scrubbing), a layout of the
 whole design or of one group as a block on the final RTL, or a netlist test of the whole
 design. The residual-INL target of 0.1 bin at 2^16 edges per channel is missed, for the
@@ -312,27 +338,28 @@ Failing tests and missed targets:
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
   about 1,640 hits and none is lost.
-- `make synth` on the final RTL misses clk_fast by 33.3 ps in the synthesis tool's own
-  timing and meets clk_core with 97.3 ps. The path runs from a capture channel's flush
-  flip-flop to its slice's edge register, through nets of 24 and 28 pins that the tool
-  drives with x1 inverters and leaves to layout to buffer. Its estimate of a layout of the
-  whole design (wires, clock tree and port buffers on a rough placement), which counts those
-  buffers, meets both clocks with 8.3 ps, and the capture group meets both clocks in layout
-  with 495.5 ps of setup slack at WC. The whole design was not laid out. The run before it,
-  on RTL that differed only in the trigger unit's framer, met both clocks (+105.7 and
-  +159.3 ps), and its estimate missed clk_fast by 49 ps from a group's voted flush state to
-  the hand-off waits of its 16 capture channels. Of the three runs before that, the first two
-  missed both clocks (by 15.0 and 57.9 ps, then by 46.9 and 50.9 ps) while the estimate found
-  the core's time count on one die-wide net, and the third missed clk_core by 36.5 ps behind
-  the loads of the new copies of that count. Each group and the trigger unit now reads a
-  voted copy of its own, loaded from a flip-flop of its own. A variant that voted the
-  fresh-count flag in each capture channel missed clk_core by 10.1 ps, from the merge's
-  watermark to the calibration table's change queue, and was not kept. `make synth` now
-  fails on a negative worst slack, so it fails on the final RTL.
+- `make synth` misses both clocks on the final RTL, after two attempts with walk
+  correction: clk_core by 776.9 ps and clk_fast by 330.1 ps in the synthesis tool's own
+  timing, and its estimate of a layout of the whole design misses clk_core by 1,912 ps.
+  Walk correction grew the design from 2.04 to 2.29 million cells. The first run missed the
+  estimate by 4,599 ps on the walk window's transfer state, which then gated every register
+  write and reached all eight groups through the calibration start and the configuration
+  copy. The second run took the window's state and the groups' answers off those writes. Its
+  estimate's worst path starts at the register block's voted early access error, whose one
+  net reaches `pslverr_o` and, through `calib_start_o`, the calibration table RAM write data
+  of every group. Once the estimate misses, the tool stops working on paths in reach, so
+  both slacks are mostly knock-on: each unit meets both corners in layout, the walk unit's
+  worst path of the whole-design run included. Qualifying `CTRL`, `CALIB_START` and
+  `CALIB_ABORT` without the early error, which is always 0 for them, meets in the register
+  block's own estimate with 67 ps to spare and had no whole-design run. Before walk
+  correction, `make synth` missed clk_fast by 33.3 ps and its estimate met both clocks with
+  8.3 ps. The whole design was not laid out. `make synth` fails on a negative worst slack,
+  so it fails on the final RTL.
 - One group synthesized alone (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`) misses
   clk_fast by 18.9 ps, from the capture group's voted fresh-count flag to the hand-off
-  queues of its 16 channels, and meets clk_core with 19.6 ps. The capture group meets both
-  clocks in layout with 495.5 ps of setup slack at WC.
+  queues of its 16 channels, and meets clk_core with 19.6 ps, on the RTL before walk
+  correction; it was not run again. The capture group meets both clocks in layout with
+  495.5 ps of setup slack at WC.
 
 Limits and weaknesses, each stated in doc/interface.rst where it shows at the ports:
 
@@ -375,6 +402,20 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
 - A calibration configuration copy folds into the one before it when four wait in a group,
   and the wait grows behind an open leading edge, so copies far apart can fold; every fold is
   counted in `CALIB_FOLDS` and sets `calib_fold`.
+- The walk unit queues up to eight configuration copies and follows calibration's folds by
+  folding the same copy. This holds while its stream lags calibration's input by less than
+  16 core cycles, the shortest wait of a copy in calibration. A longer lag, from calibration
+  held or busy for long or a long run of stalled lookups, could let the two units apply a
+  folded copy at different times. The assertion `MergeMatchesFold` checks it, and no run
+  has reached it; 12 places would cover a lag of 32 cycles.
+- A hit corrected for walk leaves its group in raw-key order, which can differ from the order
+  of corrected times by less than 8 ticks (doc/interface.rst, Time-walk correction).
+- For walk correction the reference model checks `ECC_UNCORRECTABLE` and `CHAN_LOSSES` as
+  lower bounds and does not predict `ECC_CORRECTED` or `CHAN_HITS`. After a swapping
+  begin-of-spill it leaves the pending bit of `WALK_STATUS` unchecked until calibration's
+  longest copy wait has passed, and a begin-of-spill that meets a swap that may still be
+  pending leaves that group's hits and status unchecked until it settles. It predicts a
+  double-bit table drop only for hits that would carry the walk bit.
 - The top-level reference model assumes that no hit is lost in the derandomizer during a
   histogram run, so calibration scenarios keep their rates below the histogram's edge rate.
   It takes a request as holding age-out while its window, or that of an earlier request, is
@@ -396,7 +437,13 @@ Proofs, layout and netlists:
   (depth 11), "at most once and never outside the window" and fragments in order (depth 14),
   no error flag without an upset (depth 14), "every hit in the window exactly once" (depth 17,
   with the latency held still and hit kind and ToT fixed) and the trigger FIFO's ordering
-  (depths 11 and 18) are bounded. The calibration proof ties flush to 0 and allows at most
+  (depths 11 and 18) are bounded. Matching on corrected time runs at a reach of 2 ticks rather
+  than 8: the wait for the watermark past the window end plus the reach is proved by
+  induction, and every hit whose corrected time lies in the window sent exactly once
+  (depth 17, corrections in whole tap steps), the stop at the first hit keyed at or after the
+  end plus the reach (depth 16), the loss bit for every loss mark keyed up to there
+  (depth 16, not hits dropped at a full ring) and the corrected fields and order (depth 14)
+  are bounded. The calibration proof ties flush to 0 and allows at most
   four waiting copies, so a fold is not proved. The framer proof checks the age-out hold in every
   cycle, through runs of frame marks of any length, and proves that it names only a start
   that still stands for a request. It takes a fast-domain reset to block the fast domain for
