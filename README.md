@@ -117,16 +117,15 @@ and a mutant run builds and runs that test alone.
 CI must finish within 120 minutes on a machine of as few as two cores, with 20% to spare,
 and aims at half an hour on eight. Both figures were measured on a clean clone with an empty
 HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`). On the 8 cores, on
-the final RTL and testbench with time-walk correction, the run took 2,321 s (39 minutes) with
-9,388 s (156 minutes) of processor time, and each stage passed: lint 181 s, elab 14 s, test
-991 s, mutants 952 s, proofs 939 s and coverage 2,321 s, the stages running side by side.
-A `make regress` ran beside it at the lowest priority, so the wall times are longer than on
-an idle machine. Coverage is the longest path, with 419 s to verilate and 865 s to compile
-its top-level model and 678 s for its longest run (`top_review_calib_ecc_rated`). The run
-was not repeated on two cores. The last two-core run, before walk correction
-(`taskset -c 0,1` in front of the same command), took 3,343 s (56 minutes) with 6,633 s of
-processor time; the 9,388 s now would take 78 minutes on two busy cores, within the
-96 minutes that the limit and its margin allow, but that is an estimate, not a measurement.
+the final RTL and testbench with time-walk correction, the run took 2,000 s (33 minutes) with
+9,507 s (158 minutes) of processor time, and each stage passed: lint 111 s, elab 12 s, test
+1,029 s, mutants 857 s, proofs 691 s and coverage 2,000 s, the stages running side by side.
+Coverage is the longest path, with 335 s to verilate and 1,045 s to compile its top-level
+model and 506 s for its longest run (`top_review_calib_ecc_rated`). The run was not repeated
+on two cores. The last two-core run, before walk correction (`taskset -c 0,1` in front of the
+same command), took 3,343 s (56 minutes) with 6,633 s of processor time; the 9,507 s now
+would take 79 minutes on two busy cores, within the 96 minutes that the limit and its margin
+allow, but that is an estimate, not a measurement.
 
 | command | what it does |
 |---|---|
@@ -210,7 +209,7 @@ for each one.
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 225.1 ns; control outputs known at 35,027 of 35,027 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 59 of 61 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
 | RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (683 of 688, Verilator's line points folded per source location) and 98.7% of branches (1,060 of 1,074) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches; the walk unit's files 96.3% to 100%), 92 of 92 cover points | `make coverage` |
-| proof tasks decided at their depths | every task | 22 of 22 passed: 5 by induction, 12 bounded at the depths under Known issues, 5 covers; 737 s of processor time in the last CI run | `make formal` |
+| proof tasks decided at their depths | every task | 22 of 22 passed: 5 by induction, 12 bounded at the depths under Known issues, 5 covers; 772 s of processor time in the last CI run | `make formal` |
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
