@@ -372,8 +372,8 @@ counts in ``FRAMES``, and in ``SHORT_FRAMES`` when it was cut short, and it coun
 ``DROPPED_EVENTS`` instead of ``LOST_TRIGGERS``. A frame that a begin-of-spill cuts while the
 trigger FIFO and the run queue are full therefore adds one to each of ``FRAMES``,
 ``SHORT_FRAMES`` and ``DROPPED_EVENTS``. ``LATENCY`` and
-``WINDOW`` have no effect on frames. A frame carries the hit limit that its begin-of-spill
-made active.
+``WINDOW`` have no effect on frames. A frame carries the hit limit, ``PACK`` and
+``PACK_TOT_BITS`` that its begin-of-spill made active.
 
 A frame carries ``resync_error`` exactly when a trigger whose trigger time is the frame's
 end would: when the last message checked with a trigger time before the frame end failed.
@@ -631,7 +631,8 @@ Output format
 -------------
 
 Every event is a sequence of 64-bit words: two header words, the hit words, and a trailer.
-Bits 63:60 of every word hold a tag.
+Bits 63:60 of every word hold a tag. An event whose request was made with ``PACK`` set
+carries its hits as packed words instead of hit words (see Packed hit format).
 
 Header word 0 (tag ``0xA``):
 
@@ -654,7 +655,9 @@ Bits    Field        Meaning
 ======= ============ ===========================================================
 63:60   tag          ``0xB``
 59:52   flags        request flags, below
-51:32   reserved     0
+51      packed       1 when the hits leave as packed words
+50:46   ToT bits     ``PACK_TOT_BITS`` of a packed event, 0 when not packed
+45:32   reserved     0
 31:0    spill time   spill time of the trigger or frame start, in ticks (0 if lost)
 ======= ============ ===========================================================
 
@@ -753,6 +756,65 @@ Data flags in detail:
   engines and the event builder disagreed (an upset or an uncorrectable error). Hits of the
   affected group may be missing from this event; other events are unaffected.
 
+Packed hit format
+-----------------
+
+Packing is lossless compression of the hit words. With ``PACK`` set in the configuration that
+a request is made with, each hit of its event becomes a record of 19 to 51 bits, and the
+records are packed into words of tag ``0x1`` that hold 60 payload bits each. Every field of
+the hit word can be rebuilt exactly from the record and the event's headers. Headers and
+trailer keep their format. The trailer's word count and CRC cover the words as sent, and the
+hit limit still counts hits. An event whose request was made with ``PACK`` clear is sent
+exactly as without packing.
+
+The time field of a record is ``W = 9 + b`` bits wide, where ``b`` is the number of bits of
+``window - 1`` (0 for a one-tick window) and the window is the length in header word 0. A
+100-tick window has ``b = 7`` and ``W = 16``, a 62-tick window ``W = 15``. ``P`` is the
+``PACK_TOT_BITS`` value in header word 1. Record bits, bit 0 first:
+
+========================= ============ ==========================================================
+Bits                      Field        Meaning
+========================= ============ ==========================================================
+0                         start        1
+7:1                       channel      channel number
+9:8                       kind         as in the hit word
+9 + W : 10                time         time ticks x 512 + time fine, as in the hit word
+10 + W                    walk         walk mark (PAIRED only)
+11 + W                    ToT select   0: short ToT of ``P`` bits, 1: full ToT of 19 bits
+                                       (PAIRED only)
+11 + W + S : 12 + W       ToT          ``S = P`` or 19 (PAIRED only)
+========================= ============ ==========================================================
+
+A LEADING, TRAILING or ORPHAN record ends after the time, and its hit word has walk and ToT
+0. A PAIRED record takes the short field exactly when its ToT is below ``2^P``. Records follow
+each other without gaps in the event's hit order. Record bit ``i`` of the event's stream is
+payload bit ``i mod 60`` of its packed word ``i / 60``, so a record can cross into the next
+word. The bits after the last record are 0 up to the end of its word, and an event without
+hits has no packed word. The largest record is 51 bits, so packing never takes more words than
+hit words. At rated load (62-tick window, ``PACK_TOT_BITS`` 12) a PAIRED record is 39 bits.
+
+To decode an event, take ``W`` from header word 0 and ``P`` from header word 1 and join the
+payloads of its packed words into one bit stream, bit 0 first. Read a record wherever the next
+bit is 1. Read its channel, kind and time, and for a PAIRED record its walk mark, selector and
+ToT. Stop at a 0 bit or at the end of the stream.
+
+Example. A 62-tick window (``W = 15``) with ``PACK_TOT_BITS`` 12 holds two hits. The first is
+channel 5, PAIRED, time ticks 3, time fine 100, no walk mark, ToT 2,500, and its record is
+the 39 bits ``0x4E2019920B`` (start 1, channel 5 in bits 7:1, kind 2 in bits 9:8, time 1,636
+in bits 24:10, walk and selector 0, ToT in bits 38:27). The second is channel 70, LEADING,
+time ticks 61, time fine 511, and its record is the 25 bits ``0x1EFFC8D``, which start at
+stream bit 39. The event leaves as header word 0, header word 1 with bit 51 set and 12 in
+bits 50:46, the packed words ``0x17FE46CE2019920B`` and ``0x100000000000000F``, and the
+trailer with word count 5. A decoder reading the second word finds the record's last four
+bits in payload bits 3:0 and a 0 at bit 4, where it stops.
+
+Every kind of event follows its request. Triggered events, frames, short frames, truncated
+and expired events are packed when their request was, and the header bits then show it also
+when no hit is left. A lost run carries the settings of its first trigger. The events of a
+request read with a double-bit error take the packing bits of event ``P`` like its frame bit
+(see ``ecc_error``), or the bits as read when no event has left since the core reset, and
+carry no hits.
+
 AXI4-Stream
 -----------
 
@@ -784,8 +846,9 @@ setup phase.
 
 Configuration has a shadow copy, which software writes, and an active copy, which the
 units use. The shadow is copied to the active copy at every begin-of-spill, or at once by
-``CTRL.APPLY`` while no spill is open. A trigger carries the window and hit limit in force
-when it is taken, so events pending at a begin-of-spill finish unchanged. The active copy
+``CTRL.APPLY`` while no spill is open. A trigger carries the window, hit limit, ``PACK`` and
+``PACK_TOT_BITS`` in force when it is taken, so events pending at a begin-of-spill finish
+unchanged. The active copy
 of each configuration register reads at its address plus 0x100.
 
 =========== ================== ====== ============== ==========================================
@@ -832,8 +895,11 @@ Address     Name               Access Reset          Fields
 0x0BC       WALK_DATA          RW                    window word, see Time-walk correction
 0x0C0+4k    WALK_LOADED[k]     RO     0              bit i: channel 32k + i loaded in the
                                                      inactive bank
+0x0D0       PACK               RW     0              0 send hits as packed words
+0x0D4       PACK_TOT_BITS      RW     12             4:0 short ToT field in bits, 8 to 18
 0x120-0x148 ACTIVE copies      RO                    active values of 0x020 to 0x048
 0x1AC       WALK_SHIFT active  RO                    active value of WALK_SHIFT
+0x1D0-0x1D4 PACK active        RO                    active values of PACK and PACK_TOT_BITS
 0x200+4n    counter n          RO     0              32-bit, saturating, below
 0x400+4c    CHAN_CFG[c]        RW     0x00000014     0 enable, 2:1 mode, 8:3 dead time,
                                                      15:9 glitch width, 16 walk
@@ -845,8 +911,8 @@ Address     Name               Access Reset          Fields
 ``CHAN_CFG`` fields: ``enable`` (reset 0); ``mode`` 0 LEADING, 1 TRAILING, 2 PAIRED (reset),
 3 OFF; ``dead time`` 2 to 63 ticks (reset 2); ``glitch width`` 0 to 64 bins (reset 0);
 ``walk`` (reset 0) turns on walk correction of the channel's PAIRED hits.
-``MODE``, ``FRAME_LENGTH``, ``CALIB_ENABLE`` and ``WALK_SHIFT`` are shadow configuration like
-``LATENCY``. ``CALIB_HITS`` takes effect at the next ``CALIB_START``. Bit ``g`` of
+``MODE``, ``FRAME_LENGTH``, ``CALIB_ENABLE``, ``WALK_SHIFT``, ``PACK`` and ``PACK_TOT_BITS``
+are shadow configuration like ``LATENCY``. ``CALIB_HITS`` takes effect at the next ``CALIB_START``. Bit ``g`` of
 ``CALIB_BANK``'s 23:16 field is set while group ``g`` has an active bank holding at least one
 valid table, and bit ``g`` of ``WALK_STATUS``'s 31:24 field likewise for its walk tables.
 ``CTRL.CLEAR_COUNTERS`` clears the counters and ``CHAN_LOSSES``. A write of ``RATE_GATE``
@@ -932,6 +998,10 @@ Requests that meet
   carried out.
 * A trigger and a begin-of-spill never meet, because a message has one kind. A trigger on
   the core cycle right after a begin-of-spill uses the new active configuration.
+* A change of ``PACK`` or ``PACK_TOT_BITS`` at a begin-of-spill with events pending: each event
+  is packed with the settings of its own request, which header word 1 shows, so events made
+  before the copy leave with the old settings and later ones with the new, in order, however
+  long the output is held.
 * A trigger taken just before a latency decrease reaches the trigger FIFO after the
   decrease is active. Its window is kept all the same, because it is pending from its
   arrival (see Hit retention).

@@ -135,6 +135,23 @@ package rbt_pkg;
   localparam int unsigned WALK_LATENCY = 6;
 
   typedef logic [WALK_SHIFT_W-1:0] walk_shift_t;
+
+  // packed hit format: records in words of 60 payload bits, the ToT of a PAIRED record in a
+  // short field of PACK_TOT_BITS bits or in full
+  localparam int unsigned PACK_TOT_W = 5;
+  localparam int unsigned PACK_TOT_MIN = 8;
+  localparam int unsigned PACK_TOT_MAX = 18;
+  localparam int unsigned PACK_PAYLOAD_W = 60;
+  localparam int unsigned PACK_HEAD_W = 1 + CHANNEL_W + 2;
+  localparam int unsigned PACK_RECORD_MAX = PACK_HEAD_W + FINE_W + WINDOW_W + 2 + TOT_W;
+
+  typedef logic [PACK_TOT_W-1:0] pack_tot_t;
+
+  // packing of one request
+  typedef struct packed {
+    logic      enable;
+    pack_tot_t tot_bits;
+  } pack_cfg_t;
   typedef logic [WALK_SEGMENT_W-1:0] walk_segment_t;
   typedef logic [WALK_CORR_W-1:0] walk_corr_t;
 
@@ -294,6 +311,7 @@ package rbt_pkg;
     coarse_t        window_start;
     window_t        window_len;
     hit_limit_t     hit_limit;
+    pack_cfg_t      pack;
     coarse_t        arrival;
     request_flags_t flags;
   } request_t;
@@ -428,6 +446,7 @@ package rbt_pkg;
   // output word tags, bits 63:60
   typedef enum logic [3:0] {
     TAG_HIT     = 4'h0,
+    TAG_PACKED  = 4'h1,
     TAG_HEADER0 = 4'hA,
     TAG_HEADER1 = 4'hB,
     TAG_TRAILER = 4'hE
@@ -447,7 +466,9 @@ package rbt_pkg;
   typedef struct packed {
     word_tag_e      tag;
     request_flags_t flags;
-    logic [19:0]    reserved;
+    logic           packed_hits;
+    pack_tot_t      tot_bits;
+    logic [13:0]    reserved;
     spill_time_t    spill_time;
   } header1_word_t;
 
@@ -474,6 +495,12 @@ package rbt_pkg;
     fine_t       fine;
     tot_t        tot;
   } walk_hit_word_t;
+
+  // word of packed records, the first record bit in payload bit 0
+  typedef struct packed {
+    word_tag_e                 tag;
+    logic [PACK_PAYLOAD_W-1:0] payload;
+  } packed_word_t;
 
   typedef struct packed {
     word_tag_e             tag;

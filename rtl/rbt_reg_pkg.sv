@@ -59,6 +59,10 @@ package rbt_reg_pkg;
   localparam apb_addr_t ADDR_WALK_DATA = 12'h0BC;
   localparam apb_addr_t ADDR_WALK_LOADED = 12'h0C0;
 
+  // packed hit format, shadow configuration with its active copy at ACTIVE_OFFSET above
+  localparam apb_addr_t ADDR_PACK = 12'h0D0;
+  localparam apb_addr_t ADDR_PACK_TOT_BITS = 12'h0D4;
+
   // counters, read only, cleared by CTRL.CLEAR_COUNTERS
   localparam apb_addr_t ADDR_COUNTERS = 12'h200;
   typedef enum logic [4:0] {
@@ -214,6 +218,7 @@ package rbt_reg_pkg;
   localparam window_t FRAME_LENGTH_RESET = 11'd128;
   localparam calib_log2_t CALIB_HITS_RESET = 5'd16;
   localparam walk_shift_t WALK_SHIFT_RESET = 4'd9;
+  localparam pack_cfg_t PACK_CFG_RESET = '{enable: 1'b0, tot_bits: 5'd12};
   localparam run_cfg_t RUN_CFG_RESET = '{
       mode: RUN_TRIGGERED,
       frame_length: FRAME_LENGTH_RESET,
