@@ -196,7 +196,7 @@ module rbt_regs
   logic status_mismatch;
 
   // Decoded access
-  logic access, direct_access, write_ok, sel_window;
+  logic access, direct_access, write_ok, sel_window, command_write;
   logic aligned;
   logic sel_id, sel_version, sel_ctrl, sel_status, sel_sticky, sel_irq_mask, sel_rate_gate;
   logic sel_shadow, sel_active, sel_counter, sel_chan_cfg, sel_chan_active;
@@ -410,7 +410,13 @@ module rbt_regs
   assign sel_window = paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA;
   assign direct_access = psel_i && penable_i && ready_q;
   assign write_ok = direct_access && pwrite_i && !early_error_q && !apply_refused;
-  assign apply = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY];
+
+  // Commands to the groups skip the early error as well. CTRL, CALIB_START and CALIB_ABORT are
+  // writable and have no range check, so the early error is 0 for them, and its vote stays
+  // inside the block.
+  assign command_write = direct_access && pwrite_i;
+  assign apply = command_write && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] &&
+      !apply_guard_q.spill_open && apply_guard_q.opening == '0;
   assign clear_counters = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_CLEAR_COUNTERS];
   assign copy = bos_i || apply;
 
@@ -535,6 +541,7 @@ module rbt_regs
       .pwdata_i,
       .pstrb_i,
       .write_i       (write_ok),
+      .command_i     (command_write),
       .complete_i    (access),
       .now_i,
       .mapped_o      (calib_mapped),
@@ -782,6 +789,8 @@ module rbt_regs
               clk_i, rst_ni)
   `RBT_ASSERT(DirectWriteAgrees,
               psel_i && penable_i && !sel_window |-> write_ok == (access && pwrite_i && !error),
+              clk_i, rst_ni)
+  `RBT_ASSERT(ApplyAgrees, apply == (write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY]),
               clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
   `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)

@@ -14,6 +14,7 @@ module rbt_regs_calib
     input  apb_data_t                        pwdata_i,
     input  logic          [             3:0] pstrb_i,
     input  logic                             write_i,
+    input  logic                             command_i,
     input  logic                             complete_i,
     input  coarse_t                          now_i,
     output logic                             mapped_o,
@@ -159,10 +160,10 @@ module rbt_regs_calib
     calib_start_o = '0;
     calib_abort_o = '0;
     for (int unsigned k = 0; k < CHANNEL_MASK_WORDS; k++) begin
-      if (write_i && sel_start && word_index == 2'(k)) begin
+      if (command_i && sel_start && word_index == 2'(k)) begin
         calib_start_o[k*APB_DATA_W+:APB_DATA_W] = written;
       end
-      if (write_i && sel_abort && word_index == 2'(k)) begin
+      if (command_i && sel_abort && word_index == 2'(k)) begin
         calib_abort_o[k*APB_DATA_W+:APB_DATA_W] = written;
       end
     end
@@ -339,6 +340,7 @@ module rbt_regs_calib
   `RBT_ASSERT(HistogramNeverWritten,
               transfer_q.access.valid |-> !(transfer_q.access.write && transfer_q.access.histogram),
               clk_i, rst_ni)
+  `RBT_ASSERT(CommandAgrees, command_i && (sel_start || sel_abort) |-> write_i, clk_i, rst_ni)
   `RBT_COVER(PartialWrite, transfer_q.state == DATA_WAIT && transfer_q.merge && answer.done, clk_i,
              rst_ni)
   `RBT_COVER(RefusedWrite, transfer_q.state == DATA_DONE && transfer_q.answer_error && pwrite_i,
