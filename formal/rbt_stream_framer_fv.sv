@@ -18,6 +18,7 @@ module rbt_stream_framer_fv
     input logic                      apply_i,
     input run_cfg_t                  shadow_i,
     input hit_limit_t                hit_limit_i,
+    input pack_cfg_t                 pack_i,
     input logic                      resync_bad_i,
     input logic        [Engines-1:0] fifo_oldest_valid_i,
     input coarse_t                   fifo_oldest_start_i[Engines]
@@ -157,6 +158,7 @@ module rbt_stream_framer_fv
       .timing_msg_i       (timing_msg),
       .now_i              (now),
       .hit_limit_i        (hit_limit_i),
+      .pack_i             (pack_i),
       .resync_bad_i       (resync_bad_i),
       .frame_mark_i       (frame_mark),
       .frame_open_i       (frame_open),

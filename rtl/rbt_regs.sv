@@ -36,6 +36,7 @@ module rbt_regs
     output global_cfg_t                                        global_cfg_o,
     output chan_cfg_t     [NUM_CHANNELS-1:0]                   chan_cfg_o,
     output run_cfg_t                                           run_cfg_o,
+    output pack_cfg_t                                          pack_cfg_o,
     output logic                                               cfg_copy_o,
     output coarse_t                                            cfg_time_o,
     // calibration
@@ -126,6 +127,11 @@ module rbt_regs
     return word;
   endfunction
 
+  // Register word of a packing field: PACK, PACK_TOT_BITS
+  function automatic apb_data_t pack_word(pack_cfg_t cfg, logic index);
+    return index ? apb_data_t'(cfg.tot_bits) : apb_data_t'(cfg.enable);
+  endfunction
+
   // Busy thresholds without their reserved bits
   function automatic busy_reg_t busy_fields(apb_data_t word);
     busy_reg_t value;
@@ -171,6 +177,8 @@ module rbt_regs
   logic shadow_mismatch, active_mismatch, irq_mask_mismatch, rate_gate_mismatch;
   run_cfg_t run_shadow_d, run_shadow_q, run_active_d, run_active_q;
   logic run_shadow_mismatch, run_active_mismatch;
+  pack_cfg_t pack_shadow_d, pack_shadow_q, pack_active_d, pack_active_q;
+  logic pack_shadow_mismatch, pack_active_mismatch;
   logic tmr_mismatch;
   logic monitor_tmr_error;
 
@@ -202,18 +210,22 @@ module rbt_regs
   logic sel_shadow, sel_active, sel_counter, sel_chan_cfg, sel_chan_active;
   logic sel_chan_hits, sel_chan_losses;
   logic sel_run, sel_run_active;
+  logic sel_pack, sel_pack_active;
   logic mapped, read_only, range_error, apply_refused, error;
   logic early_error, early_error_q;
   logic [2:0] global_index;
   logic [6:0] chan_index;
   logic [5:0] counter_index;
   logic [1:0] run_index;
+  logic pack_index;
   apb_data_t strobe_mask, old_word, merged;
   logic apply, clear_counters, copy;
   global_cfg_t shadow_written;
   chan_cfg_t chan_written;
   run_cfg_t run_written;
   logic run_range_error;
+  pack_cfg_t pack_written;
+  logic pack_range_error;
 
   // Calibration registers
   logic calib_mapped, calib_read_only, calib_range_error;
@@ -270,14 +282,18 @@ module rbt_regs
   assign sel_run_active = aligned && paddr_i >= ADDR_MODE + ACTIVE_OFFSET &&
       paddr_i <= ADDR_CALIB_ENABLE + ACTIVE_OFFSET;
   assign run_index = paddr_i[3:2];
+  assign sel_pack = paddr_i == ADDR_PACK || paddr_i == ADDR_PACK_TOT_BITS;
+  assign sel_pack_active = paddr_i == ADDR_PACK + ACTIVE_OFFSET ||
+      paddr_i == ADDR_PACK_TOT_BITS + ACTIVE_OFFSET;
+  assign pack_index = paddr_i[2];
 
   assign mapped = sel_id || sel_version || sel_ctrl || sel_status || sel_sticky ||
       sel_irq_mask || sel_rate_gate || sel_shadow || sel_active || sel_counter ||
       sel_chan_cfg || sel_chan_active || sel_chan_hits || sel_chan_losses || sel_run ||
-      sel_run_active || calib_mapped || walk_mapped;
+      sel_run_active || sel_pack || sel_pack_active || calib_mapped || walk_mapped;
   assign read_only = sel_id || sel_version || sel_status || sel_active || sel_counter ||
-      sel_chan_active || sel_chan_hits || sel_chan_losses || sel_run_active || calib_read_only ||
-      walk_read_only;
+      sel_chan_active || sel_chan_hits || sel_chan_losses || sel_run_active || sel_pack_active ||
+      calib_read_only || walk_read_only;
 
   // Merge the strobed lanes into the old value
   always_comb begin
@@ -293,6 +309,7 @@ module rbt_regs
     if (sel_irq_mask) old_word = apb_data_t'(irq_mask_q);
     if (sel_rate_gate) old_word = rate_gate_q;
     if (sel_run) old_word = run_word(run_shadow_q, run_index);
+    if (sel_pack) old_word = pack_word(pack_shadow_q, pack_index);
   end
 
   assign merged = (old_word & ~strobe_mask) | (pwdata_i & strobe_mask);
@@ -351,6 +368,7 @@ module rbt_regs
     end
     if (sel_rate_gate) range_error = merged == '0;
     if (sel_run) range_error = run_range_error;
+    if (sel_pack) range_error = pack_range_error;
     if (calib_mapped) range_error = calib_range_error;
     if (walk_mapped) range_error = walk_range_error;
   end
@@ -368,6 +386,19 @@ module rbt_regs
       end
       default: run_written.calib_enable = merged[0];
     endcase
+  end
+
+  // Build the new packing configuration and check the short ToT width
+  always_comb begin
+    pack_written = pack_shadow_q;
+    pack_range_error = 1'b0;
+    if (pack_index) begin
+      pack_written.tot_bits = pack_tot_t'(merged);
+      pack_range_error = pack_written.tot_bits < pack_tot_t'(PACK_TOT_MIN) ||
+          pack_written.tot_bits > pack_tot_t'(PACK_TOT_MAX);
+    end else begin
+      pack_written.enable = merged[0];
+    end
   end
 
   // Refuse the access or carry it out
@@ -429,10 +460,12 @@ module rbt_regs
           chan_shadow_q[c];
       chan_active_d[c] = copy ? chan_shadow_q[c] : chan_active_q[c];
     end
-    irq_mask_d   = (write_ok && sel_irq_mask) ? merged[STICKY_BITS-1:0] : irq_mask_q;
-    rate_gate_d  = (write_ok && sel_rate_gate) ? merged : rate_gate_q;
+    irq_mask_d = (write_ok && sel_irq_mask) ? merged[STICKY_BITS-1:0] : irq_mask_q;
+    rate_gate_d = (write_ok && sel_rate_gate) ? merged : rate_gate_q;
     run_shadow_d = (write_ok && sel_run) ? run_written : run_shadow_q;
     run_active_d = copy ? run_shadow_q : run_active_q;
+    pack_shadow_d = (write_ok && sel_pack) ? pack_written : pack_shadow_q;
+    pack_active_d = copy ? pack_shadow_q : pack_active_q;
   end
 
   rbt_tmr_reg #(
@@ -504,6 +537,28 @@ module rbt_regs
   );
 
   rbt_tmr_reg #(
+      .WIDTH($bits(pack_cfg_t)),
+      .RESET_VALUE(PACK_CFG_RESET)
+  ) u_pack_shadow (
+      .clk_i,
+      .rst_ni,
+      .d_i       (pack_shadow_d),
+      .q_o       (pack_shadow_q),
+      .mismatch_o(pack_shadow_mismatch)
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(pack_cfg_t)),
+      .RESET_VALUE(PACK_CFG_RESET)
+  ) u_pack_active (
+      .clk_i,
+      .rst_ni,
+      .d_i       (pack_active_d),
+      .q_o       (pack_active_q),
+      .mismatch_o(pack_active_mismatch)
+  );
+
+  rbt_tmr_reg #(
       .WIDTH(STICKY_BITS),
       .RESET_VALUE('0)
   ) u_irq_mask (
@@ -527,8 +582,9 @@ module rbt_regs
 
   assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
       rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch) ||
-      run_shadow_mismatch || run_active_mismatch || apply_guard_mismatch || status_mismatch ||
-      calib_tmr_error || walk_tmr_error || monitor_tmr_error;
+      run_shadow_mismatch || run_active_mismatch || pack_shadow_mismatch || pack_active_mismatch ||
+      apply_guard_mismatch || status_mismatch || calib_tmr_error || walk_tmr_error ||
+      monitor_tmr_error;
 
   // Calibration controls and the window onto the groups' tables and histograms
   rbt_regs_calib u_calib (
@@ -702,6 +758,8 @@ module rbt_regs
     if (sel_chan_losses) rdata_d = chan_losses[chan_index];
     if (sel_run) rdata_d = run_word(run_shadow_q, run_index);
     if (sel_run_active) rdata_d = run_word(run_active_q, run_index);
+    if (sel_pack) rdata_d = pack_word(pack_shadow_q, pack_index);
+    if (sel_pack_active) rdata_d = pack_word(pack_active_q, pack_index);
     if (calib_mapped) rdata_d = calib_rdata;
     if (walk_mapped) rdata_d = walk_rdata;
   end
@@ -729,7 +787,7 @@ module rbt_regs
       status_d.early_error = early_error;
     end
     status_d.sticky = sticky_d;
-    if (write_ok && (sel_shadow || sel_chan_cfg || sel_run || walk_shadow_write)) begin
+    if (write_ok && (sel_shadow || sel_chan_cfg || sel_run || sel_pack || walk_shadow_write)) begin
       status_d.shadow_pending = 1'b1;
     end else if (copy) begin
       status_d.shadow_pending = 1'b0;
@@ -766,6 +824,7 @@ module rbt_regs
   assign global_cfg_o = active_q;
   assign chan_cfg_o = chan_active_q;
   assign run_cfg_o = run_active_q;
+  assign pack_cfg_o = pack_active_q;
   assign cfg_copy_o = copy;
   assign cfg_time_o = bos_i ? bos_time_i : now_i + CORE_TICKS;
   assign irq_o = irq_q;
@@ -776,7 +835,8 @@ module rbt_regs
               rst_ni)
   `RBT_ASSERT(NoErrorOutsideAccess, pslverr_o |-> psel_i && penable_i && pready_o, clk_i, rst_ni)
   `RBT_ASSERT(ActiveHoldsInSpill, spill_open_i && !bos_i |=> $stable(active_q) && $stable
-                                  (run_active_q) && $stable(walk_cfg_o), clk_i, rst_ni)
+                                  (run_active_q) && $stable(pack_active_q) && $stable(walk_cfg_o),
+              clk_i, rst_ni)
   `RBT_ASSERT(HeldInWait, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
                           (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
               clk_i, rst_ni)

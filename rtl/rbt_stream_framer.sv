@@ -16,6 +16,7 @@ module rbt_stream_framer
     /* verilator lint_on UNUSEDSIGNAL */
     input  coarse_t                   now_i,
     input  hit_limit_t                hit_limit_i,
+    input  pack_cfg_t                 pack_i,
     input  logic                      resync_bad_i,
     input  frame_mark_t               frame_mark_i,
     input  logic                      frame_open_i,
@@ -46,6 +47,7 @@ module rbt_stream_framer
   typedef struct packed {
     spill_num_t                   spill;
     hit_limit_t                   hit_limit;
+    pack_cfg_t                    pack;
     held_mark_t [HOLD_CYCLES-1:0] held;
   } framer_state_t;
 
@@ -86,12 +88,13 @@ module rbt_stream_framer
     end
   end
 
-  // Take the spill number and the hit limit of the new spill, then hold each mark's start
+  // Take the spill number, hit limit and packing of the new spill, then hold each mark's start
   always_comb begin
     state_d = state_q;
     if (bos_2q.valid) begin
       state_d.spill = bos_2q.spill;
       state_d.hit_limit = hit_limit_i;
+      state_d.pack = pack_i;
     end
     for (int unsigned k = HOLD_CYCLES - 1; k > 0; k--) state_d.held[k] = state_q.held[k-1];
     state_d.held[0].valid = frame_mark_i.valid;
@@ -119,6 +122,7 @@ module rbt_stream_framer
     request_d.window_start = frame_mark_i.start;
     request_d.window_len = frame_mark_i.length;
     request_d.hit_limit = state_q.hit_limit;
+    request_d.pack = state_q.pack;
     request_d.arrival = now_i;
     request_d.flags.short_frame = frame_mark_i.short_frame;
     request_d.flags.time_invalid = frame_mark_i.time_invalid;

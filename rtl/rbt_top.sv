@@ -67,6 +67,7 @@ module rbt_top
   logic time_valid;
   logic time_tmr_error;
   run_cfg_t run_cfg;
+  pack_cfg_t pack_cfg;
   coarse_t bos_time;
   frame_mark_t frame_mark;
   logic frame_open;
@@ -159,6 +160,7 @@ module rbt_top
       .restart_i                (fast_in_reset),
       .cfg_i                    (global_cfg),
       .run_cfg_i                (run_cfg),
+      .pack_cfg_i               (pack_cfg),
       .frame_mark_i             (frame_mark),
       .frame_open_i             (frame_open),
       .frame_open_start_i       (frame_open_start),
@@ -411,6 +413,7 @@ module rbt_top
       .global_cfg_o         (global_cfg),
       .chan_cfg_o           (chan_cfg),
       .run_cfg_o            (run_cfg),
+      .pack_cfg_o           (pack_cfg),
       .cfg_copy_o           (cfg_copy),
       .cfg_time_o           (cfg_time),
       .calib_log2_o         (calib_log2),

@@ -15,6 +15,7 @@ module rbt_trigger_decode
     input  latency_t    latency_i,
     input  window_t     window_i,
     input  hit_limit_t  hit_limit_i,
+    input  pack_cfg_t   pack_i,
     input  ref_tick_t   resync_offset_i,
     input  logic        streaming_i,
     output logic        trigger_valid_o,
@@ -46,6 +47,7 @@ module rbt_trigger_decode
     spill_time_t spill_time;
     window_t     window_len;
     hit_limit_t  hit_limit;
+    pack_cfg_t   pack;
     logic        time_valid;
     logic        ignored;
   } message_t;
@@ -127,6 +129,7 @@ module rbt_trigger_decode
     message_d.ref_expected = message_d.spill_time[REF_TICK_SHIFT+:REF_TICK_W] - resync_offset_i;
     message_d.window_len = window_i;
     message_d.hit_limit = hit_limit_i;
+    message_d.pack = pack_i;
     message_d.time_valid = time_valid_i;
     message_d.ignored = streaming_i;
   end
@@ -194,6 +197,7 @@ module rbt_trigger_decode
     trigger_d.window_start = message_q.window_start;
     trigger_d.window_len = message_q.window_len;
     trigger_d.hit_limit = message_q.hit_limit;
+    trigger_d.pack = message_q.pack;
     trigger_d.arrival = message_q.arrival;
     trigger_d.flags.number_jump = number_jump;
     trigger_d.flags.time_invalid = !message_q.time_valid;

@@ -24,6 +24,7 @@ module rbt_trigger_unit
     /* verilator lint_off UNUSEDSIGNAL */
     input  run_cfg_t                      run_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  pack_cfg_t                     pack_cfg_i,
     input  frame_mark_t                   frame_mark_i,
     input  logic                          frame_open_i,
     input  coarse_t                       frame_open_start_i,
@@ -102,6 +103,7 @@ module rbt_trigger_unit
       .latency_i(cfg_i.latency),
       .window_i(cfg_i.window),
       .hit_limit_i(cfg_i.hit_limit),
+      .pack_i(pack_cfg_i),
       .resync_offset_i(cfg_i.resync_offset),
       .streaming_i(run_cfg_i.mode == RUN_STREAMING),
       .trigger_valid_o(trigger_valid),
@@ -126,6 +128,7 @@ module rbt_trigger_unit
       .timing_msg_i,
       .now_i,
       .hit_limit_i(cfg_i.hit_limit),
+      .pack_i(pack_cfg_i),
       .resync_bad_i(resync_bad),
       .frame_mark_i,
       .frame_open_i,

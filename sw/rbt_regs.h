@@ -61,6 +61,12 @@
 #define RBT_WALK_LOADED_WORDS   4u
 #define RBT_WALK_LOADED(k)      (RBT_ADDR_WALK_LOADED + 4u * (uint32_t)(k))
 
+/* Packed hit format, shadow configuration with its active copy at RBT_ACTIVE_OFFSET above */
+#define RBT_ADDR_PACK                 0x0D0u
+#define RBT_ADDR_PACK_TOT_BITS        0x0D4u
+#define RBT_ADDR_PACK_ACTIVE          (RBT_ADDR_PACK + RBT_ACTIVE_OFFSET)
+#define RBT_ADDR_PACK_TOT_BITS_ACTIVE (RBT_ADDR_PACK_TOT_BITS + RBT_ACTIVE_OFFSET)
+
 /* Counters, read only, cleared by CTRL.CLEAR_COUNTERS */
 #define RBT_ADDR_COUNTERS 0x200u
 #define RBT_COUNTER(n)    (RBT_ADDR_COUNTERS + 4u * (uint32_t)(n))
@@ -166,6 +172,9 @@ enum rbt_counter {
 #define RBT_WALK_REACH         8u
 #define RBT_WALK_CORR_MAX      4095u
 #define RBT_WALK_ENTRY_MASK    0x003FFFFFu
+#define RBT_PACK_TOT_BITS_MASK 0x0000001Fu
+#define RBT_PACK_TOT_BITS_MIN  8u
+#define RBT_PACK_TOT_BITS_MAX  18u
 
 /* Busy thresholds: high in 25:16, low in 9:0 */
 #define RBT_BUSY(high, low) ((((uint32_t)(high) & 0x3FFu) << 16) | ((uint32_t)(low) & 0x3FFu))
@@ -189,6 +198,12 @@ enum rbt_edge_mode {
 
 /* CALIB_ENABLE */
 #define RBT_CALIB_ENABLE_TABLES (1u << 0)
+
+/* PACK */
+#define RBT_PACK_ENABLE (1u << 0)
+
+/* PACK_TOT_BITS: width of the short ToT field of a packed PAIRED record */
+#define RBT_PACK_TOT_BITS(n) ((uint32_t)(n) & RBT_PACK_TOT_BITS_MASK)
 
 /* CALIB_BANK, one bit per group g in each field */
 #define RBT_CALIB_BANK_ACTIVE(g)       (1u << (uint32_t)(g))
@@ -248,5 +263,7 @@ enum rbt_edge_mode {
 #define RBT_CALIB_ENABLE_RESET   0u
 #define RBT_CALIB_HITS_RESET     16u
 #define RBT_WALK_SHIFT_RESET     9u
+#define RBT_PACK_RESET           0u
+#define RBT_PACK_TOT_BITS_RESET  12u
 
 #endif

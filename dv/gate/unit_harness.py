@@ -14,7 +14,7 @@ KINDS = [
     ("calibration bank and table control",
      r"(^rbt_(calib|calib_table|calib_hist|calib_engine|regs_calib):|u_calib\.|u_table\.|u_hist\.|u_engine\.)"),
     ("framer frame state", r"(^rbt_stream_framer:|u_framer\.)u_state$"),
-    ("configuration", r"u_(shadow|active|run_shadow|run_active|irq_mask|rate_gate)$"),
+    ("configuration", r"u_(shadow|active|run_shadow|run_active|pack_shadow|pack_active|irq_mask|rate_gate)$"),
     ("time counters", r"[:.]u_(count|toggle|core|frame|phase)$"),
     ("state machines", r"[:.]u_(state|state_q|ctrl_q|control|warm|busy|settle|open)$"),
     ("pointers",

@@ -136,7 +136,7 @@
 
   // Unmapped addresses, one or more in every gap of the map
   function automatic void regs_unmapped(ref apb_addr_t list[$]);
-    list = '{12'h01C, 12'h0D0, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h26C,
+    list = '{12'h01C, 12'h0D8, 12'h0FC, 12'h100, 12'h104, 12'h11C, 12'h14C, 12'h1FC, 12'h26C,
              12'h3FC, 12'hC00, 12'hD10, 12'hFFC};
   endfunction
 
@@ -144,6 +144,8 @@
   function automatic void regs_read_only(ref apb_addr_t list[$]);
     list = '{ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_WALK_STATUS, ADDR_WALK_SHIFT + ACTIVE_OFFSET};
     for (int k = 0; k < 4; k++) list.push_back(ADDR_WALK_LOADED + apb_addr_t'(4 * k));
+    list.push_back(ADDR_PACK + ACTIVE_OFFSET);
+    list.push_back(ADDR_PACK_TOT_BITS + ACTIVE_OFFSET);
     for (int i = 0; i < 8; i++) list.push_back(ADDR_LATENCY + ACTIVE_OFFSET + apb_addr_t'(4 * i));
     for (int n = 0; n < 19; n++) list.push_back(ADDR_COUNTERS + apb_addr_t'(4 * n));
     for (int k = 0; k < 4; k++) begin

@@ -36,6 +36,8 @@ module tb_rbt_regs;
   localparam logic [31:0] STICKY_ALL = 32'h0000_FFFF;
   localparam logic [31:0] RUN_RESET[3] = '{32'd0, 32'd128, 32'd0};
   localparam logic [31:0] RUN_FIELDS[3] = '{32'h1, 32'h7FF, 32'h1};
+  localparam logic [31:0] PACK_RESET_WORDS[2] = '{32'd0, 32'd12};
+  localparam logic [31:0] PACK_FIELDS[2] = '{32'h1, 32'h1F};
   localparam logic [31:0] CALIB_HITS_RESET_VALUE = 32'd16;
   localparam logic [31:0] CALIB_ADDR_FIELDS = 32'h0000_3FFF;
   localparam int unsigned BINS = 32;
@@ -64,6 +66,7 @@ module tb_rbt_regs;
   logic                           irq;
   coarse_t now, bos_time;
   run_cfg_t run_cfg;
+  pack_cfg_t pack_cfg;
   logic cfg_copy;
   coarse_t cfg_time;
   calib_log2_t calib_log2;
@@ -97,6 +100,8 @@ module tb_rbt_regs;
   longint unsigned m_losses[NUM_CHANNELS];
   logic [31:0] m_run[3];
   logic [31:0] m_run_active[3];
+  logic [31:0] m_pack[2];
+  logic [31:0] m_pack_active[2];
   logic [31:0] m_calib_hits;
   logic [31:0] m_calib_addr;
   logic [8:0] m_table[NUM_GROUPS][2][GROUP_CHANNELS][BINS];
@@ -166,6 +171,7 @@ module tb_rbt_regs;
       .global_cfg_o      (global_cfg),
       .chan_cfg_o        (chan_cfg),
       .run_cfg_o         (run_cfg),
+      .pack_cfg_o        (pack_cfg),
       .cfg_copy_o        (cfg_copy),
       .cfg_time_o        (cfg_time),
       .calib_log2_o      (calib_log2),
@@ -523,6 +529,14 @@ module tb_rbt_regs;
       m_pending = 1'b1;
       return 1'b0;
     end
+    if (addr == 12'h0D0 || addr == 12'h0D4) begin
+      index = addr[2];
+      value = merge(m_pack[index], data, strb) & PACK_FIELDS[index];
+      if (index == 1 && (value < 8 || value > 18)) return 1'b1;
+      m_pack[index] = value;
+      m_pending = 1'b1;
+      return 1'b0;
+    end
     if (addr >= 12'h050 && addr <= 12'h06C) begin
       index = (addr & 12'h00C) / 4;
       value = data & merge('0, '1, strb);
@@ -639,6 +653,7 @@ module tb_rbt_regs;
     m_active = m_shadow;
     m_chan_active = m_chan;
     m_run_active = m_run;
+    m_pack_active = m_pack;
     m_pending = 1'b0;
   endfunction
 
@@ -743,6 +758,8 @@ module tb_rbt_regs;
       12'h0B8: return m_walk_addr;
       12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC: return walk_loaded_word((addr - 12'h0C0) / 4);
       12'h1AC: return m_walk_shift_active;
+      12'h0D0, 12'h0D4: return m_pack[addr[2]];
+      12'h1D0, 12'h1D4: return m_pack_active[addr[2]];
       default: begin
         mapped = 1'b0;
         return '0;
@@ -767,6 +784,8 @@ module tb_rbt_regs;
     m_pending = 1'b0;
     m_run = RUN_RESET;
     m_run_active = RUN_RESET;
+    m_pack = PACK_RESET_WORDS;
+    m_pack_active = PACK_RESET_WORDS;
     m_calib_hits = CALIB_HITS_RESET_VALUE;
     m_calib_addr = '0;
     m_walk_shift = WALK_SHIFT_RESET_VALUE;
@@ -934,6 +953,13 @@ module tb_rbt_regs;
     if (32'(run_cfg.frame_length) !== m_run_active[1]) fail("active frame length");
     if (32'(run_cfg.calib_enable) !== m_run_active[2]) fail("active calibration enable");
     if (32'(calib_log2) !== m_calib_hits) fail("calibration hit count");
+    if (32'(pack_cfg.enable) !== m_pack_active[0]) begin
+      fail($sformatf("active PACK %0d, expected %0d", pack_cfg.enable, m_pack_active[0]));
+    end
+    if (32'(pack_cfg.tot_bits) !== m_pack_active[1]) begin
+      fail($sformatf("active PACK_TOT_BITS %0d, expected %0d", pack_cfg.tot_bits,
+                     m_pack_active[1]));
+    end
   endtask
 
   // Compare the whole window contents of the group model with the spec model
@@ -978,6 +1004,7 @@ module tb_rbt_regs;
     for (int a = 0; a <= 12'h0FC; a += 4) check_addr(12'(a));
     for (int a = 12'h120; a <= 12'h148; a += 4) check_addr(12'(a));
     check_addr(12'h1AC);
+    for (int a = 12'h1CC; a <= 12'h1D8; a += 4) check_addr(12'(a));
     for (int n = 0; n < SPEC_COUNTERS + 2; n++) check_addr(12'(12'h200 + 4 * n));
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       check_addr(12'(12'h400 + 4 * c));
@@ -1052,9 +1079,10 @@ module tb_rbt_regs;
     ))
       0: begin
         case ($urandom_range(
-            0, 3
+            0, 4
         ))
           0: return 12'($urandom);
+          4: return ($urandom_range(0, 1) ? 12'h1D0 : 12'h0D0) + 12'(4 * $urandom_range(0, 1));
           1: return 12'h040 + 12'(4 * $urandom_range(0, 35));
           2: return $urandom_range(0, 1) ? 12'h1AC : 12'h140 + 12'(4 * $urandom_range(0, 3));
           default: return $urandom_range(0, 1) ? 12'h0A8 : 12'h0BC;
@@ -1100,6 +1128,7 @@ module tb_rbt_regs;
           return $urandom_range(0, 1) ? $urandom_range(126, 129) : $urandom_range(1989, 1993);
           12'h04C: return $urandom_range(0, 1) ? $urandom_range(10, 13) : $urandom_range(19, 22);
           12'h0AC: return $urandom_range(2, 16) | ($urandom_range(0, 1) ? 32'hFFFF_FFF0 : 32'h0);
+          12'h0D4: return $urandom_range(6, 20) | ($urandom_range(0, 1) ? 32'hFFFF_FFE0 : 32'h0);
           12'h0B0: return $urandom_range(0, 3) == 0 ? 32'h0000_0100 << $urandom_range(0, 23) : value;
           default: return value;
         endcase
@@ -1536,6 +1565,104 @@ module tb_rbt_regs;
         bos = 1'b0;
       end
     join
+    check_all();
+
+    // Packing configuration: reset values, range, strobes, read-only copies and both copies
+    $display("tb_rbt_regs: packing configuration");
+    for (int a = 12'h0D0; a <= 12'h0D4; a += 4) begin
+      check_addr(12'(a));
+      check_addr(12'(a + 12'h100));
+    end
+    check_outputs();
+    write(12'h0D4, 32'd8);
+    check_addr(12'h0D4);
+    check_addr(12'h00C);
+    write(12'h0D4, 32'd18);
+    check_addr(12'h0D4);
+    write(12'h0D4, 32'd7);
+    check_addr(12'h0D4);
+    write(12'h0D4, 32'd19);
+    check_addr(12'h0D4);
+    write(12'h0D4, 32'd0);
+    write(12'h0D4, 32'd31);
+    write(12'h0D4, 32'h0000_0020);
+    check_addr(12'h0D4);
+    write(12'h0D4, 32'hFFFF_FF2B);
+    check_addr(12'h0D4);
+    write(12'h0D4, 32'h0000_0003, 4'b0000);
+    write(12'h0D4, 32'h0000_0103, 4'b1110);
+    write(12'h0D4, 32'hFFFF_FF11, 4'b0001);
+    write(12'h0D4, 32'h0000_0013, 4'b0001);
+    check_addr(12'h0D4);
+    write(12'h0D0, 32'hFFFF_FFFF);
+    check_addr(12'h0D0);
+    write(12'h0D0, 32'h0000_0000, 4'b1110);
+    write(12'h0D0, 32'hFFFF_FFFE, 4'b0001);
+    write(12'h0D0, 32'h0000_0001);
+    write(12'h0D2, 32'h0000_0001);
+    write(12'h1D0, 32'h0000_0001);
+    write(12'h1D4, 32'd10);
+    write(12'h1D4, 32'd10, 4'b0000);
+    check_addr(12'h00C);
+    check_addr(12'h1D0);
+    check_addr(12'h1D4);
+    check_outputs();
+    // APPLY with no spill open copies both
+    write(12'h008, 32'h1);
+    check_addr(12'h00C);
+    check_addr(12'h1D0);
+    check_addr(12'h1D4);
+    check_outputs();
+    // Refused while a spill is open, copied at the begin-of-spill
+    write(12'h0D4, 32'd9);
+    write(12'h0D0, 32'h0);
+    spill_open = 1'b1;
+    write(12'h008, 32'h1);
+    check_addr(12'h1D0);
+    check_addr(12'h1D4);
+    check_outputs();
+    copy_count = 0;
+    #1 bos = 1'b1;
+    bos_time = coarse_t'($urandom);
+    model_copy();
+    cycles(1);
+    bos = 1'b0;
+    #1;
+    if (copy_count != 1) fail($sformatf("begin-of-spill copied %0d times", copy_count));
+    check_addr(12'h00C);
+    check_addr(12'h1D0);
+    check_addr(12'h1D4);
+    check_outputs();
+    // A write that meets the copy stays pending, the copy takes the old shadow
+    write(12'h0D4, 32'd15);
+    model_copy();
+    fork
+      write(12'h0D4, 32'd11);
+      begin
+        cycles(1);
+        bos = 1'b1;
+        cycles(1);
+        bos = 1'b0;
+      end
+    join
+    check_addr(12'h00C);
+    check_addr(12'h0D4);
+    check_addr(12'h1D4);
+    check_outputs();
+    spill_open = 1'b0;
+    write(12'h008, 32'h1);
+    check_addr(12'h1D4);
+    check_outputs();
+    // An upset of one copy is corrected and counted
+    write(12'h008, 32'h2);
+    dut.u_pack_shadow.upset(0, 1);
+    cycles(2);
+    dut.u_pack_active.upset(2, 5);
+    cycles(4);
+    m_count[CNT_TMR_DISAGREE] = 2;
+    m_sticky |= sticky_of(CNT_TMR_DISAGREE);
+    check_all();
+    write(12'h008, 32'h2);
     check_all();
 
     // CALIB_HITS range and the start and abort pulses with their start time

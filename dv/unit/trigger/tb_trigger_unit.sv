@@ -35,6 +35,7 @@ module tb_trigger_unit;
   logic                         time_valid;
   logic                         time_valid_next;
   global_cfg_t                  cfg;
+  pack_cfg_t                    pack_cfg;
   logic        [ Consumers-1:0] req_valid;
   request_t                     req                     [ Consumers];
   logic        [ Consumers-1:0] req_pop;
@@ -76,6 +77,7 @@ module tb_trigger_unit;
       .restart_i                (restart),
       .cfg_i                    (cfg),
       .run_cfg_i                (run_cfg),
+      .pack_cfg_i               (pack_cfg),
       .frame_mark_i             (frame_mark),
       .frame_open_i             (frame_open),
       .frame_open_start_i       (frame_open_start),
@@ -263,6 +265,10 @@ module tb_trigger_unit;
   latency_t    shadow_latency;
   latency_t    copy_latency;
   int unsigned copy_due;
+  pack_cfg_t   shadow_pack;
+  pack_cfg_t   copy_pack;
+  pack_cfg_t   apply_pack_value;
+  int unsigned apply_due;
   bit          m_streaming;
   bit bad_lag1, bad_lag2, bad_lag3;
 
@@ -301,10 +307,61 @@ module tb_trigger_unit;
   bit          gen_eos_q;
   run_cfg_t    gen_bos_cfg;
   hit_limit_t  gen_bos_hit_limit;
+  pack_cfg_t   gen_pack;
+  pack_cfg_t   gen_bos_pack;
+  pack_cfg_t   mark_pack;
   spill_num_t  gen_bos_spill;
   bit          gen_kill;
   spill_num_t  mark_spill;
   hit_limit_t  mark_hit_limit;
+
+  // packing checks: requests taken by the builder by kind with PACK set, requests pending at a
+  // change, triggers taken at the edge of a change, runs joined under other settings
+  int unsigned packed_triggers, packed_frames, packed_runs;
+  int unsigned unpacked_requests;
+  bit          tot_bits_seen        [int unsigned];
+  int unsigned pending_triggers_at_change, pending_frames_at_change;
+  int unsigned triggers_at_apply, triggers_at_copy;
+  int unsigned runs_kept_pack;
+
+  // active packing in force after the given edge, as the decode takes it; an apply at the
+  // edge of a copy is written last
+  function automatic pack_cfg_t pack_at(int unsigned at_edge);
+    if (apply_due == at_edge) return apply_pack_value;
+    if (copy_due == at_edge) return copy_pack;
+    return pack_cfg;
+  endfunction
+
+  // count the requests queued or still decided behind a change of the active packing
+  function automatic void note_pack_change(pack_cfg_t value);
+    bit trigger_waits, frame_waits;
+    if (value == pack_cfg) return;
+    trigger_waits = 0;
+    frame_waits = 0;
+    for (int unsigned i = m_rd[Consumers-1]; i < m_wr; i++) begin
+      if (m_fifo[i].entry.frame) frame_waits = 1;
+      else if (!m_fifo[i].entry.is_run) trigger_waits = 1;
+    end
+    foreach (m_pending[i]) begin
+      if (m_pending[i].seal) continue;
+      if (m_pending[i].entry.frame) frame_waits = 1;
+      else trigger_waits = 1;
+    end
+    pending_triggers_at_change += int'(trigger_waits);
+    pending_frames_at_change += int'(frame_waits);
+  endfunction
+
+  // tally a request as the builder takes it
+  function automatic void note_pack_taken(request_t e);
+    if (!e.pack.enable) begin
+      unpacked_requests++;
+      return;
+    end
+    tot_bits_seen[e.pack.tot_bits] = 1;
+    if (e.is_run) packed_runs++;
+    else if (e.frame) packed_frames++;
+    else packed_triggers++;
+  endfunction
 
   // time of a message sampled at the coming edge
   function automatic coarse_t now_at_edge();
@@ -349,6 +406,9 @@ module tb_trigger_unit;
       e.window_start = now_at_edge() - coarse_t'(latency);
       e.window_len = cfg.window;
       e.hit_limit = copy_due == at_edge ? copy_hit_limit : cfg.hit_limit;
+      e.pack = pack_at(at_edge);
+      if (copy_due == at_edge && copy_pack != pack_cfg) triggers_at_copy++;
+      if (apply_due == at_edge && apply_pack_value != pack_cfg) triggers_at_apply++;
       e.arrival = now_at_edge();
       e.flags.number_jump = m_have_count && (msg.event_num != m_expected);
       e.flags.time_invalid = !tv;
@@ -374,6 +434,7 @@ module tb_trigger_unit;
       copy_due = at_edge + 1;
       copy_run = shadow_run;
       copy_hit_limit = shadow_hit_limit;
+      copy_pack = shadow_pack;
       copy_latency = latency_shadowed ? shadow_latency : cfg.latency;
     end
     if (checked) begin
@@ -499,6 +560,7 @@ module tb_trigger_unit;
     if (push_open) m_open_valid = 0;
     if (seal) m_open_sealed = 1;
     if (lost && follows) begin
+      if (t.pack != m_open.pack) runs_kept_pack++;
       m_open.run_count++;
       m_open_next++;
     end
@@ -551,6 +613,7 @@ module tb_trigger_unit;
     e.window_start = frame_mark.start;
     e.window_len = frame_mark.length;
     e.hit_limit = mark_hit_limit;
+    e.pack = mark_pack;
     e.arrival = now;
     e.flags.short_frame = frame_mark.short_frame;
     e.flags.time_invalid = frame_mark.time_invalid;
@@ -633,6 +696,12 @@ module tb_trigger_unit;
         run_cfg <= copy_run;
         cfg.hit_limit <= copy_hit_limit;
         cfg.latency <= copy_latency;
+        pack_cfg <= copy_pack;
+        note_pack_change(copy_pack);
+      end
+      if (apply_due == at_edge) begin
+        pack_cfg <= apply_pack_value;
+        note_pack_change(apply_pack_value);
       end
       bad_lag3 = bad_lag2;
       bad_lag2 = bad_lag1;
@@ -792,6 +861,9 @@ module tb_trigger_unit;
         errors++;
       end
 
+      if (pops[Consumers-1] && m_rd[Consumers-1] < m_wr) begin
+        note_pack_taken(m_fifo[m_rd[Consumers-1]].entry);
+      end
       model_edge(at_edge, pops);
 
       seen_triggers += int'(count_trigger);
@@ -833,6 +905,7 @@ module tb_trigger_unit;
       mark.start_spill_time = gen_start_spill;
       mark_spill <= gen_spill;
       mark_hit_limit <= gen_hit_limit;
+      mark_pack <= gen_pack;
       if (gen_kill) begin
         // a fast reset seen by the core ends the frame with no time
         mark.valid = gen_open;
@@ -865,6 +938,7 @@ module tb_trigger_unit;
           gen_start_spill = 0;
           gen_spill = gen_bos_spill;
           gen_hit_limit = gen_bos_hit_limit;
+          gen_pack = gen_bos_pack;
         end
       end
       frame_mark <= mark;
@@ -877,6 +951,7 @@ module tb_trigger_unit;
     if (gen_bos_q) begin
       gen_bos_cfg = shadow_run;
       gen_bos_hit_limit = shadow_hit_limit;
+      gen_bos_pack = shadow_pack;
       gen_bos_spill = timing_msg.spill_num;
     end
   end
@@ -960,6 +1035,20 @@ module tb_trigger_unit;
     shadow_hit_limit = limit;
   endtask
 
+  // shadow packing, copied at the next begin-of-spill
+  task automatic set_pack(bit enable, int unsigned tot_bits);
+    shadow_pack.enable = enable;
+    shadow_pack.tot_bits = pack_tot_t'(tot_bits);
+  endtask
+
+  // change the active packing at the coming edge, as an APPLY does
+  task automatic apply_pack(bit enable, int unsigned tot_bits);
+    @(negedge clk);
+    apply_pack_value.enable = enable;
+    apply_pack_value.tot_bits = pack_tot_t'(tot_bits);
+    apply_due = edges + 1;
+  endtask
+
   // send a message whose trigger time is the given number of ticks before the end of the open
   // frame, waiting for a frame that ends at the right tick
   task automatic send_before_frame_end(logic [2:0] kind, int unsigned ahead, bit good_ref);
@@ -1023,6 +1112,8 @@ module tb_trigger_unit;
     expired_seen.delete();
     m_streaming = 0;
     copy_due = 0;
+    apply_due = 0;
+    shadow_pack = PACK_CFG_RESET;
     shadow_run = RUN_CFG_RESET;
     shadow_hit_limit = HIT_LIMIT_RESET;
     latency_shadowed = 0;
@@ -1120,6 +1211,94 @@ module tb_trigger_unit;
     end
   endtask
 
+  // Every request carries the packing in force when it was taken: triggers at their sampling
+  // edge, frames from their begin-of-spill, lost runs from their first request
+  task automatic pack_steps();
+    $display("[%0d] phase 17: packing settings of triggers, frames and lost runs", edges);
+
+    // changes at random edges around triggers, with no spill open
+    set_pop(100);
+    set_run(RUN_TRIGGERED, 128, 11'd2047);
+    send(MSG_EOS, '0);
+    fork
+      repeat (80) begin
+        trigger();
+        idle($urandom_range(0, 2));
+      end
+      repeat (120) begin
+        apply_pack($urandom_range(0, 1), $urandom_range(PACK_TOT_MIN, PACK_TOT_MAX));
+        idle($urandom_range(0, 3));
+      end
+    join
+    drain();
+
+    // begin-of-spill copies with triggers pending, right before and after each copy
+    set_pop(0);
+    set_pack(1, PACK_TOT_MIN);
+    begin_spill();
+    repeat (10) trigger();
+    set_pack(0, PACK_TOT_MAX);
+    send_burst('{MSG_TRIGGER, MSG_TRIGGER, MSG_BOS, MSG_TRIGGER, MSG_TRIGGER});
+    set_pack(1, 13);
+    send_burst('{MSG_TRIGGER, MSG_BOS, MSG_TRIGGER});
+    idle(20);
+    set_pop(30);
+    idle(200);
+    drain();
+
+    // a lost run keeps its first trigger's packing through an apply, a new spill opens another
+    set_pop(0);
+    set_pack(1, 17);
+    begin_spill();
+    repeat (34) trigger();
+    send(MSG_EOS, '0);
+    apply_pack(1, 9);
+    repeat (3) trigger();
+    set_pack(0, 12);
+    begin_spill();
+    repeat (3) trigger();
+    idle(20);
+    drain();
+
+    // frames take the packing of their spill, also when pending or lost at a change
+    set_pop(20);
+    set_run(RUN_STREAMING, 128, 11'd600);
+    set_pack(1, 10);
+    begin_spill();
+    idle(64 * 10);
+    set_pack(0, 16);
+    begin_spill();
+    idle(64 * 6);
+    set_pop(0);
+    set_pack(1, PACK_TOT_MAX);
+    begin_spill();
+    idle(64 * 40);
+    set_pack(1, 11);
+    begin_spill();
+    idle(64 * 3);
+    set_pop(100);
+    drain();
+    set_run(RUN_TRIGGERED, 128, 11'd2047);
+    set_pack(0, 12);
+    begin_spill();
+    repeat (3) trigger();
+    drain();
+
+    $display("  packed triggers %0d, frames %0d, runs %0d, unpacked requests %0d", packed_triggers,
+             packed_frames, packed_runs, unpacked_requests);
+    $display("  %0d short ToT widths, changes with triggers pending %0d, with frames pending %0d",
+             tot_bits_seen.num(), pending_triggers_at_change, pending_frames_at_change);
+    $display("  triggers taken at an apply %0d, at a copy %0d, joined runs of other packing %0d",
+             triggers_at_apply, triggers_at_copy, runs_kept_pack);
+    if (packed_triggers == 0 || packed_frames == 0 || packed_runs == 0 || unpacked_requests == 0 ||
+        tot_bits_seen.num() < 8 || pending_triggers_at_change == 0 ||
+        pending_frames_at_change == 0 || triggers_at_apply == 0 || triggers_at_copy == 0 ||
+        runs_kept_pack == 0) begin
+      $error("phase 17: a packing case was not reached");
+      errors++;
+    end
+  endtask
+
   task automatic check_count(string name, int unsigned seen, int unsigned expected);
     if (seen != expected) begin
       $error("%s: %0d pulses, model %0d", name, seen, expected);
@@ -1144,6 +1323,9 @@ module tb_trigger_unit;
     cfg.window = 11'd62;
     cfg.hit_limit = 11'd2047;
     cfg.resync_offset = 16'($urandom());
+    pack_cfg = PACK_CFG_RESET;
+    shadow_pack = PACK_CFG_RESET;
+    apply_due = 0;
     shadow_run = RUN_CFG_RESET;
     shadow_hit_limit = cfg.hit_limit;
     m_committed = 0;
@@ -1535,6 +1717,8 @@ module tb_trigger_unit;
       set_pop(100);
       drain();
     end
+
+    pack_steps();
 
     latency_steps();
 
