@@ -106,6 +106,15 @@ module rbt_event_builder
   walk_fragment_t                  hit;
   logic                            count_error;
 
+  logic                            pack_start;
+  logic                            pack_hit;
+  logic                            pack_flush;
+  logic                            pack_enable;
+  logic                            pack_busy;
+  logic                            pack_word_valid;
+  logic           [    DATA_W-1:0] pack_word;
+  logic                            pack_mismatch;
+
   logic                            word_valid_d;
   logic           [    DATA_W-1:0] word_d;
   logic                            word_first_d;
@@ -253,6 +262,8 @@ module rbt_event_builder
     header1.tag = TAG_HEADER1;
     header1.flags = request_flags;
     header1.spill_time = current_q.is_run ? '0 : current_q.spill_time;
+    header1.packed_hits = current_q.pack.enable;
+    header1.tot_bits = current_q.pack.enable ? current_q.pack.tot_bits : '0;
 
     hit_word = '0;
     hit_word.tag = TAG_HIT;
@@ -320,6 +331,7 @@ module rbt_event_builder
             current_d.frame = current_q.frame;
             current_d.event_type = current_q.event_type;
             current_d.spill_num = current_q.spill_num;
+            current_d.pack = current_q.pack;
             current_d.flags = current_q.flags;
             current_d.flags.lost = 1'b1;
             current_d.flags.number_jump = 1'b0;
@@ -402,9 +414,11 @@ module rbt_event_builder
           end
           if (keep_hit) begin
             budget_d = budget_q - 1'b1;
-            words_d = words_q + 1'b1;
-            word_valid_d = 1'b1;
-            word_d = hit_word;
+            if (!pack_enable) begin
+              words_d = words_q + 1'b1;
+              word_valid_d = 1'b1;
+              word_d = hit_word;
+            end
           end else if (take_hit) begin
             flags_d.truncated = 1'b1;
           end
@@ -412,7 +426,7 @@ module rbt_event_builder
       end
 
       StTrailer: begin
-        if (out_ready_i) begin
+        if (out_ready_i && !pack_busy) begin
           word_valid_d = 1'b1;
           word_d = trailer;
           word_last_d = 1'b1;
@@ -437,7 +451,41 @@ module rbt_event_builder
         control_d.state = StIdle;
       end
     endcase
+
+    // words of the packer take the cycle, which no other word needs while it packs
+    if (pack_word_valid) begin
+      words_d = words_q + 1'b1;
+      word_valid_d = 1'b1;
+      word_d = pack_word;
+    end
   end
+
+  // pack the kept hits of a packed event
+  assign pack_start = (control_q.state == StHeader1) && out_ready_i;
+  assign pack_hit   = keep_hit && pack_enable;
+  assign pack_flush = control_q.state == StTrailer;
+
+  rbt_packer u_packer (
+      .clk_i,
+      .rst_ni,
+      .ready_i(out_ready_i),
+      .start_i(pack_start),
+      .cfg_i(current_q.pack),
+      .window_i(current_q.window_len),
+      .hit_valid_i(pack_hit),
+      .channel_i(hit.channel),
+      .kind_i(hit.kind),
+      .walk_i(hit.walk),
+      .rel_coarse_i(hit.rel_coarse),
+      .fine_i(hit.fine),
+      .tot_i(hit.tot),
+      .flush_i(pack_flush),
+      .enable_o(pack_enable),
+      .busy_o(pack_busy),
+      .word_valid_o(pack_word_valid),
+      .word_o(pack_word),
+      .tmr_error_o(pack_mismatch)
+  );
 
   rbt_tmr_reg #(
       .WIDTH($bits(control_t)),
@@ -450,7 +498,7 @@ module rbt_event_builder
       .mismatch_o(control_mismatch)
   );
 
-  assign tmr_error_o = control_mismatch || fill_mismatch;
+  assign tmr_error_o = control_mismatch || fill_mismatch || pack_mismatch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,9 +559,23 @@ module rbt_event_builder
   `RBT_ASSERT(OneStatusPerGroup, (status_pop_o & control_q.done) == '0, clk_i, rst_ni)
   `RBT_ASSERT(WordCountFits, words_q <= word_count_t'((1 << HIT_LIMIT_W) + 1), clk_i, rst_ni)
   `RBT_ASSERT(OneWordPerCycle, word_valid_d |-> out_ready_i, clk_i, rst_ni)
+  `RBT_ASSERT(
+      PackedWordAlone,
+      pack_word_valid |-> control_q.state inside {StGroups, StTrailer} && !(keep_hit && !pack_enable),
+      clk_i, rst_ni)
+  `RBT_ASSERT(NoPackedWordUnpacked, pack_word_valid |-> current_q.pack.enable, clk_i, rst_ni)
+  `RBT_ASSERT(FlushBeforeTrailer, word_last_d |-> !pack_busy, clk_i, rst_ni)
+  `RBT_ASSERT(PackerIdleBetweenEvents,
+              control_q.state inside {StIdle, StFill, StHeader0, StHeader1} |-> !pack_busy, clk_i,
+              rst_ni)
   `RBT_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
   `RBT_COVER(EmptyGroupsSkipped, in_groups && ($countones(finish) > 1), clk_i, rst_ni)
   `RBT_COVER(HitDiscarded, take_hit && !keep_hit, clk_i, rst_ni)
+  `RBT_COVER(PackedHitDiscarded, take_hit && !keep_hit && pack_enable, clk_i, rst_ni)
+  `RBT_COVER(PackedEventWithoutHits, word_last_d && pack_enable && words_q == word_count_t'(2),
+             clk_i, rst_ni)
+  `RBT_COVER(PackedUnreadableRequest, word_last_d && pack_enable && current_q.uncorrectable, clk_i,
+             rst_ni)
   `RBT_COVER(UnreadableRequest, control_q.state == StTrailer && current_q.uncorrectable, clk_i,
              rst_ni)
   `RBT_ASSERT(FillOnlyAfterUnreadable, control_q.state == StFill |-> control_q.filling, clk_i,

@@ -12,6 +12,7 @@ rbt_capture_slice.sv
 rbt_crc32.sv
 rbt_derandomizer.sv
 rbt_event_builder.sv
+rbt_packer.sv
 rbt_fifo.sv
 rbt_fine_time.sv
 rbt_group.sv

@@ -20,6 +20,14 @@ module tb_event_builder;
   localparam int unsigned StallCycles = 10_000;
   // hit word bit of the walk mark, from the interface specification
   localparam int unsigned SPEC_WALK_BIT = 50;
+  // packed hit format, from the interface specification: header word 1 bits, payload bits
+  // per packed word, the tag of a packed word and the width of a full ToT
+  localparam int unsigned SPEC_PACKED_BIT = 51;
+  localparam int unsigned SPEC_TOT_BITS_LSB = 46;
+  localparam int unsigned SPEC_PAYLOAD = 60;
+  localparam logic [3:0] SPEC_PACKED_TAG = 4'h1;
+  localparam int unsigned SPEC_FULL_TOT = 19;
+  localparam int unsigned PackedRequests = 300;
 
   logic                       clk;
   logic                       rst_n;
@@ -171,6 +179,21 @@ module tb_event_builder;
   event_type_t    m_last_type;
   spill_num_t     m_last_spill;
   request_flags_t m_last_flags;
+  pack_cfg_t      m_last_pack;
+  // records and packed events of the expected stream by shape
+  int unsigned    shapes          [string];
+  string shape_names[] = '{
+      "LEADING",
+      "TRAILING",
+      "ORPHAN",
+      "PAIRED short",
+      "PAIRED full",
+      "record crossing a word",
+      "record ending a word",
+      "partial word flushed",
+      "packed event without hits",
+      "packed event truncated"
+  };
   // events owed after the first event of each request in the current row of unreadable
   // requests, not yet scripted
   int unsigned    m_owed;
@@ -205,6 +228,54 @@ module tb_event_builder;
     return ~crc;
   endfunction
 
+  // Bits needed for a value, 0 for 0
+  function automatic int unsigned bit_length(int unsigned value);
+    int unsigned n;
+    n = 0;
+    while (value != 0) begin
+      n++;
+      value >>= 1;
+    end
+    return n;
+  endfunction
+
+  // Append a field to a record stream, bit 0 first
+  function automatic void put_bits(ref bit records[$], input longint unsigned value,
+                                   input int unsigned width);
+    for (int unsigned i = 0; i < width; i++) records.push_back(value[i]);
+  endfunction
+
+  // Record of one hit in a window of the given length with the given short ToT width
+  function automatic void put_record(ref bit records[$], input walk_fragment_t h,
+                                     input int unsigned window, input int unsigned tot_bits);
+    int unsigned time_bits;
+    bit full;
+    time_bits = 9 + bit_length(window - 1);
+    put_bits(records, 1, 1);
+    put_bits(records, h.channel, 7);
+    put_bits(records, h.kind, 2);
+    put_bits(records, longint'(h.rel_coarse) * 512 + h.fine, time_bits);
+    if (h.kind == KIND_PAIRED) begin
+      full = longint'(h.tot) >= (longint'(1) << tot_bits);
+      put_bits(records, h.walk, 1);
+      put_bits(records, full, 1);
+      put_bits(records, h.tot, full ? SPEC_FULL_TOT : tot_bits);
+    end
+  endfunction
+
+  // Cut a record stream into packed words, the bits after the last record 0
+  function automatic void put_words(ref logic [DATA_W-1:0] words[$], input bit records[$]);
+    for (int unsigned k = 0; k * SPEC_PAYLOAD < records.size(); k++) begin
+      logic [DATA_W-1:0] w;
+      w = '0;
+      w[63:60] = SPEC_PACKED_TAG;
+      for (int unsigned i = 0; i < SPEC_PAYLOAD; i++) begin
+        if (k * SPEC_PAYLOAD + i < records.size()) w[i] = records[k*SPEC_PAYLOAD+i];
+      end
+      words.push_back(w);
+    end
+  endfunction
+
   function automatic walk_fragment_t random_hit(int unsigned group, request_tag_t tag);
     walk_fragment_t f;
     f.request_tag = tag;
@@ -235,6 +306,12 @@ module tb_event_builder;
     s.stale = 0;
     s.stale_tag = '0;
     return s;
+  endfunction
+
+  // Header word 1 bits of an event's packing
+  function automatic logic [DATA_W-1:0] pack_bits(pack_cfg_t pack);
+    if (!pack.enable) return '0;
+    return (DATA_W'(1) << SPEC_PACKED_BIT) | (DATA_W'(pack.tot_bits) << SPEC_TOT_BITS_LSB);
   endfunction
 
   // Expected words of one event with no hits
@@ -271,6 +348,7 @@ module tb_event_builder;
       h1 = '0;
       h1.tag = TAG_HEADER1;
       h1.flags = m_last_flags;
+      h1 = h1 | pack_bits(m_last_pack);
       flags = '0;
       flags.ecc_error = 1'b1;
       expect_empty(h0, h1, flags);
@@ -295,6 +373,8 @@ module tb_event_builder;
     int unsigned kept;
     int unsigned events;
     bit renumbered;
+    pack_cfg_t pack;
+    bit records[$];
 
     if (pushed == 0) pushed = r.run_count;
     if (!(r.uncorrectable && m_counted)) flush_owed();
@@ -391,7 +471,10 @@ module tb_event_builder;
         h0.window_len = '0;
         h1.flags = m_last_flags;
         h1.spill_time = '0;
+        pack = m_last_pack;
       end else begin
+        pack = r.pack;
+        m_last_pack = r.pack;
         m_last_frame = r.frame;
         m_last_type = r.event_type;
         m_last_spill = r.spill_num;
@@ -401,13 +484,34 @@ module tb_event_builder;
       end
       m_counted = 1'b1;
       m_last = h0.event_num;
+      h1 = h1 | pack_bits(pack);
       words.push_back(h0);
       words.push_back(h1);
       kept = 0;
+      records = {};
       if (!r.is_run) begin
         for (int g = 0; g < NUM_GROUPS; g++) begin
           foreach (shares[g].hits[i]) begin
-            if (kept < r.hit_limit) begin
+            if (kept < r.hit_limit && pack.enable) begin
+              walk_fragment_t h;
+              int unsigned start;
+              h = shares[g].hits[i];
+              start = records.size();
+              put_record(records, h, h0.window_len, pack.tot_bits);
+              case (h.kind)
+                KIND_LEADING: shapes["LEADING"]++;
+                KIND_TRAILING: shapes["TRAILING"]++;
+                KIND_ORPHAN: shapes["ORPHAN"]++;
+                default: begin
+                  if (longint'(h.tot) < (longint'(1) << pack.tot_bits)) shapes["PAIRED short"]++;
+                  else shapes["PAIRED full"]++;
+                end
+              endcase
+              if (start / SPEC_PAYLOAD != (records.size() - 1) / SPEC_PAYLOAD)
+                shapes["record crossing a word"]++;
+              if (records.size() % SPEC_PAYLOAD == 0) shapes["record ending a word"]++;
+              kept++;
+            end else if (kept < r.hit_limit) begin
               hit_word_t w;
               w = '0;
               w.tag = TAG_HIT;
@@ -423,6 +527,12 @@ module tb_event_builder;
             end
           end
         end
+      end
+      if (pack.enable) begin
+        put_words(words, records);
+        if (records.size() == 0) shapes["packed event without hits"]++;
+        else if (records.size() % SPEC_PAYLOAD != 0) shapes["partial word flushed"]++;
+        if (event_flags.truncated) shapes["packed event truncated"]++;
       end
       t = '0;
       t.tag = TAG_TRAILER;
@@ -456,6 +566,55 @@ module tb_event_builder;
     r.flags.resync_error = ($urandom_range(19) == 0);
     r.flags.no_spill = ($urandom_range(19) == 0);
     r.flags.number_jump = ($urandom_range(19) == 0);
+    return r;
+  endfunction
+
+  // A hit as the engines send it in a window of the given length. Only a PAIRED hit carries a
+  // walk mark and a ToT, which often sits on a bound of the short field.
+  function automatic walk_fragment_t window_hit(int unsigned group, request_tag_t tag,
+                                                int unsigned window, int unsigned tot_bits);
+    walk_fragment_t f;
+    f = '0;
+    f.request_tag = tag;
+    f.channel = channel_t'(group * GROUP_CHANNELS + $urandom_range(15));
+    f.kind = hit_kind_e'($urandom_range(3));
+    f.rel_coarse = window_t'($urandom_range(window - 1));
+    f.fine = fine_t'($urandom());
+    if ($urandom_range(7) == 0) begin
+      f.rel_coarse = window_t'(window - 1);
+      f.fine = '1;
+    end
+    if (f.kind == KIND_PAIRED) begin
+      f.walk = 1'($urandom);
+      case ($urandom_range(5))
+        0: f.tot = tot_t'((1 << tot_bits) - 1);
+        1: f.tot = tot_t'(1 << tot_bits);
+        2: f.tot = '1;
+        3: f.tot = tot_t'($urandom_range((1 << tot_bits) - 1));
+        4: f.tot = '0;
+        default: f.tot = tot_t'($urandom());
+      endcase
+    end
+    return f;
+  endfunction
+
+  function automatic share_t window_share(request_t r, int unsigned group, int unsigned hits);
+    share_t s;
+    s = plain_share(r, group, 0);
+    for (int unsigned i = 0; i < hits; i++) begin
+      s.hits.push_back(window_hit(group, script_tag, r.window_len, r.pack.tot_bits));
+    end
+    s.status.hit_count = hit_limit_t'(hits);
+    return s;
+  endfunction
+
+  function automatic request_t packed_request(event_num_t number, int unsigned window,
+                                              int unsigned tot_bits);
+    request_t r;
+    r = base_request(number);
+    r.window_len = window_t'(window);
+    r.pack.enable = 1'b1;
+    r.pack.tot_bits = pack_tot_t'(tot_bits);
     return r;
   endfunction
 
@@ -761,6 +920,290 @@ module tb_event_builder;
     wrap_row('{FullRun, FullRun, 5}, 0);
   endtask
 
+  // Core reset: the event in progress is cut off, nothing is offered in reset, and the
+  // model forgets every request and engine word
+  task automatic core_reset();
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      if (tvalid !== 1'b0 || word_valid !== 1'b0) begin
+        $error("cycle %0d: transfer offered in reset", cycle);
+        errors++;
+      end
+    end
+    req_script = {};
+    events_script = {};
+    req_shown  = {};
+    expected   = {};
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      stream[g] = {};
+      frag_shown[g] = {};
+      status_shown[g] = {};
+      status_popped[g] = 0;
+      status_scripted[g] = 0;
+    end
+    m_events = seen_events;
+    m_truncated = seen_truncated;
+    m_status_errors = seen_status_errors;
+    m_counted = 1'b0;
+    m_owed = 0;
+    script_tag = '0;
+    script_events = '0;
+    m_commit_tag = '1;
+    m_commit_count = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+  endtask
+
+  // Packed events: the worked example, every record shape, windows 1, 62 and 1991, both ends
+  // of the short ToT field, word boundaries, hit limits, unreadable requests and lost runs,
+  // then a random mix with unpacked events under backpressure
+  task automatic packed_phases();
+    share_t shares[NUM_GROUPS];
+    request_t r;
+    walk_fragment_t a;
+    walk_fragment_t b;
+    bit records[$];
+    logic [DATA_W-1:0] words[$];
+    int unsigned windows[3] = '{1, 62, 1991};
+    int unsigned widths[3] = '{8, 12, 18};
+
+    // check the packing routine against the worked example of the specification
+    $display("[%0d] phase 10: packed events, worked example", cycle);
+    a = '0;
+    a.channel = 7'd5;
+    a.kind = KIND_PAIRED;
+    a.rel_coarse = 11'd3;
+    a.fine = 9'd100;
+    a.tot = 19'd2500;
+    b = '0;
+    b.channel = 7'd70;
+    b.kind = KIND_LEADING;
+    b.rel_coarse = 11'd61;
+    b.fine = 9'd511;
+    put_record(records, a, 62, 12);
+    put_record(records, b, 62, 12);
+    put_words(words, records);
+    if (records.size() != 64 || words.size() != 2 || words[0] !== 64'h17FE_46CE_2019_920B ||
+        words[1] !== 64'h1000_0000_0000_000F) begin
+      $error("packing routine: %0d bits, words %p differ from the worked example",
+             records.size(), words);
+      errors++;
+    end
+    r = packed_request(number++, 62, 12);
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+    a.request_tag = script_tag;
+    b.request_tag = script_tag;
+    shares[0].hits.push_back(a);
+    shares[0].status.hit_count = 1;
+    shares[4].hits.push_back(b);
+    shares[4].status.hit_count = 1;
+    add_request(r, shares);
+    wait_drained();
+
+    // every record shape in every window with the short field at both ends
+    $display("[%0d] phase 11: record shapes, windows and ToT widths", cycle);
+    foreach (windows[w]) begin
+      foreach (widths[t]) begin
+        r = packed_request(number++, windows[w], widths[t]);
+        for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, $urandom_range(0, 6));
+
+        // the ToT just below and at the short field's end, and the largest ToT
+        for (int k = 0; k < 3; k++) begin
+          a = window_hit(7, script_tag, windows[w], widths[t]);
+          a.kind = KIND_PAIRED;
+          case (k)
+            0: a.tot = tot_t'((1 << widths[t]) - 1);
+            1: a.tot = tot_t'(1 << widths[t]);
+            default: a.tot = '1;
+          endcase
+          shares[7].hits.push_back(a);
+        end
+        shares[7].status.hit_count += 3;
+        add_request(r, shares);
+        r = packed_request(number++, windows[w], widths[t]);
+        r.frame = 1'b1;
+        for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, 1);
+        add_request(r, shares);
+      end
+    end
+    wait_drained();
+
+    // Records that end exactly on a word: a LEADING and a short PAIRED record in 62 ticks with
+    // 8 ToT bits take 25 + 35 bits, and a record without ToT in 1991 ticks takes 30.
+    $display("[%0d] phase 12: records ending on a word", cycle);
+    r = packed_request(number++, 62, 8);
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+    for (int n = 0; n < 4; n++) begin
+      a = window_hit(1, script_tag, 62, 8);
+      a.kind = KIND_LEADING;
+      a.walk = 1'b0;
+      a.tot = '0;
+      b = window_hit(1, script_tag, 62, 8);
+      b.kind = KIND_PAIRED;
+      b.walk = 1'($urandom);
+      b.tot = tot_t'(n == 0 ? 255 : $urandom_range(255));
+      shares[1].hits.push_back(a);
+      shares[1].hits.push_back(b);
+    end
+    shares[1].status.hit_count = 8;
+    add_request(r, shares);
+    r = packed_request(number++, 1991, 18);
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+    for (int n = 0; n < 5; n++) begin
+      a = window_hit(6, script_tag, 1991, 18);
+      a.kind = (n % 2 == 0) ? KIND_TRAILING : KIND_ORPHAN;
+      a.walk = 1'b0;
+      a.tot = '0;
+      shares[6].hits.push_back(a);
+    end
+    shares[6].status.hit_count = 5;
+    add_request(r, shares);
+    wait_drained();
+
+    // hit limits across groups, zero included, and events with no hit
+    $display("[%0d] phase 13: packed hit limits and empty events", cycle);
+    foreach (windows[w]) begin
+      r = packed_request(number++, windows[w], 12);
+      r.hit_limit = 11'd5;
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, g == 1 ? 3 : (g == 4 ? 4 : 0));
+      add_request(r, shares);
+      r = packed_request(number++, windows[w], 12);
+      r.hit_limit = 11'd0;
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, 2);
+      add_request(r, shares);
+      r = packed_request(number++, windows[w], 12);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, 0);
+      add_request(r, shares);
+      r = packed_request(number++, windows[w], 17);
+      r.hit_limit = 11'd3;
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, 1);
+      add_request(r, shares);
+    end
+    wait_drained();
+
+    // Unreadable requests after packed and unpacked events take the packing of the event
+    // before them, whatever they read, and so do the events they owe. A lost run carries its
+    // own packing.
+    $display("[%0d] phase 14: packing of unreadable requests and lost runs", cycle);
+    for (int n = 0; n < 4; n++) begin
+      int unsigned count;
+      count = (n >= 2) ? 3 : 1;
+      r = (n % 2 == 0) ? packed_request(number, 62, 17) : base_request(number);
+      number++;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        shares[g] = (n % 2 == 0) ? window_share(r, g, 2) : plain_share(r, g, 2);
+      end
+      add_request(r, shares);
+      r = base_request(event_num_t'($urandom()));
+      r.uncorrectable = 1'b1;
+      r.pack.enable = (n % 2 == 1);
+      r.pack.tot_bits = pack_tot_t'($urandom());
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+      add_request(r, shares, count);
+      number += count;
+      wait_drained();
+    end
+    r = packed_request(number, 0, 9);
+    r.is_run = 1'b1;
+    r.run_count = 16'd3;
+    r.spill_time = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+    add_request(r, shares);
+    number += 3;
+    r = packed_request(number++, 1, 8);
+    for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, 2);
+    add_request(r, shares);
+    wait_drained();
+
+    // packed and unpacked events mixed at random, engine timing and backpressure at random
+    $display("[%0d] phase 15: packed and unpacked events at random", cycle);
+    for (int n = 0; n < PackedRequests; n++) begin
+      int unsigned window;
+      case ($urandom_range(3))
+        0: window = 1;
+        1: window = 62;
+        2: window = 1991;
+        default: window = $urandom_range(WINDOW_MIN, WINDOW_MAX);
+      endcase
+      r = packed_request(number, window, $urandom_range(PACK_TOT_MIN, PACK_TOT_MAX));
+      r.pack.enable = $urandom_range(2) != 0;
+      if ($urandom_range(9) == 0) begin
+        r.is_run = 1'b1;
+        r.run_count = run_count_t'($urandom_range(1, 4));
+        r.spill_time = '0;
+        r.window_len = '0;
+        r.flags.time_invalid = 1'b0;
+      end
+      if ($urandom_range(4) == 0) r.hit_limit = hit_limit_t'($urandom_range(0, 12));
+      r.expired = !r.is_run && ($urandom_range(29) == 0);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        int unsigned hits;
+        hits = (r.is_run || $urandom_range(1)) ? 0 : $urandom_range(1, 8);
+        shares[g] = r.pack.enable ? window_share(r, g, hits) : plain_share(r, g, hits);
+        shares[g].status.loss = ($urandom_range(19) == 0);
+        shares[g].status.truncated = ($urandom_range(29) == 0);
+      end
+      add_request(r, shares);
+      number += r.is_run ? r.run_count : 1;
+      if (n % 50 == 0) begin
+        show_percent  = $urandom_range(20, 100);
+        ready_percent = $urandom_range(5, 100);
+      end
+
+      // upset one copy of the packer's state while it packs
+      if (n == PackedRequests / 2) begin
+        while (!dut.u_packer.busy_o) @(negedge clk);
+        dut.u_packer.u_state.upset($urandom_range(2), $urandom_range($bits(dut.u_packer.state_q) - 1));
+        upsets++;
+      end
+      while (req_script.size() > 8) @(negedge clk);
+    end
+    wait_drained();
+    ready_percent = 100;
+    show_percent  = 100;
+
+    // Core reset while the packer holds records, then an unreadable first request, which
+    // takes the packing as read, an unreadable request after it and packed events
+    $display("[%0d] phase 16: core reset while packing", cycle);
+    words_before_reset = words_out;
+    ready_percent = 60;
+    for (int n = 0; n < 10; n++) begin
+      r = packed_request(number++, 62, 12);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, 4);
+      add_request(r, shares);
+    end
+    while (words_out < words_before_reset + 23) @(negedge clk);
+    while (!dut.u_packer.busy_o) @(negedge clk);
+    core_reset();
+    ready_percent = 100;
+    for (int n = 0; n < 2; n++) begin
+      r = base_request(event_num_t'($urandom()));
+      r.uncorrectable = 1'b1;
+      r.pack.enable = n == 0;
+      r.pack.tot_bits = pack_tot_t'(n == 0 ? 15 : 9);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = plain_share(r, g, 0);
+      add_request(r, shares, 1);
+    end
+    for (int n = 0; n < 4; n++) begin
+      r = packed_request(number++, 1991, 15);
+      for (int g = 0; g < NUM_GROUPS; g++) shares[g] = window_share(r, g, n);
+      add_request(r, shares);
+    end
+    wait_drained();
+
+    // every shape must have come up
+    foreach (shapes[name]) $display("  %-28s %0d", name, shapes[name]);
+    foreach (shape_names[i]) begin
+      if (!shapes.exists(shape_names[i])) begin
+        $error("no %s in the packed events", shape_names[i]);
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     share_t   shares[NUM_GROUPS];
     request_t r;
@@ -805,6 +1248,28 @@ module tb_event_builder;
                mismatches);
       if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
       $display("PASS: event builder, unreadable full runs");
+      $finish;
+    end
+
+    // +PACK_ONLY runs the packed events alone
+    if ($test$plusargs("PACK_ONLY")) begin
+      packed_phases();
+      $display("[%0d] final checks", cycle);
+      if (seen_events != m_events || seen_truncated != m_truncated
+          || seen_status_errors != m_status_errors) begin
+        $error("counters: events %0d/%0d truncated %0d/%0d status errors %0d/%0d", seen_events,
+               m_events, seen_truncated, m_truncated, seen_status_errors, m_status_errors);
+        errors++;
+      end
+      if (seen_tmr != upsets || seen_corrected != 0 || seen_uncorrectable != 0) begin
+        $error("%0d cycles with a TMR disagreement, %0d upsets, readout ECC %0d corrected %0d uncorrectable",
+               seen_tmr, upsets, seen_corrected, seen_uncorrectable);
+        errors++;
+      end
+      $display("  %0d events, %0d words, %0d words wrong or unexpected", events_out, words_out,
+               mismatches);
+      if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+      $display("PASS: event builder, packed events");
       $finish;
     end
 
@@ -1170,38 +1635,7 @@ module tb_event_builder;
       add_request(r, shares);
     end
     while (words_out < words_before_reset + 30) @(negedge clk);
-    rst_n = 1'b0;
-    in_reset = 1'b1;
-    repeat (3) begin
-      @(negedge clk);
-      if (tvalid !== 1'b0 || word_valid !== 1'b0) begin
-        $error("cycle %0d: transfer offered in reset", cycle);
-        errors++;
-      end
-    end
-    req_script = {};
-    events_script = {};
-    req_shown  = {};
-    expected   = {};
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      stream[g] = {};
-      frag_shown[g] = {};
-      status_shown[g] = {};
-      status_popped[g] = 0;
-      status_scripted[g] = 0;
-    end
-    m_events = seen_events;
-    m_truncated = seen_truncated;
-    m_status_errors = seen_status_errors;
-    m_counted = 1'b0;
-    m_owed = 0;
-    script_tag = '0;
-    script_events = '0;
-    m_commit_tag = '1;
-    m_commit_count = '0;
-    @(negedge clk);
-    rst_n = 1'b1;
-    in_reset = 1'b0;
+    core_reset();
     ready_percent = 100;
     for (int n = 0; n < 5; n++) begin
       r = base_request(number++);
@@ -1209,6 +1643,8 @@ module tb_event_builder;
       add_request(r, shares);
     end
     wait_drained();
+
+    packed_phases();
 
     $display("[%0d] final checks", cycle);
     if (seen_events != m_events || seen_truncated != m_truncated
