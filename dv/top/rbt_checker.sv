@@ -262,6 +262,31 @@ module rbt_checker
     return model.walk.drops_total[channel];
   endfunction
 
+  // Packed hit format counts since the start or the last pack_clear()
+  function automatic longint pack_events();
+    return model.pack_event_count;
+  endfunction
+
+  function automatic longint pack_words_sent();
+    return model.pack_sent_count;
+  endfunction
+
+  function automatic longint pack_words_unpacked();
+    return model.pack_unpacked_count;
+  endfunction
+
+  function automatic longint pack_records(pack_shape_e shape);
+    return model.pack_shape_count[shape];
+  endfunction
+
+  function automatic longint pack_failures();
+    return model.pack_failure_count;
+  endfunction
+
+  function automatic void pack_clear();
+    model.pack_clear();
+  endfunction
+
   // Compare what is still waiting and print the summary
   task automatic report();
     model.finish();

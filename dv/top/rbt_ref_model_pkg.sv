@@ -107,6 +107,131 @@ package rbt_ref_model_pkg;
     return crc;
   endfunction
 
+  // ------------------------------------------------------------------
+  // Packed hit format
+
+  // Record shapes, counted for the scenarios
+  typedef enum int {
+    PACK_SHAPE_LEADING,
+    PACK_SHAPE_TRAILING,
+    PACK_SHAPE_ORPHAN,
+    PACK_SHAPE_PAIRED_SHORT,
+    PACK_SHAPE_PAIRED_FULL,
+    PACK_SHAPE_CROSSING,
+    PACK_SHAPE_WORD_END
+  } pack_shape_e;
+  localparam int PACK_SHAPES = 7;
+  localparam int PACK_FULL_TOT_W = TOT_W;
+
+  // One record as decoded, with the hit word it stands for
+  typedef struct {
+    logic [63:0] hit;
+    int          first;
+    int          length;
+    pack_shape_e shape;
+    bit          crossing;
+    bit          word_end;
+  } pack_record_t;
+
+  // Time field width W = 9 + b, b the bit count of window - 1
+  function automatic int pack_time_width(int window);
+    int b;
+    b = 0;
+    while (window > 1 && ((window - 1) >> b) != 0) b++;
+    return FINE_W + b;
+  endfunction
+
+  // Stream bits 'at' to 'at + count - 1' of the payloads, bit 0 first
+  function automatic longint pack_field(ref logic [PACK_PAYLOAD_W-1:0] payload[$], input int at,
+                                       input int count);
+    longint value;
+    value = 0;
+    for (int i = 0; i < count; i++)
+      if (payload[(at+i)/PACK_PAYLOAD_W][(at+i)%PACK_PAYLOAD_W]) value |= longint'(1) << i;
+    return value;
+  endfunction
+
+  // Decode the words between the headers and the trailer of a whole event, W from header
+  // word 0 and P from header word 1. Returns "" or the first fault, with the records read
+  // up to it.
+  function automatic string pack_decode(logic [63:0] words[$], output pack_record_t records[$]);
+    header0_word_t             header0;
+    header1_word_t             header1;
+    logic [PACK_PAYLOAD_W-1:0] payload[$];
+    walk_hit_word_t            hit;
+    pack_record_t              record;
+    int                        total;
+    int                        width;
+    int                        short_width;
+    int                        at;
+    int                        stop;
+    longint                    time_value;
+
+    records.delete();
+    header0 = header0_word_t'(words[0]);
+    header1 = header1_word_t'(words[1]);
+    for (int i = 2; i < words.size() - 1; i++) payload.push_back(words[i][PACK_PAYLOAD_W-1:0]);
+    total       = payload.size() * PACK_PAYLOAD_W;
+    width       = pack_time_width(header0.window_len);
+    short_width = header1.tot_bits;
+
+    // read records while the next bit is 1
+    at = 0;
+    while (at < total && pack_field(payload, at, 1) == 1) begin
+      record.first = at;
+      if (at + PACK_HEAD_W + width > total)
+        return $sformatf("record %0d at stream bit %0d runs past the stream end (%0d bits) in its time field",
+                         records.size(), at, total);
+      hit            = '0;
+      hit.tag        = TAG_HIT;
+      hit.channel    = channel_t'(pack_field(payload, at + 1, CHANNEL_W));
+      hit.kind       = hit_kind_e'(pack_field(payload, at + 1 + CHANNEL_W, 2));
+      time_value     = pack_field(payload, at + PACK_HEAD_W, width);
+      hit.rel_coarse = window_t'(time_value >> FINE_W);
+      hit.fine       = fine_t'(time_value);
+      at += PACK_HEAD_W + width;
+      case (hit.kind)
+        KIND_LEADING: record.shape = PACK_SHAPE_LEADING;
+        KIND_TRAILING: record.shape = PACK_SHAPE_TRAILING;
+        KIND_ORPHAN: record.shape = PACK_SHAPE_ORPHAN;
+        default: begin
+          int field_width;
+          bit full;
+          if (at + 2 > total)
+            return $sformatf("PAIRED record %0d at stream bit %0d runs past the stream end (%0d bits) before its selector",
+                             records.size(), record.first, total);
+          hit.walk    = pack_field(payload, at, 1);
+          full        = pack_field(payload, at + 1, 1);
+          field_width = full ? PACK_FULL_TOT_W : short_width;
+          at += 2;
+          if (at + field_width > total)
+            return $sformatf("PAIRED record %0d at stream bit %0d runs past the stream end (%0d bits) in its %0d-bit ToT",
+                             records.size(), record.first, total, field_width);
+          hit.tot = tot_t'(pack_field(payload, at, field_width));
+          at += field_width;
+          if (full && longint'(hit.tot) < (longint'(1) << short_width))
+            return $sformatf("PAIRED record %0d at stream bit %0d: ToT %0d below 2^%0d in the full field",
+                             records.size(), record.first, hit.tot, short_width);
+          record.shape = full ? PACK_SHAPE_PAIRED_FULL : PACK_SHAPE_PAIRED_SHORT;
+        end
+      endcase
+      record.hit      = 64'(hit);
+      record.length   = at - record.first;
+      record.crossing = record.first / PACK_PAYLOAD_W != (at - 1) / PACK_PAYLOAD_W;
+      record.word_end = at % PACK_PAYLOAD_W == 0;
+      records.push_back(record);
+    end
+
+    // zero fill after the last record, and no word without a record bit
+    stop = at;
+    for (int i = stop; i < total; i++)
+      if (pack_field(payload, i, 1) == 1)
+        return $sformatf("stream bit %0d set after the last record, which ends at bit %0d", i, stop);
+    if (payload.size() != (stop + PACK_PAYLOAD_W - 1) / PACK_PAYLOAD_W)
+      return $sformatf("%0d packed words for %0d record bits", payload.size(), stop);
+    return "";
+  endfunction
+
   // One trigger as the model took it
   class rbt_ref_trigger;
     int unsigned        number;
@@ -117,6 +242,7 @@ package rbt_ref_model_pkg;
     int                 window;
     int                 latency;
     int                 hit_limit;
+    pack_cfg_t          pack;
     logic        [ 7:0] flags;
     logic        [ 7:0] flags_either;
     bit                 spill_time_known;
@@ -143,6 +269,10 @@ package rbt_ref_model_pkg;
     longint                end_cycle;
     longint                ready_tick;
     rbt_ref_trigger        trigger;
+    // hit words as sent, or as decoded from packed words
+    logic           [63:0] hits       [$];
+    bit                    packed_hits;
+    bit                    pack_failed;
   endclass
 
   // ------------------------------------------------------------------
@@ -800,6 +930,26 @@ package rbt_ref_model_pkg;
     longint                latency_count;
     longint                latency_over;
 
+    // packed hit format: the event sent last since the core reset, and counts for the
+    // scenarios
+    bit                    last_known;
+    logic           [ 5:0] last_pack_bits;
+    bit                    last_lost;
+    bit                    last_unreadable;
+    int unsigned           last_number;
+    int unsigned           last_type;
+    int unsigned           last_spill;
+    bit                    last_frame;
+    logic           [ 7:0] last_flags;
+    longint                last_cycle;
+    longint                bos_cycle = -FOREVER;
+    longint                pack_event_count;
+    longint                pack_sent_count;
+    longint                pack_unpacked_count;
+    longint                pack_shape_count      [PACK_SHAPES];
+    longint                pack_failure_count;
+    longint                pack_joined_runs;
+
     // age-out bound: arrivals, latency changes
     rbt_ref_trigger        arrivals              [           $];
     rbt_ref_trigger        holders               [           $];
@@ -1341,6 +1491,7 @@ package rbt_ref_model_pkg;
       while (deferred.size() > 0) compare(deferred.pop_front());
       if (current != null) cut_events++;
       current   = null;
+      last_known = 1'b0;
       held      = 1'b0;
       presented = 1'b0;
       if (core_started) note($sformatf("core reset drops %0d pending events", pending.size()));
@@ -1543,6 +1694,7 @@ package rbt_ref_model_pkg;
         message_boundary    = 1'b1;
         boundary_cycle      = cycle;
         spill_cycle         = cycle;
+        bos_cycle           = cycle;
         number_first        = 1'b1;
         no_spill            = 1'b0;
         if (fast_in_reset || time_invalid_at != FOREVER || cycle < fast_release_cycle + CROSS_CYCLES) begin
@@ -1596,6 +1748,7 @@ package rbt_ref_model_pkg;
       trigger.latency    = regs.active.latency;
       trigger.window     = regs.active.window;
       trigger.hit_limit  = regs.active.hit_limit;
+      trigger.pack       = regs.pack_active;
       trigger.start      = tick - trigger.latency;
       trigger.cycle      = cycle;
       trigger.close_time = $realtime;
@@ -1719,7 +1872,7 @@ package rbt_ref_model_pkg;
           regs = saved;
           return;
         end
-        if (kind == REG_GLOBAL || kind == REG_CHAN_CFG || kind == REG_WALK_SHIFT)
+        if (kind == REG_GLOBAL || kind == REG_CHAN_CFG || kind == REG_WALK_SHIFT || kind == REG_PACK)
           status_change_cycle = cycle;
         if (kind == REG_IRQ_MASK) mask_change_cycle = cycle;
         if (apply) begin
@@ -1980,6 +2133,7 @@ package rbt_ref_model_pkg;
 
     function void word(logic [63:0] data, logic last);
       logic [3:0] tag;
+      header1_word_t header1;
       tag = data[63:60];
 
       if (tag == TAG_HEADER0) begin
@@ -2007,7 +2161,14 @@ package rbt_ref_model_pkg;
       if (last) fail($sformatf("tlast on a word with tag 0x%h", tag));
       if (current.words.size() == 2 && tag != TAG_HEADER1)
         fail($sformatf("second word of an event has tag 0x%h", tag));
-      if (current.words.size() > 2 && tag != TAG_HIT)
+      if (current.words.size() > 2) header1 = header1_word_t'(current.words[1]);
+      if (current.words.size() > 2 && header1.packed_hits) begin
+        if (tag != TAG_PACKED) begin
+          fail($sformatf("event %0d: word with tag 0x%h among packed words", current.words[0][53:30],
+                         tag));
+          current.pack_failed = 1'b1;
+        end
+      end else if (current.words.size() > 2 && tag != TAG_HIT)
         fail($sformatf("word with tag 0x%h among hits", tag));
     endfunction
 
@@ -2021,6 +2182,7 @@ package rbt_ref_model_pkg;
       rbt_ref_trigger trigger;
       real latency;
       bit after_clear;
+      bit unreadable;
 
       size    = seen.words.size();
       header0 = header0_word_t'(seen.words[0]);
@@ -2048,9 +2210,17 @@ package rbt_ref_model_pkg;
       if (header0.reserved != 0 || header1.reserved != 0 || header1.flags[7:6] != 0 ||
           trailer.flags[7:6] != 0)
         fail($sformatf("event %0d: reserved or unbuilt field set", header0.event_num));
-      for (int i = 2; i < size - 1; i++) begin
-        if (seen.words[i][49:39] != 0)
-          fail($sformatf("event %0d: hit %0d reserved bits set", header0.event_num, i - 2));
+      seen.packed_hits = header1.packed_hits;
+      if (header1.packed_hits) pack_event(seen, header0.event_num);
+      else begin
+        if (header1.tot_bits != 0)
+          fail($sformatf("event %0d: ToT bits %0d in header word 1 of an unpacked event",
+                         header0.event_num, header1.tot_bits));
+        for (int i = 2; i < size - 1; i++) begin
+          if (seen.words[i][49:39] != 0)
+            fail($sformatf("event %0d: hit %0d reserved bits set", header0.event_num, i - 2));
+          seen.hits.push_back(seen.words[i]);
+        end
       end
 
       // flags seen
@@ -2062,8 +2232,14 @@ package rbt_ref_model_pkg;
 
       note($sformatf("event %0d: %0d words, request flags 0x%02h, data flags 0x%02h",
                      header0.event_num, size, header1.flags, trailer.flags));
-      trigger = match(header0, header1.flags[FLAG_LOST], header1.flags);
-      if (trigger == null) return;
+      unreadable = header1.flags[FLAG_LOST] && trailer.flags[DATA_ECC];
+      trigger = match(header0, header1.flags[FLAG_LOST], header1.flags, unreadable);
+      if (unreadable) unreadable_check(header0, header1);
+      pack_check(seen, trigger);
+      if (trigger == null) begin
+        if (seen.pack_failed) pack_failure_count++;
+        return;
+      end
       seen.trigger = trigger;
 
       // what the request held, then how far age-out may have reached when it arrived
@@ -2075,7 +2251,7 @@ package rbt_ref_model_pkg;
 
       // header against the trigger; a lost run only takes triggers whose flags match its own
       for (int b = FLAG_NUMBER_JUMP; b <= FLAG_SHORT_FRAME; b++) begin
-        if (!trigger.flags_either[b] && header1.flags[b] != trigger.flags[b])
+        if (!unreadable && !trigger.flags_either[b] && header1.flags[b] != trigger.flags[b])
           fail($sformatf(
                "event %0d%s: request flag %0d expected %0d, seen %0d",
                header0.event_num,
@@ -2142,14 +2318,17 @@ package rbt_ref_model_pkg;
       deferred.push_back(seen);
     endfunction
 
-    // Find the trigger of a seen event; triggers skipped on the way were dropped
-    function rbt_ref_trigger match(header0_word_t header0, bit lost, logic [7:0] flags = '0);
+    // Find the trigger of a seen event; triggers skipped on the way were dropped. None of the
+    // fields of an unreadable request is known, so its events take the requests in order.
+    function rbt_ref_trigger match(header0_word_t header0, bit lost, logic [7:0] flags = '0,
+                                   bit unreadable = 1'b0);
       int found;
       rbt_ref_trigger trigger;
       rbt_ref_trigger target;
 
       found = -1;
-      foreach (pending[i]) begin
+      if (unreadable && pending.size() > 0) found = 0;
+      else foreach (pending[i]) begin
         if (pending[i].number == header0.event_num && pending[i].event_type == header0.event_type &&
             pending[i].spill == header0.spill_num && pending[i].frame == header0.frame &&
             (!pending[i].optional || lost || pending[i].flags[FLAG_SHORT_FRAME] == flags[FLAG_SHORT_FRAME]) &&
@@ -2205,6 +2384,107 @@ package rbt_ref_model_pkg;
     endfunction
 
     // ------------------------------------------------------------------
+    // Packed hit format
+
+    // Decode a packed event into the hit words it stands for and count its records
+    function void pack_event(rbt_ref_event seen, int unsigned number);
+      pack_record_t records[$];
+      string fault;
+
+      fault = pack_decode(seen.words, records);
+      foreach (records[i]) begin
+        seen.hits.push_back(records[i].hit);
+        pack_shape_count[records[i].shape]++;
+        if (records[i].crossing) pack_shape_count[PACK_SHAPE_CROSSING]++;
+        if (records[i].word_end) pack_shape_count[PACK_SHAPE_WORD_END]++;
+      end
+      if (fault != "") begin
+        fail($sformatf("event %0d: packed words do not decode after %0d records: %s", number,
+                       records.size(), fault));
+        seen.pack_failed = 1'b1;
+      end
+      pack_event_count++;
+      pack_sent_count += seen.words.size();
+      pack_unpacked_count += records.size() + 3;
+      note($sformatf("event %0d: %0d packed records in %0d words", number, records.size(),
+                     seen.words.size() - 3));
+    endfunction
+
+    // An unreadable request leaves numbered on from the event sent before it, with that event's
+    // frame bit, type, spill number and request flags; after a core reset with no event sent
+    // its fields are as read
+    function void unreadable_check(header0_word_t header0, header1_word_t header1);
+      logic [7:0] carried;
+      if (!last_known) return;
+      carried = (1 << FLAG_TIME_INVALID) | (1 << FLAG_RESYNC) | (1 << FLAG_NO_SPILL) |
+          (1 << FLAG_SHORT_FRAME);
+      if (header0.event_num != ((last_number + 1) & 24'hff_ffff) || header0.frame != last_frame ||
+          header0.event_type != last_type || header0.spill_num != last_spill ||
+          (header1.flags & carried) != (last_flags & carried))
+        fail($sformatf(
+             "event %0d (unreadable request): frame %0d type %0d spill %0d request flags 0x%02h, expected event %0d frame %0d type %0d spill %0d request flags 0x%02h (mask 0x%02h) from the event before it",
+             header0.event_num, header0.frame, header0.event_type, header0.spill_num,
+             header1.flags, (last_number + 1) & 24'hff_ffff, last_frame, last_type, last_spill,
+             last_flags, carried));
+    endfunction
+
+    // Header word 1 pack bits against the request. A lost event that can belong to the run of
+    // the lost event before it may carry that run's bits; an unreadable request carries the
+    // bits of the event sent before it, unknown when none has left since the core reset.
+    function void pack_check(rbt_ref_event seen, rbt_ref_trigger trigger);
+      header0_word_t header0;
+      header1_word_t header1;
+      trailer_word_t trailer;
+      logic [5:0] seen_bits;
+      logic [5:0] own_bits;
+      bit unreadable;
+      bit joins;
+
+      header0    = header0_word_t'(seen.words[0]);
+      header1    = header1_word_t'(seen.words[1]);
+      trailer    = trailer_word_t'(seen.words[seen.words.size()-1]);
+      seen_bits  = {header1.packed_hits, header1.tot_bits};
+      unreadable = header1.flags[FLAG_LOST] && trailer.flags[DATA_ECC];
+
+      if (unreadable) begin
+        if (last_known && seen_bits != last_pack_bits) begin
+          fail($sformatf(
+               "event %0d (unreadable request): packed %0d ToT bits %0d, expected packed %0d ToT bits %0d of the event before it",
+               header0.event_num, seen_bits[5], seen_bits[4:0], last_pack_bits[5],
+               last_pack_bits[4:0]));
+          seen.pack_failed = 1'b1;
+        end
+      end else if (trigger != null) begin
+        own_bits = trigger.pack.enable ? {1'b1, trigger.pack.tot_bits} : 6'h00;
+        joins = header1.flags[FLAG_LOST] && last_known && last_lost && !last_unreadable &&
+            header0.event_num == ((last_number + 1) & 24'hff_ffff) &&
+            header0.event_type == last_type && header0.spill_num == last_spill &&
+            header0.frame == last_frame && header1.flags == last_flags &&
+            !header1.flags[FLAG_SHORT_FRAME] && !(bos_cycle > last_cycle && bos_cycle <= trigger.cycle);
+        if (seen_bits != own_bits && joins && seen_bits == last_pack_bits) pack_joined_runs++;
+        else if (seen_bits != own_bits) begin
+          fail($sformatf(
+               "event %0d%s: packed %0d ToT bits %0d, expected packed %0d ToT bits %0d of its request%s",
+               header0.event_num, header1.flags[FLAG_LOST] ? " (lost)" : "", seen_bits[5],
+               seen_bits[4:0], own_bits[5], own_bits[4:0],
+               joins ? " or of the lost run before it" : ""));
+          seen.pack_failed = 1'b1;
+        end
+      end
+
+      last_known      = 1'b1;
+      last_pack_bits  = seen_bits;
+      last_lost       = header1.flags[FLAG_LOST];
+      last_unreadable = unreadable;
+      last_number     = header0.event_num;
+      last_type       = header0.event_type;
+      last_spill      = header0.spill_num;
+      last_frame      = header0.frame;
+      last_flags      = header1.flags;
+      last_cycle      = trigger != null ? trigger.cycle : cycle;
+    endfunction
+
+    // ------------------------------------------------------------------
     // Hit comparison
 
     function bit soft_key(int channel, longint key);
@@ -2230,13 +2510,17 @@ package rbt_ref_model_pkg;
       int number;
       int lo;
       int hi;
+      int errors_before;
+      string form;
 
+      errors_before = errors;
+      form    = seen.packed_hits ? " (packed)" : "";
       trigger = seen.trigger;
       header1 = header1_word_t'(seen.words[1]);
       trailer = trailer_word_t'(seen.words[seen.words.size()-1]);
       number  = trigger.number;
       events_checked++;
-      seen_count = seen.words.size() - 3;
+      seen_count = seen.hits.size();
 
       // flags that need a cause
       if (trailer.flags[DATA_INCOMPLETE] && trigger.start >= incomplete_floor && !header1.flags[FLAG_LOST])
@@ -2270,17 +2554,20 @@ package rbt_ref_model_pkg;
              "event %0d: data flags 0x%02h without an injected upset", number, trailer.flags));
       if (seen_count > trigger.hit_limit)
         fail($sformatf(
-             "event %0d: %0d hits over the hit limit %0d", number, seen_count, trigger.hit_limit));
+             "event %0d%s: %0d hits over the hit limit %0d", number, form, seen_count,
+             trigger.hit_limit));
 
       // lost and time-invalid events carry no hits
       if (header1.flags[FLAG_LOST] || header1.flags[FLAG_TIME_INVALID]) begin
         if (seen_count != 0)
           fail($sformatf(
-               "event %0d: %0d hits in a %s event",
+               "event %0d%s: %0d hits in a %s event",
                number,
+               form,
                seen_count,
                header1.flags[FLAG_LOST] ? "lost" : "time-invalid"
                ));
+        pack_compared(seen, errors_before);
         return;
       end
 
@@ -2324,7 +2611,7 @@ package rbt_ref_model_pkg;
         int pos;
         int at;
 
-        hit      = walk_hit_word_t'(seen.words[i+2]);
+        hit      = walk_hit_word_t'(seen.hits[i]);
         pos      = hit.fine >> 4;
         if (pos_of.exists(fine_identity(hit.rel_coarse, hit.fine, hit.channel)))
           pos = pos_of[fine_identity(hit.rel_coarse, hit.fine, hit.channel)];
@@ -2333,8 +2620,9 @@ package rbt_ref_model_pkg;
         hits_checked++;
         if (hit.rel_coarse >= trigger.window)
           fail($sformatf(
-               "event %0d: hit %0d time %0d outside window %0d",
+               "event %0d%s: hit %0d time %0d outside window %0d",
                number,
+               form,
                i,
                hit.rel_coarse,
                trigger.window
@@ -2345,13 +2633,15 @@ package rbt_ref_model_pkg;
           else begin
             hits_extra++;
             fail($sformatf(
-                 "event %0d: unexpected hit channel %0d time %0d (tick %0d) fine %0d kind %0d walk %0d%s",
+                 "event %0d%s: unexpected hit channel %0d time %0d (tick %0d) fine %0d kind %0d tot %0d walk %0d%s",
                  number,
+                 form,
                  hit.channel,
                  hit.rel_coarse,
                  key,
                  hit.fine,
                  hit.kind,
+                 hit.tot,
                  hit.walk,
                  walk_near(hit.channel, key)
                  ));
@@ -2365,8 +2655,9 @@ package rbt_ref_model_pkg;
             identity_of(expected[at].key - trigger.start, expected[at].pos, hit.channel);
         if (order <= previous_order)
           fail($sformatf(
-               "event %0d: hit %0d (channel %0d, time %0d, raw key %0d) out of raw key order",
+               "event %0d%s: hit %0d (channel %0d, time %0d, raw key %0d) out of raw key order",
                number,
+               form,
                i,
                hit.channel,
                hit.rel_coarse,
@@ -2376,7 +2667,8 @@ package rbt_ref_model_pkg;
         if (matched[at]) begin
           hits_duplicated++;
           fail($sformatf(
-               "event %0d: hit channel %0d time %0d sent twice", number, hit.channel, hit.rel_coarse
+               "event %0d%s: hit channel %0d time %0d sent twice", number, form, hit.channel,
+               hit.rel_coarse
                ));
           continue;
         end
@@ -2388,11 +2680,14 @@ package rbt_ref_model_pkg;
           if (soft_key(hit.channel, expected[at].key) || !expected_walk[at].certain) hits_soft++;
           else
             fail($sformatf(
-                 "event %0d: channel %0d time %0d (raw key %0d): expected kind %0d fine %0d tot %0d walk %0d (correction %0d), seen kind %0d fine %0d tot %0d walk %0d",
+                 "event %0d%s: channel %0d time %0d (raw key %0d): %s differs, expected kind %0d fine %0d tot %0d walk %0d (correction %0d), seen kind %0d fine %0d tot %0d walk %0d",
                  number,
+                 form,
                  hit.channel,
                  hit.rel_coarse,
                  expected[at].key,
+                 hit.kind != expected[at].kind ? "kind" : hit.fine != expected[at].fine ? "fine" :
+                 hit.tot != expected[at].tot ? "tot" : "walk",
                  expected[at].kind,
                  expected[at].fine,
                  expected[at].tot,
@@ -2412,8 +2707,9 @@ package rbt_ref_model_pkg;
       truncated_ok = trailer.flags[DATA_TRUNCATED] && seen_count == trigger.hit_limit;
       if (trailer.flags[DATA_TRUNCATED] && seen_count != trigger.hit_limit && !allow_any && trailer.loss_mask == 0)
         fail($sformatf(
-             "event %0d: truncated with %0d hits, hit limit %0d",
+             "event %0d%s: truncated with %0d hits, hit limit %0d",
              number,
+             form,
              seen_count,
              trigger.hit_limit
              ));
@@ -2431,8 +2727,9 @@ package rbt_ref_model_pkg;
           if (overrun_reach(expected[i].channel, expected[i].key)) overrun_hits++;
           else
             fail($sformatf(
-                 "event %0d: hit channel %0d time %0d (tick %0d) kind %0d missing outside every capture loss span and overrun",
+                 "event %0d%s: hit channel %0d time %0d (tick %0d) kind %0d missing outside every capture loss span and overrun",
                  number,
+                 form,
                  expected[i].channel,
                  expected[i].key - trigger.start,
                  expected[i].key,
@@ -2450,8 +2747,9 @@ package rbt_ref_model_pkg;
           end
         end else
           fail($sformatf(
-               "event %0d: hit channel %0d time %0d (raw key %0d) fine %0d kind %0d walk %0d (correction %0d) missing, no flag allows it",
+               "event %0d%s: hit channel %0d time %0d (raw key %0d) fine %0d kind %0d walk %0d (correction %0d) missing, no flag allows it",
                number,
+               form,
                expected[i].channel,
                expected_walk[i].corrected / WALK_FINE - trigger.start,
                expected[i].key,
@@ -2462,6 +2760,12 @@ package rbt_ref_model_pkg;
                ));
       end
       handoff_mask(number, trigger.start, trigger.window, trailer.loss_mask);
+      pack_compared(seen, errors_before);
+    endfunction
+
+    // A packed event that failed anywhere counts once
+    function void pack_compared(rbt_ref_event seen, int errors_before);
+      if (seen.packed_hits && (seen.pack_failed || errors > errors_before)) pack_failure_count++;
     endfunction
 
     static function longint identity_of(longint relative, int pos, int channel);
@@ -2566,6 +2870,7 @@ package rbt_ref_model_pkg;
         frame.window             = request.length;
         frame.latency            = 0;
         frame.hit_limit          = regs.active.hit_limit;
+        frame.pack               = regs.pack_active;
         frame.cycle              = cycle;
         frame.close_time         = $realtime;
         frame.flags              = '0;
@@ -2935,8 +3240,31 @@ package rbt_ref_model_pkg;
                  handoff_runs, handoff_flagged, handoff_spared, overrun_hits);
       $display("checker: pulses glitch %0d, dead time %0d, unpaired %0d, orphan %0d",
                glitches.total, dead_drops.total, unpaired.total, orphans.total);
+      $display("checker: packed events %0d, words sent %0d, unpacked %0d, failed %0d, lost events in the run before them %0d",
+               pack_event_count, pack_sent_count, pack_unpacked_count, pack_failure_count,
+               pack_joined_runs);
+      if (pack_event_count > 0) begin
+        $display("checker: packed words per event %0.2f, unpacked %0.2f",
+                 real'(pack_sent_count) / pack_event_count,
+                 real'(pack_unpacked_count) / pack_event_count);
+        $display("checker: packed records LEADING %0d, TRAILING %0d, ORPHAN %0d, PAIRED short %0d, PAIRED full %0d, crossing a word %0d, ending on a word boundary %0d",
+                 pack_shape_count[PACK_SHAPE_LEADING], pack_shape_count[PACK_SHAPE_TRAILING],
+                 pack_shape_count[PACK_SHAPE_ORPHAN], pack_shape_count[PACK_SHAPE_PAIRED_SHORT],
+                 pack_shape_count[PACK_SHAPE_PAIRED_FULL], pack_shape_count[PACK_SHAPE_CROSSING],
+                 pack_shape_count[PACK_SHAPE_WORD_END]);
+      end
       calib.report();
       walk.report();
+    endfunction
+
+    // Restart the packed format counts
+    function void pack_clear();
+      pack_event_count    = 0;
+      pack_sent_count     = 0;
+      pack_unpacked_count = 0;
+      pack_failure_count  = 0;
+      pack_joined_runs    = 0;
+      foreach (pack_shape_count[i]) pack_shape_count[i] = 0;
     endfunction
   endclass
 

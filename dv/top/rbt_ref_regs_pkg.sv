@@ -48,6 +48,9 @@ package rbt_ref_regs_pkg;
   localparam int SPEC_WALK_SHIFT_MIN = 4;
   localparam int SPEC_WALK_SHIFT_MAX = 14;
   localparam apb_data_t SPEC_WALK_ADDR_BITS = 32'h0000_1fff;
+  localparam int SPEC_PACK_TOT_BITS_RESET = 12;
+  localparam int SPEC_PACK_TOT_BITS_MIN = 8;
+  localparam int SPEC_PACK_TOT_BITS_MAX = 18;
 
   // Last shadow configuration word, CALIB_ENABLE (index 10 from LATENCY)
   localparam apb_addr_t SPEC_GLOBAL_LAST = 12'h048;
@@ -68,6 +71,11 @@ package rbt_ref_regs_pkg;
   localparam apb_addr_t SPEC_WALK_DATA = 12'h0BC;
   localparam apb_addr_t SPEC_WALK_LOADED = 12'h0C0;
   localparam apb_addr_t SPEC_WALK_SHIFT_ACTIVE = 12'h1AC;
+
+  // Packed hit format words, PACK then PACK_TOT_BITS
+  localparam apb_addr_t SPEC_PACK = 12'h0D0;
+  localparam apb_addr_t SPEC_PACK_TOT_BITS = 12'h0D4;
+  localparam apb_addr_t SPEC_PACK_ACTIVE = 12'h1D0;
 
   // What the model knows about one APB read
   typedef struct {
@@ -105,7 +113,9 @@ package rbt_ref_regs_pkg;
     REG_WALK_STATUS,
     REG_WALK_ADDR,
     REG_WALK_DATA,
-    REG_WALK_LOADED
+    REG_WALK_LOADED,
+    REG_PACK,
+    REG_PACK_ACTIVE
   } reg_class_e;
 
   class rbt_ref_regs;
@@ -120,6 +130,8 @@ package rbt_ref_regs_pkg;
     apb_data_t     calib_hits;
     int            walk_shift_shadow;
     int            walk_shift_active;
+    pack_cfg_t     pack_shadow;
+    pack_cfg_t     pack_active;
     bit            spill_open;
     bit            shadow_pending;
 
@@ -148,6 +160,8 @@ package rbt_ref_regs_pkg;
       calib_hits     = SPEC_CALIB_HITS;
       walk_shift_shadow = SPEC_WALK_SHIFT_RESET;
       walk_shift_active = SPEC_WALK_SHIFT_RESET;
+      pack_shadow    = '{enable: 1'b0, tot_bits: pack_tot_t'(SPEC_PACK_TOT_BITS_RESET)};
+      pack_active    = pack_shadow;
       spill_open     = 1'b0;
       shadow_pending = 1'b0;
     endfunction
@@ -162,6 +176,7 @@ package rbt_ref_regs_pkg;
       chan_active = chan_shadow;
       run_active = run_shadow;
       walk_shift_active = walk_shift_shadow;
+      pack_active = pack_shadow;
       shadow_pending = 1'b0;
     endfunction
 
@@ -208,6 +223,14 @@ package rbt_ref_regs_pkg;
       if (addr >= SPEC_WALK_LOADED && addr < SPEC_WALK_LOADED + 16) begin
         index = (addr - SPEC_WALK_LOADED) >> 2;
         return REG_WALK_LOADED;
+      end
+      if (addr == SPEC_PACK || addr == SPEC_PACK_TOT_BITS) begin
+        index = (addr - SPEC_PACK) >> 2;
+        return REG_PACK;
+      end
+      if (addr == SPEC_PACK_ACTIVE || addr == SPEC_PACK_ACTIVE + 4) begin
+        index = (addr - SPEC_PACK_ACTIVE) >> 2;
+        return REG_PACK_ACTIVE;
       end
       if (addr >= ADDR_COUNTERS && addr < ADDR_COUNTERS + 4 * SPEC_COUNTERS) begin
         index = (addr - ADDR_COUNTERS) >> 2;
@@ -293,6 +316,11 @@ package rbt_ref_regs_pkg;
         default: cfg.busy_readout = busy_reg_t'(value);
       endcase
       return cfg;
+    endfunction
+
+    // PACK (index 0) or PACK_TOT_BITS (index 1) of a copy
+    static function apb_data_t pack_word(pack_cfg_t cfg, int index);
+      return index == 0 ? apb_data_t'(cfg.enable) : apb_data_t'(cfg.tot_bits);
     endfunction
 
     static function apb_data_t merge(apb_data_t old, apb_data_t data, logic [3:0] strobe);
@@ -385,6 +413,20 @@ package rbt_ref_regs_pkg;
           either = 1'b1;
           return 1'b0;
         end
+        REG_PACK: begin
+          merged = merge(pack_word(pack_shadow, index), data, strobe);
+          if (index == 0) begin
+            either = merged[31:1] != 0;
+            pack_shadow.enable = merged[0];
+          end else begin
+            either = merged[31:PACK_TOT_W] != 0;
+            merged &= apb_data_t'((1 << PACK_TOT_W) - 1);
+            if (merged < SPEC_PACK_TOT_BITS_MIN || merged > SPEC_PACK_TOT_BITS_MAX) return 1'b1;
+            pack_shadow.tot_bits = pack_tot_t'(merged);
+          end
+          shadow_pending = 1'b1;
+          return 1'b0;
+        end
         REG_CHAN_CFG: begin
           merged = merge(apb_data_t'(chan_shadow[index]), data, strobe);
           either = (merged & ~SPEC_CHAN_CFG_BITS) != 0;
@@ -423,6 +465,8 @@ package rbt_ref_regs_pkg;
         REG_WALK_SHIFT: result.value = apb_data_t'(walk_shift_shadow);
         REG_WALK_SHIFT_ACTIVE: result.value = apb_data_t'(walk_shift_active);
         REG_WALK_SWAP: result.value = '0;
+        REG_PACK: result.value = pack_word(pack_shadow, index);
+        REG_PACK_ACTIVE: result.value = pack_word(pack_active, index);
         REG_CHAN_CFG: result.value = apb_data_t'(chan_shadow[index]);
         REG_CHAN_CFG_ACTIVE: result.value = apb_data_t'(chan_active[index]);
 
