@@ -1477,6 +1477,8 @@ module tb_top;
   `include "scn_random.svh"
   `include "scn_walk.svh"
   `include "scn_walk_review.svh"
+  `include "scn_pack.svh"
+  `include "scn_pack_review.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1545,6 +1547,8 @@ module tb_top;
         if (!found) dispatch_random(scenario, found);
         if (!found) dispatch_walk(scenario, found);
         if (!found) dispatch_walk_review(scenario, found);
+        if (!found) dispatch_pack(scenario, found);
+        if (!found) dispatch_pack_review(scenario, found);
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
