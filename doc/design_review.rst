@@ -335,8 +335,8 @@ Review of the time-walk correction plan
 ---------------------------------------
 
 The plan's section on time-walk correction was reviewed from the specification alone before
-the unit was built. DR-13 concerns the packed hit format, which is not built yet. The rows
-WR-1 to WR-4 were found while the unit was designed and wired into the group.
+the unit was built. DR-13 concerns the packed hit format and is covered with it below. The
+rows WR-1 to WR-4 were found while the unit was designed and wired into the group.
 
 .. list-table::
    :header-rows: 1
@@ -423,3 +423,45 @@ WR-1 to WR-4 were found while the unit was designed and wired into the group.
      - Four macros per bank, the area of one 256 × 64 macro. Packing two entries into a wider
        word would meet the count but needs a read-modify-write on every ``WALK_DATA`` write.
      - ``make pnr`` (layout row of ``rbt_walk``)
+
+Review of the packed hit format
+-------------------------------
+
+DR-13 came from the review of the time-walk correction plan, which read the section on the
+packed hit format as well. PR-1 and PR-2 were found while the packer was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 26 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - ``PACK_TOT_BITS`` is 12 in spill n and 16 in spill n + 1. An event of spill n still
+       pending at the begin-of-spill is packed with 16, while a decoder that takes spill n's
+       value reads 12, so the records misalign into wrong hits under a good CRC.
+     - undecodable data
+     - Every request carries ``PACK`` and ``PACK_TOT_BITS`` from its creation, and header
+       word 1 holds the packed bit and the width used, so every event decodes from its own
+       words.
+     - ``trigger_unit``, ``event_builder_pack`` (unit); ``top_pack_dr13`` (width and ``PACK``
+       changed at begin-of-spill messages with the sink held), ``top_pack_dr13_stream`` (the
+       same across mode changes)
+   * - PR-1
+     - An upset in the packer's fill count or in its per-event width would shift every later
+       record of the event. The CRC is computed over the words as sent, so the event would
+       leave with a good CRC and decode into wrong hits.
+     - silent data corruption
+     - The fill count, the per-event settings and the packer's stage valid bits are
+       triplicated like the builder's sequencing state.
+     - ``event_builder_pack`` (one upset of the packer state); ``make gate-check``
+   * - PR-2
+     - The growth of a request by the six packing bits takes the trigger FIFO's stored word
+       from 184 to 190 bits, past the four 32 × 46 macros that held it exactly.
+     - budget
+     - A fifth macro of 61.8 µm² holds the rest. Keeping the six bits in flip-flops beside the
+       RAM would need their own protection.
+     - ``make pnr`` (layout row of ``rbt_trigger_unit``)

@@ -156,6 +156,23 @@ Features
        (hit limit), ``top_status_error`` (regress), ``top_number_jumps`` (regress)
      - ``EmptyGroupsSkipped``, ``HitDiscarded``, ``UnreadableRequest``,
        ``UnreadableRunFilled``
+   * - Packed hit format: records of every kind and shape, windows of 1 to 1,991 ticks,
+       ``PACK_TOT_BITS`` 8 to 18 with ToT at each edge of the short field, flush of the
+       partial word, word count and CRC over the words as sent, hit limit in hits
+     - ``event_builder_pack``, ``event_builder_pack_2``, ``rbt_packer_fv``, ``regs``,
+       ``trigger_unit``; ``top_pack_windows_w1``, ``top_pack_windows_w62``,
+       ``top_pack_windows_w1991``, ``top_pack_tot_bits``, ``top_pack_boundary``,
+       ``top_pack_hit_limit``, ``top_pack_walk``, ``top_pack_backpressure``, and every packed
+       event of every top-level scenario, which the reference model decodes from its own words
+     - ``RecordLeading``, ``RecordTrailing``, ``RecordOrphan``, ``RecordPairedShort``,
+       ``RecordPairedFull``, ``RecordCrossesWord``, ``RecordEndsWord``, ``PartialFlushed``,
+       ``PackedEventWithoutHits``, ``PackedHitDiscarded``
+   * - Packing of every kind of event by its own request: frames and short frames, lost
+       runs, unreadable requests, truncated and expired events, a core reset while packing
+     - ``event_builder_pack``; ``top_pack_stream``, ``top_pack_errors``,
+       ``top_pack_unreadable``, ``top_pack_reset_core``, ``top_pack_dr13``,
+       ``top_pack_dr13_stream``
+     - ``PackedUnreadableRequest``, ``StalledWithRecord``
    * - Streaming frames that tile time, short frames at spill boundaries
      - ``trigger_unit*``, ``time_base``; ``rbt_stream_framer_fv``, ``framer_props``,
        ``time_base_props``; ``top_stream_*``, ``top_review_stream_flags`` (regress)
@@ -306,6 +323,9 @@ Targets and invariants
    * - No hit lost or duplicated at rated load with walk correction in every channel over
        2,000 events, and the first word within 1 µs
      - ``top_walk_rated``
+   * - No hit lost or duplicated at rated load with packed events over 2,000 events, and the
+       words per event as sent and as they would be unpacked (measured and reported)
+     - ``top_pack_rated``
    * - Spread of leading-edge times against the true pulse times before and after walk
        correction over the pulse model's amplitude spectrum (measured and reported, no target)
      - ``top_walk_spread``
@@ -387,6 +407,8 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
      - ``walk_ecc_double``, ``top_walk_dr11``
    * - DR-12
      - ``walk_swap``, ``walk_swap_pending``, ``top_walk_dr12``
+   * - DR-13
+     - ``trigger_unit``, ``event_builder_pack``; ``top_pack_dr13``, ``top_pack_dr13_stream``
    * - DR-14
      - ``walk_floor``, ``walk_fold``, ``top_walk_dr14``, ``top_walk_enable_bos``
    * - DR-15
