@@ -7,7 +7,9 @@
 # never to the product. Only units marked enabled in dv/mutants/units.tsv run. A mutant is
 # killed when its test fails in simulation (a failed check, an assertion or the testbench's
 # cycle watchdog); a build error, a test name that matches no list line or more than one, or
-# a wall-clock time-out gives no verdict.
+# a wall-clock time-out gives no verdict. A survivor listed in dv/mutants/equivalent.tsv is
+# proved equal to the product by its SymbiYosys miter there, and survives if the proof does
+# not pass.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -15,10 +17,23 @@ build=${BUILD_DIR:-build}
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.tsv
 waived=dv/mutants/waived.tsv
+equivalent=dv/mutants/equivalent.tsv
 select=" $* "
 mutant_jobs=${MUTANT_JOBS:-1}
 export SIM_TEST=${SIM_TEST:?SIM_TEST names the simulator runner}
-export build table waived
+export build table waived equivalent
+
+# Prove the mutated file equal to the product's with a miter of the two, renamed apart
+prove_equal() {
+  local work=$1 file=$2 proof=$3 module dir
+  module=$(basename "$file" .sv)
+  dir=$work/equiv
+  mkdir -p "$dir"
+  cp rtl/*.sv rtl/*.svh "dv/mutants/$proof.sv" "dv/mutants/$proof.sby" "$dir/"
+  sed -E "s/^module $module\b/module ${module}_gate/" "$work/$file" >"$dir/${module}_gate.sv"
+  (cd "$dir" && timeout 1500 sby -f "$proof.sby" >sby.log 2>&1)
+}
+export -f prove_equal
 
 # Apply one row to its own copy of the tree, run its test and leave the verdict in the copy
 mutate_one() {
@@ -71,6 +86,12 @@ PY
     verdict killed "$id: killed ($test)"
   elif [ "$result" != pass ]; then
     verdict none "$id: no verdict, $test left no result ($unit $file:$line)"
+  elif proof=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$equivalent") && [ -n "$proof" ]; then
+    if prove_equal "$work" "$file" "$proof"; then
+      verdict equivalent "$id: survived, proved equivalent by $proof: $(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$equivalent")"
+    else
+      verdict survived "$id: SURVIVED, $proof does not prove it equivalent ($unit $file:$line)"
+    fi
   elif grep -q "^$id	" "$waived" 2>/dev/null; then
     verdict waived "$id: survived, waived: $(grep "^$id	" "$waived" | cut -f2)"
   else
@@ -105,15 +126,17 @@ fi
 killed=0
 survived=0
 waived_count=0
+equivalent_count=0
 no_verdict=0
 for id in "${rows[@]}"; do
   case $(cat "$build/mutants/$id/verdict" 2>/dev/null) in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     waived) waived_count=$((waived_count + 1)) ;;
+    equivalent) equivalent_count=$((equivalent_count + 1)) ;;
     *) no_verdict=$((no_verdict + 1)) ;;
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $waived_count waived, $no_verdict without verdict, $skipped not enabled"
+echo "mutants: $killed killed, $survived survived, $equivalent_count proved equivalent, $waived_count waived, $no_verdict without verdict, $skipped not enabled"
 [ "$survived" -eq 0 ] && [ "$no_verdict" -eq 0 ]
