@@ -6,7 +6,8 @@ tap-latch macro per channel into hits with 50 ps bins and time-over-threshold, c
 them with per-channel code-density calibration and for time walk from their
 time-over-threshold, holds them in eight level-1 rings of 2,048
 hits, and sends the hits of every trigger window, or in streaming mode of every time frame,
-as an event on a 64-bit AXI4-Stream. Control is APB4. The target is ASAP7 at 622.08 MHz
+as an event on a 64-bit AXI4-Stream, as one word per hit or packed into records without loss.
+Control is APB4. The target is ASAP7 at 622.08 MHz
 (capture and time base) and 311.04 MHz (everything else).
 
 ```
@@ -72,6 +73,13 @@ doc/design_review.rst holds the design review. The C register header is sw/rbt_r
   and loss flags.
 - Event builder with header, trailer, word count, data flags, loss mask and CRC-32, and
   request tags that keep fragments in step across event-number jumps.
+- Packed hit format, chosen per request by `PACK` and `PACK_TOT_BITS` (8 to 18): each hit
+  becomes a record of 19 to 51 bits (channel, kind, time in 9 + b bits for a window of up to
+  2^b ticks, walk mark and a short or full ToT for PAIRED hits), packed without gaps into words
+  of 60 payload bits after the group merge and before the CRC, one hit per cycle. Header word
+  1 names the packing of every event, so an event pending across a begin-of-spill keeps its
+  own settings, and every field of the hit word is rebuilt exactly from the record. The
+  packer's fill and settings are triplicated.
 - Readout FIFO with SECDED, AXI4-Stream master, busy with hysteresis.
 - APB4 registers with shadow and active configuration, sticky errors, 27 counters,
   per-channel hit-rate and loss monitors, level interrupt.
@@ -102,7 +110,7 @@ stage failed. Each simulation runs on one thread (`SIM_THREADS` sets more), beca
 stages keep every core busy and extra threads cost more processor time than they save.
 
 CI runs a form of the suite that fits its time. `make test` leaves out the tests that
-`dv/lists/regress.txt` marks with `-` and runs the eight others listed there with a shorter
+`dv/lists/regress.txt` marks with `-` and runs the eleven others listed there with a shorter
 stimulus, and `make regress` runs every test at full length (see Regression). Every feature,
 corner case and design-review finding of doc/testplan.rst keeps at least one test in
 `make test`, and so does every target, `top_target_rated` (2,000 events) and
@@ -135,7 +143,7 @@ allow, but that is an estimate, not a measurement.
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its one test (`MUTANT_JOBS` rows at once) |
 | `make coverage` | RTL line and branch coverage in Verilator of the tests in `dv/coverage/tests.txt`, against 90% per file, with the RTL cover points |
-| `make formal` | SymbiYosys proofs of age-out, matching, the trigger FIFO, the streaming framer and the calibration bank swap at small sizes, tasks in parallel |
+| `make formal` | SymbiYosys proofs of age-out, matching, the trigger FIFO, the streaming framer, the calibration bank swap and the packer at small sizes, tasks in parallel |
 | `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, with a check that no triplicated copy was merged |
 | `make pnr` | synthesis and layout of every unit under the stock OpenROAD flow at both corners, with the sign-off table (see Layout) |
 | `make equiv UNIT=module NETLIST=file` | proves a unit's routed or synthesized netlist equal to its RTL, with the RAM macros compared at their pins |
@@ -150,15 +158,15 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 
 ## Regression
 
-`make regress` runs all 275 tests of `dv/lists/` at full length, outside CI. It is run and
+`make regress` runs all 292 tests of `dv/lists/` at full length, outside CI. It is run and
 must pass, apart from the listed known issues, before every release and at the end of each
-feature. Its last run, on the final RTL and testbench with time-walk correction, passed 272
+feature. Its last run, on the final RTL and testbench with the packed hit format, passed 289
 tests and failed the three listed known issues (`top_calib_target`,
-`top_review_calib_ecc`, `top_stream_spill_run_dense`), in 1,911 s on 8 jobs (the first half
-beside a CI run) and 198 minutes of processor time. The tests that left CI, or run shorter
-there, are below with their seconds, those of the walk tests from that run and the others
-from the run before walk correction on 4 jobs, and `dv/lists/regress.txt` gives the reason
-for each one.
+`top_review_calib_ecc`, `top_stream_spill_run_dense`), in 2,202 s on 4 jobs (beside a CI
+run) and 196 minutes of processor time. The tests that left CI, or run shorter there, are
+below with their seconds, those of the packed tests from that run, the walk tests from the
+run before it and the others from the run before walk correction on 4 jobs, and
+`dv/lists/regress.txt` gives the reason for each one.
 
 | tests (seconds) | why they left CI |
 |---|---|
@@ -173,6 +181,7 @@ for each one.
 | `top_stream_tiling_short_long_frames` (66), `top_stream_tiling_long` (77), `top_stream_tiling_long_long_frames` (75), `top_stream_rated_backpressure` (118), `top_stream_mode_change` (50), `top_stream_mode_change_idle` (61), `top_stream_reset_core` (35), `top_stream_reset_fast` (39), `top_stream_overflow` (61), `top_stream_overflow_short` (61), `top_stream_spill_run` (43), `top_stream_spill_run_dense` (46) | further frame lengths, latencies, backpressure, mode changes, resets and overflows in streaming mode; `make test` keeps `top_stream_rated`, `top_stream_tiling_short`, the trigger unit and time base unit tests and `framer_props` |
 | `top_walk_rated` (721), `top_walk_spread` (160), `top_walk_dr11` (78), `top_walk_dr14` (90) | run shorter in `make test`: 100 events instead of 2,000, 4,000 pulses a spill instead of 10,000, one broken table entry instead of three, 6 µs of frames after each begin-of-spill instead of 15 µs, with every check of the long form; the long forms give the walk figures under Results |
 | `top_walk_edges_l16_w1991` (120), `top_walk_edges_l15926_w1` (129) | further corners of the walk edge cases; `make test` runs latency 16 with window 1 and latency 15,926 with window 1,991, which take each corner value |
+| `top_pack_rated` (341), `top_pack_backpressure` (127), `top_pack_stream` (84) | run shorter in `make test`: 100 events instead of 2,000, 300 events instead of 2,000 and 300 frames instead of 2,000, with every check of the long form; the long forms give the packed figures under Results |
 | `top_smoke_s2` (46), `top_lost_run_close` (40), `top_long_stall` (50), `top_dr3_short_pulses` (32), `top_timing_errors` (34) | a second seed and triggered cases whose rows keep `top_smoke`, `top_trigger_overflow`, `top_busy_hysteresis`, `capture_group` and `time_base` in `make test` |
 
 ## Results
@@ -190,6 +199,8 @@ for each one.
 | frame end to first frame word at that load, worst | | 366.5 ns | `make regress` (`top_stream_rated`) |
 | hits lost or duplicated at that load with walk correction on in every channel and tables loaded from the pulse model's curve, over 2,000 events; window close to first event word, worst and mean | none, 1 µs | 0 lost, 0 duplicated, 49,629 hits corrected and marked; 356.9 ns worst, 82.5 ns mean | `make regress` (`top_walk_rated`; `make test` runs 100 events) |
 | spread of leading-edge time minus true pulse time over the pulse model's amplitude spectrum, `WALK_SHIFT` 9, about 10,500 pulses a spill: RMS and width of the central 99%, walk correction off and on | none, reported | off: 337.0 ps RMS, 1,780.2 ps; on: 22.8 ps RMS, 115.7 ps (the model's curve alone, without the TDC's bins: 337.9 and 1,761.5 ps off, 2.5 and 11.6 ps on) | `make regress` (`top_walk_spread`; `make test` measures 4,000 pulses a spill, 337.8 and 22.8 ps RMS) |
+| hits lost or duplicated at that load with every event packed, `PACK_TOT_BITS` 12, over 2,000 events; words per event as sent and as the same events take unpacked; window close to first event word, worst and mean | none, reported, 1 µs | 0 lost, 0 duplicated; 20.73 words per event packed and 27.66 unpacked (0.750), 42% of the PAIRED records with the full ToT; 327.9 ns worst, 80.6 ns mean | `make regress` (`top_pack_rated`; `make test` runs 100 events) |
+| streaming packed at 2 MHz per channel on all 128 channels, 128-tick frames, a begin-of-spill every 3 to 7 µs, over 2,035 frames (71 short): hits lost or duplicated, words per frame as sent and unpacked | no loss, reported | 0 lost, 0 duplicated; 39.66 words per frame packed and 53.56 unpacked (0.741), 0.629 words per core cycle; frame end to first word 434.0 ns worst | `make regress` (`top_pack_stream`; `make test` runs 300 frames) |
 | residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.1805 bin worst, 0.106 bin median, 9 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
 | code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.33 to 0.39 LSB, largest INL 0.57 to 1.23 LSB per channel | `make regress` (`top_calib_code_density`) |
 | RMS of ToT over the interval fraction, ideal bins | pi/8 = 0.393 LSB | 0.394 LSB (0.396 LSB exact for the simulated bins) | `make test` (`top_calib_resolution`) |
@@ -200,16 +211,16 @@ for each one.
 | two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make regress` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +19.6 ps; clk_fast missed by 18.9 ps (see Known issues) | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | -330.1 ps and -776.9 ps, both missed after two attempts; the tool's estimate of a layout misses clk_core by 1,912 ps (see Known issues) | `make synth` |
-| size of the whole design | | 2,289,461 cells, 384,133 of them registers, 398,011 µm²; 103,797 triplicated register bits, none merged | `make synth` |
-| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 13 of 13 units; worst setup +67.2 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | -287.1 ps and -471.9 ps, both missed (two attempts with walk correction, a third run with the packed format); the tool's estimate of a layout misses by 1,349 ps (see Known issues) | `make synth` |
+| size of the whole design | | 2,278,941 cells, 384,500 of them registers, 397,163 µm²; 103,923 triplicated register bits, none merged | `make synth` |
+| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 13 of 13 units; worst setup +122.0 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
 | routed unit netlists proved equal to their RTL | every unit | 13 of 13 routed netlists of the layout table | `make equiv` |
-| triplicated copies kept in the routed unit netlists | all | 29,718 of 29,718 in 13 units | `make gate-check` |
-| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 930 of 930 in the six new layouts and 1,509 of 1,509 in the run before over 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
+| triplicated copies kept in the routed unit netlists | all | 29,844 of 29,844 in 13 units | `make gate-check` |
+| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 885 of 885 in the three new layouts, 930 of 930 in the six of walk correction and 1,509 of 1,509 in the run before over 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 225.1 ns; control outputs known at 35,027 of 35,027 core edges | `make netlist-test` |
-| deliberate test bugs killed by their tests | every row, at most two waived | 59 of 61 killed, 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (683 of 688, Verilator's line points folded per source location) and 98.7% of branches (1,060 of 1,074) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches; the walk unit's files 96.3% to 100%), 92 of 92 cover points | `make coverage` |
-| proof tasks decided at their depths | every task | 22 of 22 passed: 5 by induction, 12 bounded at the depths under Known issues, 5 covers; 772 s of processor time in the last CI run | `make formal` |
+| deliberate test bugs killed by their tests | every row, at most two waived | 66 of 70 killed, 2 proved equivalent by a SymbiYosys miter (M67, M69, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
+| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (694 of 699, Verilator's line points folded per source location) and 98.8% of branches (1,101 of 1,114) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches; `rbt_packer.sv` 100% of both, `rbt_event_builder.sv` 100% of lines and 98.4% of branches), 104 of 104 cover points | `make coverage` |
+| proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 807 s of processor time in the last CI run | `make formal` |
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
@@ -242,15 +253,17 @@ report is missing or unreadable. `PNR_UNITS` chooses a subset, `PNR_JOBS` (2) th
 run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
 `build/pnr/<unit>/results/asap7/<unit>/base/`.
 
-The table comes from `make pnr` runs on the final RTL, with slack in ps. The six units that
-time-walk correction changed or added (calibration, the walk unit, the level-1 buffer, the
-matching engine, the event builder and the registers) were laid out again on it, and the
-other seven come from runs whose RTL has not changed since. Calibration and the walk table
+The table comes from `make pnr` runs on the final RTL, with slack in ps. The three units that
+the packed hit format changed (the event builder with its packer, the trigger unit, whose
+requests and FIFO word grew by the six packing bits, and the registers) were laid out again
+on it. The other ten come from runs whose RTL has not changed since, the six that time-walk
+correction changed or added among them. The trigger FIFO's 190-bit word now takes five
+32 × 46 macros instead of four (design-review finding PR-2). Calibration and the walk table
 changed after their layout only in a port default and in comments, and their netlists,
 synthesized again from the final files, are identical. The last column is the verdict of
 `make equiv` on that routed netlist, proved against the final RTL. The gate check figures
-under Results join the run over the six new layouts with the run before it over the other
-seven units. An earlier run, before walk correction and the last two rounds of fixes, also
+under Results join the run over the three new layouts with the two runs before it over the
+other units. An earlier run, before walk correction and the last two rounds of fixes, also
 passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`: 243,637 cells, setup
 +55.8 ps at WC, hold +8.9 ps at BC, no DRC); the group was not laid out again.
 
@@ -264,11 +277,11 @@ passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`: 243,637 cel
 | `rbt_walk` | 26,722 | 5,168.7 | 686.8 | 48.9 | 1893.6 | 72.5 | 1492.7 | 17.9 | 2068.6 | 53.0 | 2655/2655 | 0 | 0 | 1983/1983 | yes |
 | `rbt_l1_buffer` | 16,883 | 9,429.4 | 531.4 | 43.3 | 1796.9 | 129.4 | 910.5 | 16.1 | 2021.8 | 77.0 | 967/967 | 0 | 0 | 402/402 | yes |
 | `rbt_match_engine` | 27,103 | 3,774.5 | 338.6 | 36.9 | 1890.2 | 85.9 | 800.9 | 8.9 | 2062.3 | 54.6 | 841/841 | 0 | 0 | 822/822 | yes |
-| `rbt_trigger_unit` | 49,117 | 6,811.6 | 67.2 | 51.7 | 1510.7 | 138.6 | 685.5 | 12.3 | 1885.2 | 68.9 | 4849/4849 | 0 | 0 | 2781/2781 | yes |
-| `rbt_event_builder` | 6,460 | 841.6 | 456.8 | 17.1 | 1973.5 | 33.5 | 867.9 | 9.3 | 2106.0 | 33.3 | 453/453 | 0 | 0 | 294/294 | yes |
+| `rbt_trigger_unit` | 50,141 | 7,004.8 | 122.0 | 52.7 | 1490.4 | 75.8 | 709.2 | 10.5 | 1884.3 | 50.3 | 4951/4951 | 0 | 0 | 2817/2817 | yes |
+| `rbt_event_builder` | 8,687 | 1,134.4 | 423.0 | 19.9 | 2017.7 | 31.7 | 856.4 | 9.3 | 2128.4 | 34.2 | 583/583 | 0 | 0 | 348/348 | yes |
 | `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 101/101 | 0 | 0 | 84/84 | yes |
 | `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 0 | 0 | 9/9 | yes |
-| `rbt_regs` | 183,596 | 25,693.2 | 435.0 | 71.3 | 726.9 | 156.6 | 832.1 | 28.2 | 1511.1 | 88.0 | 30821/30821 | 0 | 0 | 14976/14976 | yes |
+| `rbt_regs` | 181,537 | 25,631.0 | 437.9 | 65.2 | 849.7 | 174.5 | 843.6 | 25.5 | 1580.5 | 90.3 | 30857/30857 | 0 | 0 | 15012/15012 | yes |
 
 ## Release
 
@@ -279,8 +292,8 @@ configuration register and channel field within the register map's ranges. In th
 `make pnr` passes every unit at both corners with reset recovery and removal timed, every
 routed netlist is proved equal to its RTL, the routed netlists keep every triplicated copy
 and correct and flag every upset forced into one, and the netlist test passes from X on the
-final RTL. `make synth` misses both clocks on the final RTL, clk_core by 776.9 ps, and its
-estimate of a layout misses too, from the register block's nets into the groups, and one
+final RTL. `make synth` misses both clocks on the final RTL, clk_core by 471.9 ps, and its
+estimate of a layout misses too, on the register block's path to `pslverr_o`, and one
 group synthesized alone missed clk_fast by 18.9 ps before walk correction (Known issues). No hang is known, and no hit is lost or
 changed unflagged within the protection that doc/interface.rst (Errors, Upsets) states.
 
@@ -289,16 +302,15 @@ calibration, triplication and SECDED, the C register header, the testbench with 
 reference model, the proofs of `make formal`, and the layout, equivalence proof, copy count
 and upset check of every unit.
 
-Time-walk correction has been added since release 1.0 (Features, doc/interface.rst), and the
-`VERSION` register still reads 1.0. The spread figures under Results measure it through the
+Time-walk correction and the packed hit format have been added since release 1.0 (Features,
+doc/interface.rst), and the `VERSION` register still reads 1.0. The spread figures under Results measure it through the
 design against the pulse model's true times. The model draws pulse amplitudes from a
 Landau-like spectrum (most probable 4, cut to 1.5 to 40 times the threshold) with a 4 ns
 linear rise and a 6 ns exponential fall, so the leading edge walks from 2.67 ns to 0.10 ns
 and ToT grows from 3.8 ns to 26 ns, and the test builds the tables from that curve. What is
 left after correction is mostly the TDC's own bins, uncalibrated in that test.
 
-It does not contain the rest of the planned later work (time-stamp compression, a
-redundant output lane, a coincidence trigger primitive, buffer scrubbing), a layout of the
+It does not contain the rest of the planned later work (a redundant output lane, a coincidence trigger primitive, buffer scrubbing), a layout of the
 whole design or of one group as a block on the final RTL, or a netlist test of the whole
 design. The residual-INL target of 0.1 bin at 2^16 edges per channel is missed, for the
 statistical reason under Known issues, and it was measured on 16 of the 128 channels. Some
@@ -337,23 +349,21 @@ Failing tests and missed targets:
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
   about 1,640 hits and none is lost.
-- `make synth` misses both clocks on the final RTL, after two attempts with walk
-  correction: clk_core by 776.9 ps and clk_fast by 330.1 ps in the synthesis tool's own
-  timing, and its estimate of a layout of the whole design misses clk_core by 1,912 ps.
-  Walk correction grew the design from 2.04 to 2.29 million cells. The first run missed the
-  estimate by 4,599 ps on the walk window's transfer state, which then gated every register
-  write and reached all eight groups through the calibration start and the configuration
-  copy. The second run took the window's state and the groups' answers off those writes. Its
-  estimate's worst path starts at the register block's voted early access error, whose one
-  net reaches `pslverr_o` and, through `calib_start_o`, the calibration table RAM write data
-  of every group. Once the estimate misses, the tool stops working on paths in reach, so
-  both slacks are mostly knock-on: each unit meets both corners in layout, the walk unit's
-  worst path of the whole-design run included. Qualifying `CTRL`, `CALIB_START` and
-  `CALIB_ABORT` without the early error, which is always 0 for them, meets in the register
-  block's own estimate with 67 ps to spare and had no whole-design run. Before walk
-  correction, `make synth` missed clk_fast by 33.3 ps and its estimate met both clocks with
-  8.3 ps. The whole design was not laid out. `make synth` fails on a negative worst slack,
-  so it fails on the final RTL.
+- `make synth` misses both clocks on the final RTL: clk_core by 471.9 ps and clk_fast by
+  287.1 ps in the synthesis tool's own timing, and its estimate of a layout of the whole
+  design misses by 1,349 ps on the path from the register block's voted APPLY guard through
+  `pslverr_o` to the port. Walk correction grew the design from 2.04 to 2.29 million cells,
+  and two attempts with it missed: the first by 4,599 ps in the estimate on the walk window's
+  transfer state, which then gated every register write and reached all eight groups, the
+  second by 776.9 and 330.1 ps (estimate 1,912 ps) on the register block's voted early access
+  error, which reached every group through `calib_start_o`. The packed format's run, with
+  `CTRL`, `CALIB_START` and `CALIB_ABORT` qualified without that error (always 0 for them),
+  moved the worst clk_core path into one group's walk table control and the estimate's to
+  `pslverr_o`. Once the estimate misses, the tool stops working on paths in reach, so both
+  slacks are mostly knock-on: each unit meets both corners in layout, the registers with
+  437.9 ps at WC. Before walk correction, `make synth` missed clk_fast by 33.3 ps and its
+  estimate met both clocks with 8.3 ps. The whole design was not laid out. `make synth` fails
+  on a negative worst slack, so it fails on the final RTL.
 - One group synthesized alone (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`) misses
   clk_fast by 18.9 ps, from the capture group's voted fresh-count flag to the hand-off
   queues of its 16 channels, and meets clk_core with 19.6 ps, on the RTL before walk
@@ -407,6 +417,24 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   held or busy for long or a long run of stalled lookups, could let the two units apply a
   folded copy at different times. The assertion `MergeMatchesFold` checks it, and no run
   has reached it; 12 places would cover a lag of 32 cycles.
+- Packing is chosen per request and the packed stream has no word of its own per hit, so a
+  reader must decode the whole event from its headers (doc/interface.rst, Packed hit format).
+  At the rated load with `PACK_TOT_BITS` 12, 42% of the PAIRED records take the full 19-bit
+  ToT, because the pulse model's ToT often exceeds the short field's 8 ticks; the words per
+  event under Results are measured with that spectrum.
+- The trigger FIFO holds its 190-bit entries in five 32 × 46 macros, one of them for the six
+  packing bits (design-review finding PR-2).
+- The reference model gives a trigger taken at the core edge that carries out a
+  `CTRL.APPLY` the settings from before the APPLY, and the design gives it the new ones, for
+  the window and hit limit as for `PACK` and `PACK_TOT_BITS`. No test meets that edge. A
+  lost run that spans an APPLY outside a spill keeps its first trigger's packing bits, which
+  `trigger_unit` tests and no top-level test reaches. The model would pair a trigger dropped
+  at a full run queue with an unreadable request right after it; no test builds that case.
+- The packer's proof (`rbt_packer_fv`) assumes that the event builder drives it as it does
+  (settings loaded while idle, hits only with ready and before the flush, times inside the
+  window), starts from reset, and merges the three copies of its triplicated state, so upsets
+  and a core reset in mid-event are covered by `event_builder_pack` and `top_pack_reset_core`
+  only.
 - A hit corrected for walk leaves its group in raw-key order, which can differ from the order
   of corrected times by less than 8 ticks (doc/interface.rst, Time-walk correction).
 - For walk correction the reference model checks `ECC_UNCORRECTABLE` and `CHAN_LOSSES` as
