@@ -448,7 +448,7 @@ packed hit format as well. PR-1 and PR-2 were found while the packer was built.
        word 1 holds the packed bit and the width used, so every event decodes from its own
        words.
      - ``trigger_unit``, ``event_builder_pack`` (unit); ``top_pack_dr13`` (width and ``PACK``
-       changed at begin-of-spill messages with the sink held), ``top_pack_dr13_stream`` (the
+       changed at begin-of-spill messages with the sink held), ``top_pack_dr13_stream`` (regress, the
        same across mode changes)
    * - PR-1
      - An upset in the packer's fill count or in its per-event width would shift every later

@@ -160,7 +160,7 @@ Features
        ``PACK_TOT_BITS`` 8 to 18 with ToT at each edge of the short field, flush of the
        partial word, word count and CRC over the words as sent, hit limit in hits
      - ``event_builder_pack``, ``event_builder_pack_2``, ``rbt_packer_fv``, ``regs``,
-       ``trigger_unit``; ``top_pack_windows_w1``, ``top_pack_windows_w62``,
+       ``trigger_unit``; ``top_pack_windows_w1``, ``top_pack_windows_w62`` (regress),
        ``top_pack_windows_w1991``, ``top_pack_tot_bits``, ``top_pack_boundary``,
        ``top_pack_hit_limit``, ``top_pack_walk``, ``top_pack_backpressure``, and every packed
        event of every top-level scenario, which the reference model decodes from its own words
@@ -171,7 +171,7 @@ Features
        runs, unreadable requests, truncated and expired events, a core reset while packing
      - ``event_builder_pack``; ``top_pack_stream``, ``top_pack_errors``,
        ``top_pack_unreadable``, ``top_pack_reset_core``, ``top_pack_dr13``,
-       ``top_pack_dr13_stream``
+       ``top_pack_dr13_stream`` (regress)
      - ``PackedUnreadableRequest``, ``StalledWithRecord``
    * - Streaming frames that tile time, short frames at spill boundaries
      - ``trigger_unit*``, ``time_base``; ``rbt_stream_framer_fv``, ``framer_props``,
@@ -408,7 +408,7 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - DR-12
      - ``walk_swap``, ``walk_swap_pending``, ``top_walk_dr12``
    * - DR-13
-     - ``trigger_unit``, ``event_builder_pack``; ``top_pack_dr13``, ``top_pack_dr13_stream``
+     - ``trigger_unit``, ``event_builder_pack``; ``top_pack_dr13``, ``top_pack_dr13_stream`` (regress)
    * - DR-14
      - ``walk_floor``, ``walk_fold``, ``top_walk_dr14``, ``top_walk_enable_bos``
    * - DR-15

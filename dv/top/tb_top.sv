@@ -1477,8 +1477,12 @@ module tb_top;
   `include "scn_random.svh"
   `include "scn_walk.svh"
   `include "scn_walk_review.svh"
+  // Verilator builds this testbench for coverage alone, whose list runs no packed-format
+  // scenario, so leave them out of that build to keep its compile time down.
+`ifndef VERILATOR
   `include "scn_pack.svh"
   `include "scn_pack_review.svh"
+`endif
 
   //--------------------------------------------------------------------------------------
   // Run
@@ -1547,8 +1551,10 @@ module tb_top;
         if (!found) dispatch_random(scenario, found);
         if (!found) dispatch_walk(scenario, found);
         if (!found) dispatch_walk_review(scenario, found);
+`ifndef VERILATOR
         if (!found) dispatch_pack(scenario, found);
         if (!found) dispatch_pack_review(scenario, found);
+`endif
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
     endcase

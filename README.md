@@ -182,6 +182,7 @@ run before it and the others from the run before walk correction on 4 jobs, and
 | `top_walk_rated` (721), `top_walk_spread` (160), `top_walk_dr11` (78), `top_walk_dr14` (90) | run shorter in `make test`: 100 events instead of 2,000, 4,000 pulses a spill instead of 10,000, one broken table entry instead of three, 6 µs of frames after each begin-of-spill instead of 15 µs, with every check of the long form; the long forms give the walk figures under Results |
 | `top_walk_edges_l16_w1991` (120), `top_walk_edges_l15926_w1` (129) | further corners of the walk edge cases; `make test` runs latency 16 with window 1 and latency 15,926 with window 1,991, which take each corner value |
 | `top_pack_rated` (341), `top_pack_backpressure` (127), `top_pack_stream` (84) | run shorter in `make test`: 100 events instead of 2,000, 300 events instead of 2,000 and 300 frames instead of 2,000, with every check of the long form; the long forms give the packed figures under Results |
+| `top_pack_windows_w62` (39), `top_pack_dr13_stream` (35) | the 62-tick window with every hit kind and the packing changes across mode changes; `make test` packs 62-tick windows in `top_pack_rated`, runs windows of 1 and 1,991 ticks and keeps `top_pack_dr13` |
 | `top_smoke_s2` (46), `top_lost_run_close` (40), `top_long_stall` (50), `top_dr3_short_pulses` (32), `top_timing_errors` (34) | a second seed and triggered cases whose rows keep `top_smoke`, `top_trigger_overflow`, `top_busy_hysteresis`, `capture_group` and `time_base` in `make test` |
 
 ## Results
