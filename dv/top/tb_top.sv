@@ -1477,8 +1477,8 @@ module tb_top;
   `include "scn_random.svh"
   `include "scn_walk.svh"
   `include "scn_walk_review.svh"
-  // Verilator builds this testbench for coverage alone, whose list runs no packed-format
-  // scenario, so leave them out of that build to keep its compile time down.
+  // The coverage build of this testbench runs no packed-format scenario, so they stay out of
+  // it to keep its compile time down.
 `ifndef VERILATOR
   `include "scn_pack.svh"
   `include "scn_pack_review.svh"
