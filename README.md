@@ -125,14 +125,16 @@ and a mutant run builds and runs that test alone.
 CI must finish within 120 minutes on a machine of as few as two cores, with 20% to spare,
 and aims at half an hour on eight. Both figures were measured on a clean clone with an empty
 HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`). On the 8 cores, on
-the final RTL and testbench with time-walk correction, the run took 2,000 s (33 minutes) with
-9,507 s (158 minutes) of processor time, and each stage passed: lint 111 s, elab 12 s, test
-1,029 s, mutants 857 s, proofs 691 s and coverage 2,000 s, the stages running side by side.
-Coverage is the longest path, with 335 s to verilate and 1,045 s to compile its top-level
-model and 506 s for its longest run (`top_review_calib_ecc_rated`). The run was not repeated
-on two cores. The last two-core run, before walk correction (`taskset -c 0,1` in front of the
-same command), took 3,343 s (56 minutes) with 6,633 s of processor time; the 9,507 s now
-would take 79 minutes on two busy cores, within the 96 minutes that the limit and its margin
+the final RTL and testbench with the packed hit format, the run took 2,061 s (34 minutes)
+with 10,822 s (180 minutes) of processor time, and each stage passed: lint 405 s, elab 16 s,
+test 1,341 s, mutants 1,173 s, proofs 979 s and coverage 2,060 s, the stages running side by
+side. Coverage is the longest path, with 395 s to verilate and 1,077 s to compile its
+top-level model and 553 s for its longest run (`top_review_calib_ecc_rated`). The coverage
+build leaves out the packed-format scenarios, which its list does not run; with them, one
+run on the same RTL took 14,485 s of processor time. The run was not repeated on two cores.
+The last two-core run, before walk correction (`taskset -c 0,1` in front of the same
+command), took 3,343 s (56 minutes) with 6,633 s of processor time; the 10,822 s now would
+take about 90 minutes on two busy cores, within the 96 minutes that the limit and its margin
 allow, but that is an estimate, not a measurement.
 
 | command | what it does |
@@ -221,7 +223,7 @@ run before it and the others from the run before walk correction on 4 jobs, and
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 225.1 ns; control outputs known at 35,027 of 35,027 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 66 of 70 killed, 2 proved equivalent by a SymbiYosys miter (M67, M69, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
 | RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (694 of 699, Verilator's line points folded per source location) and 98.8% of branches (1,101 of 1,114) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches; `rbt_packer.sv` 100% of both, `rbt_event_builder.sv` 100% of lines and 98.4% of branches), 104 of 104 cover points | `make coverage` |
-| proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 807 s of processor time in the last CI run | `make formal` |
+| proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 883 s of processor time in the last CI run | `make formal` |
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
