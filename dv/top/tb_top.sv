@@ -227,6 +227,7 @@ module tb_top;
   realtime     last_core_release;
   apb_data_t   first_read_value;
   bit          debug_hits;
+  bit          first_word_log;
   bit          first_read_error;
 
   // cycle watchdog
@@ -470,6 +471,10 @@ module tb_top;
       if (delay > worst_ns) worst_ns = delay;
       total += delay;
       counted++;
+      if (first_word_log) begin
+        $display("FIRST_WORD event=%0d close_ns=%0.1f delay_ns=%0.1f hits=%0d",
+                 u_sink.events[e].number, close / 1000.0, delay, u_sink.events[e].hit_count);
+      end
     end
     mean_ns = counted > 0 ? total / counted : 0.0;
   endtask
@@ -1507,6 +1512,7 @@ module tb_top;
 
     if (!$value$plusargs("scenario=%s", scenario)) $fatal(1, "no +scenario= given");
     debug_hits = $test$plusargs("debug_hits");
+    first_word_log = $test$plusargs("first_word_log");
     if (!$value$plusargs("watchdog_us=%f", watchdog_us)) watchdog_us = 1000.0;
     watchdog_cycles = longint'(watchdog_us * 311.04);
     $display("scenario %s, watchdog %0.0f us", scenario, watchdog_us);
