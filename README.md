@@ -192,7 +192,7 @@ run before it and the others from the run before walk correction on 4 jobs, and
 | figure | target | measured | make target |
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
-| window close to first event word at that load, worst and mean | 1 µs | 414.7 ns worst, 79.3 ns mean (327.9 ns and 78.5 ns before walk correction, which adds 8 ticks of wait per window and 6 core cycles to the hit path; the rest of the rise was not traced) | `make test` (`top_target_rated`) |
+| window close to first event word at that load, worst and mean | 1 µs | 417.9 ns worst, 82.6 ns mean (331.1 ns and 81.7 ns before walk correction, see below) | `make test` (`top_target_rated`) |
 | the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 286.1 ns worst, 77.3 ns mean | `make regress` (`top_target_rated_longest`) |
 | peak level-1 ring fill at that load | 2,048 hits per ring | 906 hits (lowest group peak 872) | `make regress` (`top_target_rated_longest`) |
 | all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,853 to 1,965 of 2,048 | `make test` (`top_rings_full`) |
@@ -224,6 +224,14 @@ run before it and the others from the run before walk correction on 4 jobs, and
 | deliberate test bugs killed by their tests | every row, at most two waived | 66 of 70 killed, 2 proved equivalent by a SymbiYosys miter (M67, M69, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
 | RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (694 of 699, Verilator's line points folded per source location) and 98.8% of branches (1,101 of 1,114) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches; `rbt_packer.sv` 100% of both, `rbt_event_builder.sv` 100% of lines and 98.4% of branches), 104 of 104 cover points | `make coverage` |
 | proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 883 s of processor time in the last CI run | `make formal` |
+
+In `top_target_rated` the first-word worst case falls on the last of four triggers that
+arrive within 80 ns, whose first word waits while the three events ahead of it leave at one
+word per core cycle. It rose from 331.1 to 417.9 ns (first recorded as 327.9 and 414.7 ns)
+because the testbench changes made with walk correction changed the hits drawn at the test's
+seed, and given the same hits the RTL before walk correction gives the same 417.9 ns worst
+and 82.6 ns mean. `make test` (`top_target_rated`) measured both figures, the earlier one on
+the RTL and testbench from before walk correction.
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
@@ -454,6 +462,10 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   the model excuses an `incomplete` flag, and the hits it covers, for windows that only such
   a request held. A group that frees buckets under its own unread requests is caught by the
   age-out proofs and the unit tests, not at the top level.
+- The first-word worst cases under Results are single samples of random traffic at one seed.
+  A testbench change that adds a process can change the hits drawn at that seed and move such
+  a figure with no RTL change, as a monitor added to the testbench before walk correction
+  moved that of `top_target_rated` from 331.1 to 417.9 ns.
 
 Proofs, layout and netlists:
 
