@@ -36,6 +36,10 @@ module rbt_capture_group
   // ahead of the fast now seen before the loading edge.
   localparam int unsigned DELIVERY_AHEAD = 3;
 
+  // Channels that share one copy of the fresh-count flag
+  localparam int unsigned FRESH_SET_CHANNELS = 4;
+  localparam int unsigned FRESH_SETS = (GROUP_CHANNELS + FRESH_SET_CHANNELS - 1) / FRESH_SET_CHANNELS;
+
   typedef struct packed {
     logic                     enable;
     logic                     glitch_on;
@@ -103,7 +107,10 @@ module rbt_capture_group
   // advance, so it is keyed at C = 0 or just below, where no edge of a later snapshot lies
   // until the count wraps.
   logic fresh_q;
+  logic fresh_d;
   logic fresh_tmr_error;
+
+  assign fresh_d = fresh_q && now_fast_i < coarse_t'(FRESH_TICKS);
 
   rbt_tmr_reg #(
       .WIDTH      (1),
@@ -111,10 +118,23 @@ module rbt_capture_group
   ) u_fresh (
       .clk_i     (clk_fast_i),
       .rst_ni    (rst_fast_ni),
-      .d_i       (fresh_q && now_fast_i < coarse_t'(FRESH_TICKS)),
+      .d_i       (fresh_d),
       .q_o       (fresh_q),
       .mismatch_o(fresh_tmr_error)
   );
+
+  // Load a copy of the flag's next state for every few channels, so that the voter drives only
+  // these flops and each copy only the pushes of its own channels. A copy holds no state of its
+  // own and is reloaded from the vote every cycle, so an upset in it lasts one cycle.
+  (* keep = "true", dont_touch = "true" *) logic [FRESH_SETS-1:0] fresh_copy_q;
+
+  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+    if (!rst_fast_ni) begin
+      fresh_copy_q <= '1;
+    end else begin
+      fresh_copy_q <= {FRESH_SETS{fresh_d}};
+    end
+  end
 
   // Channels, each with its own phase tracker and flush flop to keep fan-out low
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
@@ -208,8 +228,8 @@ module rbt_capture_group
 
     // Keep the pushes compact when only the second edge is kept
     for (genvar l = 0; l < 2; l++) begin : gen_stale
-      assign stale[l] = fresh_q && (edges[l].coarse == '0 || edges[l].coarse[COARSE_W-1]);
-      assign kept[l]  = edge_valid[l] && !stale[l];
+      assign stale[l] = fresh_copy_q[c/FRESH_SET_CHANNELS] && (edges[l].coarse == '0 || edges[l].coarse[COARSE_W-1]);
+      assign kept[l] = edge_valid[l] && !stale[l];
     end
 
     assign push          = {&kept, |kept};
@@ -352,6 +372,7 @@ module rbt_capture_group
               rst_fast_ni)
   `RBT_COVER(EdgesHeldForCore, core_edge[0] && waiting[0] && heads[0][0].valid, clk_fast_i,
              rst_fast_ni)
+  `RBT_ASSERT(FreshCopiesAgree, fresh_copy_q == {FRESH_SETS{fresh_q}}, clk_fast_i, rst_fast_ni)
   `RBT_COVER(CountCarried, glitch_carry_q[0] > CARRY_W'(1), clk_fast_i, rst_fast_ni)
   `RBT_COVER(LevelRepaired, |slice_repair, clk_fast_i, rst_fast_ni)
 
