@@ -36,7 +36,7 @@ module rbt_capture_group
   // ahead of the fast now seen before the loading edge.
   localparam int unsigned DELIVERY_AHEAD = 3;
 
-  // Channels that share one copy of the fresh-count flag
+  // Channels that share one voted copy of the fresh-count flag
   localparam int unsigned FRESH_SET_CHANNELS = 4;
   localparam int unsigned FRESH_SETS = (GROUP_CHANNELS + FRESH_SET_CHANNELS - 1) / FRESH_SET_CHANNELS;
 
@@ -123,17 +123,24 @@ module rbt_capture_group
       .mismatch_o(fresh_tmr_error)
   );
 
-  // Load a copy of the flag's next state for every few channels, so that the voter drives only
-  // these flops and each copy only the pushes of its own channels. A copy holds no state of its
-  // own and is reloaded from the vote every cycle, so an upset in it lasts one cycle.
-  (* keep = "true", dont_touch = "true" *) logic [FRESH_SETS-1:0] fresh_copy_q;
+  // Vote the flag again for each set of channels, so that the group's voter loads only these
+  // copies and each set's voter drives only the stale tests of its own channels. A set holds no
+  // state of its own and is reloaded from the next state every cycle. Its copies are voted like
+  // the flag itself, because a lone flop upset to 1 would drop an edge unflagged.
+  logic [FRESH_SETS-1:0] fresh_set;
+  logic [FRESH_SETS-1:0] fresh_set_tmr_error;
 
-  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
-    if (!rst_fast_ni) begin
-      fresh_copy_q <= '1;
-    end else begin
-      fresh_copy_q <= {FRESH_SETS{fresh_d}};
-    end
+  for (genvar s = 0; s < FRESH_SETS; s++) begin : gen_fresh_set
+    rbt_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b1)
+    ) u_fresh (
+        .clk_i     (clk_fast_i),
+        .rst_ni    (rst_fast_ni),
+        .d_i       (fresh_d),
+        .q_o       (fresh_set[s]),
+        .mismatch_o(fresh_set_tmr_error[s])
+    );
   end
 
   // Channels, each with its own phase tracker and flush flop to keep fan-out low
@@ -228,7 +235,7 @@ module rbt_capture_group
 
     // Keep the pushes compact when only the second edge is kept
     for (genvar l = 0; l < 2; l++) begin : gen_stale
-      assign stale[l] = fresh_copy_q[c/FRESH_SET_CHANNELS] && (edges[l].coarse == '0 || edges[l].coarse[COARSE_W-1]);
+      assign stale[l] = fresh_set[c/FRESH_SET_CHANNELS] && (edges[l].coarse == '0 || edges[l].coarse[COARSE_W-1]);
       assign kept[l] = edge_valid[l] && !stale[l];
     end
 
@@ -346,8 +353,8 @@ module rbt_capture_group
   logic tmr_seen_q;
   logic tmr_error_q;
 
-  assign tmr_any = toggle_tmr_error || fresh_tmr_error || (|phase_tmr_error) || (|slice_tmr_error)
-                 || (|queue_tmr_error);
+  assign tmr_any = toggle_tmr_error || fresh_tmr_error || (|fresh_set_tmr_error)
+                 || (|phase_tmr_error) || (|slice_tmr_error) || (|queue_tmr_error);
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin
@@ -372,7 +379,7 @@ module rbt_capture_group
               rst_fast_ni)
   `RBT_COVER(EdgesHeldForCore, core_edge[0] && waiting[0] && heads[0][0].valid, clk_fast_i,
              rst_fast_ni)
-  `RBT_ASSERT(FreshCopiesAgree, fresh_copy_q == {FRESH_SETS{fresh_q}}, clk_fast_i, rst_fast_ni)
+  `RBT_ASSERT(FreshSetsAgree, fresh_set == {FRESH_SETS{fresh_q}}, clk_fast_i, rst_fast_ni)
   `RBT_COVER(CountCarried, glitch_carry_q[0] > CARRY_W'(1), clk_fast_i, rst_fast_ni)
   `RBT_COVER(LevelRepaired, |slice_repair, clk_fast_i, rst_fast_ni)
 
