@@ -687,6 +687,89 @@ module rbt_capture_tb;
     end
   end
 
+  // Fresh-count upsets: one copy of the group's flag (target FRESH_TARGETS - 1) or of one
+  // set's copy is flipped, away from the clock edge. The flip must change no edge and raise
+  // tmr_error_o within FLAG_WINDOW fast cycles, and the flag must not rise at any other time.
+  localparam int unsigned FRESH_TARGETS = 5;
+  localparam int unsigned FLAG_WINDOW = 12;
+
+  int          fresh_target = -1;
+  int unsigned since_upset = 1000;
+  bit          upset_flagged = 1'b1;
+  int          fresh_upsets = 0;
+  int          fresh_upsets_met = 0;
+  logic [CH-1:0] pushing;
+
+  for (genvar c = 0; c < CH; c++) begin : gen_pushing
+    assign pushing[c] = |dut.gen_channel[c].edge_valid;
+  end
+
+  always @(posedge clk_fast) begin
+    if (rst_fast_n) begin
+      if (since_upset == 0 && fresh_target >= 0 && fresh_target < int'(dut.FRESH_SETS)) begin
+        for (int c = 0; c < CH; c++) begin
+          if (c / int'(dut.FRESH_SET_CHANNELS) == fresh_target && pushing[c]) begin
+            fresh_upsets_met++;
+            break;
+          end
+        end
+      end
+      if (tmr_error) begin
+        if (since_upset > FLAG_WINDOW) begin
+          $error("tmr_error_o raised %0d fast cycles after the last upset", since_upset);
+          errors++;
+        end
+        upset_flagged = 1'b1;
+      end
+      if (since_upset == FLAG_WINDOW && !upset_flagged) begin
+        $error("upset of fresh-count target %0d not flagged", fresh_target);
+        errors++;
+      end
+      if (since_upset <= FLAG_WINDOW) since_upset++;
+    end
+  end
+
+  task automatic upset_fresh(int target, int copy);
+    case (target)
+      0: dut.gen_fresh_set[0].u_fresh.upset(copy, 0);
+      1: dut.gen_fresh_set[1].u_fresh.upset(copy, 0);
+      2: dut.gen_fresh_set[2].u_fresh.upset(copy, 0);
+      3: dut.gen_fresh_set[3].u_fresh.upset(copy, 0);
+      default: dut.u_fresh.upset(copy, 0);
+    endcase
+    fresh_target = target;
+    since_upset = 0;
+    upset_flagged = 1'b0;
+    fresh_upsets++;
+  endtask
+
+  // Flip copies while pulses run; the coarse count has its top bit set, so every edge would
+  // read as stale to a copy upset to 1
+  task automatic fresh_upset_phase();
+    string name;
+    name = "upsets of the fresh-count copies";
+    if (dut.FRESH_SETS + 1 != FRESH_TARGETS) $fatal(1, "%s: the testbench knows 4 sets", name);
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) set_pulses(c, 10, 60, 20, 200);
+    fork
+      begin : upsets
+        forever begin
+          repeat ($urandom_range(20, 40)) @(posedge clk_fast);
+          @(negedge clk_fast);
+          upset_fresh($urandom_range(FRESH_TARGETS - 1), $urandom_range(2));
+        end
+      end
+    join_none
+    run_phase(name, STIM_PULSES, 2000);
+    disable upsets;
+    $display("  %0d upsets, %0d of them on a set whose channels pushed an edge", fresh_upsets,
+             fresh_upsets_met);
+    if (fresh_upsets_met == 0) begin
+      $error("%s: no upset met a pushed edge", name);
+      errors++;
+    end
+  endtask
+
   // Phase tasks
   task automatic set_all(int enable, edge_mode_e mode, int dead, int glitch_bins, int dmin,
                          int dmax);
@@ -904,6 +987,9 @@ module rbt_capture_tb;
                edges_checked, max_latency, CAPTURE_BOUND, max_fill);
       $finish;
     end
+
+    // Copies of the fresh-count flag upset while the coarse count's top bit is set
+    fresh_upset_phase();
 
     // Random snapshots, random dead time, filter off
     set_all(1, MODE_PAIRED, 2, 0, 1, 8);
