@@ -125,8 +125,9 @@ module rbt_capture_group
 
   // Vote the flag again for each set of channels, so that the group's voter loads only these
   // copies and each set's voter drives only the stale tests of its own channels. A set holds no
-  // state of its own and is reloaded from the next state every cycle. Its copies are voted like
-  // the flag itself, because a lone flop upset to 1 would drop an edge unflagged.
+  // state of its own and is reloaded from the next state every cycle. Its copies are
+  // triplicated, because a lone copy upset to 1 would drop the edges of its channels unflagged.
+  // A single upset is outvoted and flagged, as in any triplicated register.
   logic [FRESH_SETS-1:0] fresh_set;
   logic [FRESH_SETS-1:0] fresh_set_tmr_error;
 
