@@ -124,10 +124,10 @@ module rbt_capture_group
   );
 
   // Vote the flag again for each set of channels, so that the group's voter loads only these
-  // copies and each set's voter drives only the stale tests of its own channels. A set holds no
-  // state of its own and is reloaded from the next state every cycle. Its copies are
-  // triplicated, because a lone copy upset to 1 would drop the edges of its channels unflagged.
-  // A single upset is outvoted and flagged, as in any triplicated register.
+  // copies and each set's voter drives only the stale tests in the slices of its own channels.
+  // A set holds no state of its own and is reloaded from the next state every cycle. Its
+  // copies are triplicated, because a lone copy upset to 1 would drop the edges of its
+  // channels unflagged. A single upset is outvoted and flagged, as in any triplicated register.
   logic [FRESH_SETS-1:0] fresh_set;
   logic [FRESH_SETS-1:0] fresh_set_tmr_error;
 
@@ -160,10 +160,6 @@ module rbt_capture_group
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : gen_channel
     logic    [             1:0] edge_valid;
     edge_t   [             1:0] edges;
-    logic    [             1:0] stale;
-    logic    [             1:0] kept;
-    logic    [             1:0] push;
-    edge_t   [             1:0] push_edges;
     logic    [QUEUE_FILL_W-1:0] fill;
 
     // Copy now, flush and wait per channel, as synthesis would merge equal flops
@@ -226,6 +222,7 @@ module rbt_capture_group
         .glitch_span_i (cfg_q[c].glitch_span),
         .dead_time_i   (cfg_q[c].dead_time),
         .flush_i       (flush_q),
+        .fresh_i       (fresh_set[c/FRESH_SET_CHANNELS]),
         .edge_valid_o  (edge_valid),
         .edge_o        (edges),
         .glitch_o      (slice_glitch[c]),
@@ -234,24 +231,14 @@ module rbt_capture_group
         .tmr_error_o   (slice_tmr_error[c])
     );
 
-    // Keep the pushes compact when only the second edge is kept
-    for (genvar l = 0; l < 2; l++) begin : gen_stale
-      assign stale[l] = fresh_set[c/FRESH_SET_CHANNELS] && (edges[l].coarse == '0 || edges[l].coarse[COARSE_W-1]);
-      assign kept[l] = edge_valid[l] && !stale[l];
-    end
-
-    assign push          = {&kept, |kept};
-    assign push_edges[0] = kept[0] ? edges[0] : edges[1];
-    assign push_edges[1] = edges[1];
-
     rbt_capture_queue #(
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk_i      (clk_fast_i),
         .rst_ni     (rst_fast_ni),
         .clear_i    (flush_q),
-        .push_i     (push),
-        .push_edge_i(push_edges),
+        .push_i     (edge_valid),
+        .push_edge_i(edges),
         .pop_i      (pop[c]),
         .head_o     (heads[c]),
         .fill_o     (fill),

@@ -18,6 +18,7 @@ module rbt_capture_slice
     input  logic       [GLITCH_SPAN_W-1:0] glitch_span_i,
     input  dead_time_t                     dead_time_i,
     input  logic                           flush_i,
+    input  logic                           fresh_i,
     output logic       [              1:0] edge_valid_o,
     output edge_t      [              1:0] edge_o,
     output logic                           glitch_o,
@@ -605,6 +606,17 @@ module rbt_capture_slice
 
   assign tmr_error_o = ta_mismatch || state_mismatch;
 
+  // Drop the edges keyed at C = 0 or just below while fresh_i is high. The flag is read a
+  // cycle before the queue takes the edges, which widens its window by one cycle.
+  logic [1:0] stale;
+  logic [1:0] kept;
+
+  for (genvar l = 0; l < 2; l++) begin : gen_stale
+    assign stale[l] = fresh_i && (s7_edge_q[l].coarse == '0 || s7_edge_q[l].coarse[COARSE_W-1]);
+  end
+
+  assign kept = pass & ~stale;
+
   // Output registers, slot 0 filled first
   logic  [1:0] s8_valid_q;
   edge_t [1:0] s8_edge_q;
@@ -615,13 +627,13 @@ module rbt_capture_slice
       s8_valid_q     <= '0;
       s8_dead_drop_q <= 1'b0;
     end else begin
-      s8_valid_q     <= {&pass, |pass};
+      s8_valid_q     <= {&kept, |kept};
       s8_dead_drop_q <= dead_drop;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s8_edge_q[0] <= pass[0] ? s7_edge_q[0] : s7_edge_q[1];
+    s8_edge_q[0] <= kept[0] ? s7_edge_q[0] : s7_edge_q[1];
     s8_edge_q[1] <= s7_edge_q[1];
   end
 
