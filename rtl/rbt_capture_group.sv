@@ -36,6 +36,10 @@ module rbt_capture_group
   // ahead of the fast now seen before the loading edge.
   localparam int unsigned DELIVERY_AHEAD = 3;
 
+  // Channels that share one voted copy of the fresh-count flag
+  localparam int unsigned FRESH_SET_CHANNELS = 4;
+  localparam int unsigned FRESH_SETS = (GROUP_CHANNELS + FRESH_SET_CHANNELS - 1) / FRESH_SET_CHANNELS;
+
   typedef struct packed {
     logic                     enable;
     logic                     glitch_on;
@@ -103,7 +107,10 @@ module rbt_capture_group
   // advance, so it is keyed at C = 0 or just below, where no edge of a later snapshot lies
   // until the count wraps.
   logic fresh_q;
+  logic fresh_d;
   logic fresh_tmr_error;
+
+  assign fresh_d = fresh_q && now_fast_i < coarse_t'(FRESH_TICKS);
 
   rbt_tmr_reg #(
       .WIDTH      (1),
@@ -111,10 +118,31 @@ module rbt_capture_group
   ) u_fresh (
       .clk_i     (clk_fast_i),
       .rst_ni    (rst_fast_ni),
-      .d_i       (fresh_q && now_fast_i < coarse_t'(FRESH_TICKS)),
+      .d_i       (fresh_d),
       .q_o       (fresh_q),
       .mismatch_o(fresh_tmr_error)
   );
+
+  // Vote the flag again for each set of channels, so that the group's voter loads only these
+  // copies and each set's voter drives only the stale tests in the slices of its own channels.
+  // A set holds no state of its own and is reloaded from the next state every cycle. Its
+  // copies are triplicated, because a lone copy upset to 1 would drop the edges of its
+  // channels unflagged. A single upset is outvoted and flagged, as in any triplicated register.
+  logic [FRESH_SETS-1:0] fresh_set;
+  logic [FRESH_SETS-1:0] fresh_set_tmr_error;
+
+  for (genvar s = 0; s < FRESH_SETS; s++) begin : gen_fresh_set
+    rbt_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b1)
+    ) u_fresh (
+        .clk_i     (clk_fast_i),
+        .rst_ni    (rst_fast_ni),
+        .d_i       (fresh_d),
+        .q_o       (fresh_set[s]),
+        .mismatch_o(fresh_set_tmr_error[s])
+    );
+  end
 
   // Channels, each with its own phase tracker and flush flop to keep fan-out low
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] heads;
@@ -132,10 +160,6 @@ module rbt_capture_group
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : gen_channel
     logic    [             1:0] edge_valid;
     edge_t   [             1:0] edges;
-    logic    [             1:0] stale;
-    logic    [             1:0] kept;
-    logic    [             1:0] push;
-    edge_t   [             1:0] push_edges;
     logic    [QUEUE_FILL_W-1:0] fill;
 
     // Copy now, flush and wait per channel, as synthesis would merge equal flops
@@ -198,6 +222,7 @@ module rbt_capture_group
         .glitch_span_i (cfg_q[c].glitch_span),
         .dead_time_i   (cfg_q[c].dead_time),
         .flush_i       (flush_q),
+        .fresh_i       (fresh_set[c/FRESH_SET_CHANNELS]),
         .edge_valid_o  (edge_valid),
         .edge_o        (edges),
         .glitch_o      (slice_glitch[c]),
@@ -206,24 +231,14 @@ module rbt_capture_group
         .tmr_error_o   (slice_tmr_error[c])
     );
 
-    // Keep the pushes compact when only the second edge is kept
-    for (genvar l = 0; l < 2; l++) begin : gen_stale
-      assign stale[l] = fresh_q && (edges[l].coarse == '0 || edges[l].coarse[COARSE_W-1]);
-      assign kept[l]  = edge_valid[l] && !stale[l];
-    end
-
-    assign push          = {&kept, |kept};
-    assign push_edges[0] = kept[0] ? edges[0] : edges[1];
-    assign push_edges[1] = edges[1];
-
     rbt_capture_queue #(
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk_i      (clk_fast_i),
         .rst_ni     (rst_fast_ni),
         .clear_i    (flush_q),
-        .push_i     (push),
-        .push_edge_i(push_edges),
+        .push_i     (edge_valid),
+        .push_edge_i(edges),
         .pop_i      (pop[c]),
         .head_o     (heads[c]),
         .fill_o     (fill),
@@ -326,8 +341,8 @@ module rbt_capture_group
   logic tmr_seen_q;
   logic tmr_error_q;
 
-  assign tmr_any = toggle_tmr_error || fresh_tmr_error || (|phase_tmr_error) || (|slice_tmr_error)
-                 || (|queue_tmr_error);
+  assign tmr_any = toggle_tmr_error || fresh_tmr_error || (|fresh_set_tmr_error)
+                 || (|phase_tmr_error) || (|slice_tmr_error) || (|queue_tmr_error);
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin
@@ -352,6 +367,7 @@ module rbt_capture_group
               rst_fast_ni)
   `RBT_COVER(EdgesHeldForCore, core_edge[0] && waiting[0] && heads[0][0].valid, clk_fast_i,
              rst_fast_ni)
+  `RBT_ASSERT(FreshSetsAgree, fresh_set == {FRESH_SETS{fresh_q}}, clk_fast_i, rst_fast_ni)
   `RBT_COVER(CountCarried, glitch_carry_q[0] > CARRY_W'(1), clk_fast_i, rst_fast_ni)
   `RBT_COVER(LevelRepaired, |slice_repair, clk_fast_i, rst_fast_ni)
 
