@@ -950,6 +950,10 @@ package rbt_ref_model_pkg;
     longint                pack_failure_count;
     longint                pack_joined_runs;
 
+    // triggers by number as taken, kept when a scenario asks
+    bit                    keep_taken = 1'b0;
+    rbt_ref_trigger        taken                 [int unsigned];
+
     // age-out bound: arrivals, latency changes
     rbt_ref_trigger        arrivals              [           $];
     rbt_ref_trigger        holders               [           $];
@@ -1782,6 +1786,7 @@ package rbt_ref_model_pkg;
       trigger.flags[FLAG_NO_SPILL] = no_spill;
       trigger.spill_time_known     = spill_time_known;
       trigger.spill_time           = spill_time;
+      if (keep_taken) taken[msg.event_num] = trigger;
       if (framer.streaming()) begin
         framer.ignore(cycle);
         return;
