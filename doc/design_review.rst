@@ -377,7 +377,10 @@ rows WR-1 to WR-4 were found while the unit was designed and wired into the grou
      - A hit keyed at or after a begin-of-spill's ``T`` is never corrected to before ``T``.
      - ``walk_floor``, ``walk_fold`` (unit); ``top_walk_dr14`` (triggered to streaming and
        streaming to streaming, corrections up to 4,095); ``top_walk_enable_bos`` (hits keyed
-       at ``T`` with the largest correction land exactly at ``T``)
+       at ``T`` with the largest correction land exactly at ``T``);
+       ``top_review_more_fold_clamp`` (five begin-of-spill messages within 28 ticks, the
+       fourth 12 ticks after the third, so it folds; hits keyed in its first 8 ticks keep the
+       full 4,095 and land before its ``T``, and those after the other four are clamped)
    * - DR-15
      - At 32 M hits/s the 8 ticks past a window end hold 0.41 hits, not the plan's 0.3, and a
        stop on corrected time would also read hits keyed up to 16 ticks past the end.
@@ -406,7 +409,9 @@ rows WR-1 to WR-4 were found while the unit was designed and wired into the grou
        counted in ``CALIB_FOLDS`` and sets ``calib_fold``, so the loss is flagged, and you
        check ``calib_fold`` as for calibration.
      - ``walk_fold``, ``walk_fold_full`` (unit, folds told by calibration and merges into a full
-       change queue, begin-of-spill messages among them); not tested at the top level
+       change queue, begin-of-spill messages among them); ``top_review_more_fold_clamp`` (a
+       folded begin-of-spill in every group with ``CALIB_FOLDS`` and ``calib_fold`` checked,
+       in triggered mode only)
    * - WR-3
      - The wider wait and loss mask span of ``[start, end + 8)`` change the loss flags of
        events with walk correction off, so a reference model that widened them only for
@@ -449,7 +454,9 @@ packed hit format as well. PR-1 and PR-2 were found while the packer was built.
        words.
      - ``trigger_unit``, ``event_builder_pack`` (unit); ``top_pack_dr13`` (width and ``PACK``
        changed at begin-of-spill messages with the sink held), ``top_pack_dr13_stream`` (regress, the
-       same across mode changes)
+       same across mode changes); ``top_review_more_lost_apply`` (``PACK``, ``PACK_TOT_BITS``
+       and the window changed by ``CTRL.APPLY`` outside a spill while a lost run is open, so
+       every event of the run keeps the settings of its first trigger)
    * - PR-1
      - An upset in the packer's fill count or in its per-event width would shift every later
        record of the event. The CRC is computed over the words as sent, so the event would

@@ -140,7 +140,8 @@ Features
        double-bit drop, the hold of calibration
      - ``walk_swap``, ``walk_swap_pending``, ``walk_fold``, ``walk_fold_full``, ``walk_ecc``,
        ``walk_ecc_double``, ``walk_window_ecc``, ``walk_backpressure``, ``calib_hold``,
-       ``regs``; ``top_walk_dr11``, ``top_walk_dr12``, ``top_walk_ecc_single``
+       ``regs``; ``top_walk_dr11``, ``top_walk_dr12``, ``top_walk_ecc_single``,
+       ``top_review_more_fold_clamp``
      - ``SwapTaken``, ``SwapPending``, ``SwapWaitsForStream``, ``WindowWriteRefused``,
        ``HitDropped``, ``WriteBackDone``, ``QueueBacksUp``, ``BeatInSkid``, ``LookupStalled``,
        ``LookupWaits``, ``CalibrationFolded``
@@ -171,7 +172,7 @@ Features
        runs, unreadable requests, truncated and expired events, a core reset while packing
      - ``event_builder_pack``; ``top_pack_stream``, ``top_pack_errors``,
        ``top_pack_unreadable``, ``top_pack_reset_core``, ``top_pack_dr13``,
-       ``top_pack_dr13_stream`` (regress)
+       ``top_pack_dr13_stream`` (regress), ``top_review_more_lost_apply``
      - ``PackedUnreadableRequest``, ``StalledWithRecord``
    * - Streaming frames that tile time, short frames at spill boundaries
      - ``trigger_unit*``, ``time_base``; ``rbt_stream_framer_fv``, ``framer_props``,
@@ -408,16 +409,18 @@ Each finding of doc/design_review.rst names its tests there. They are, in short:
    * - DR-12
      - ``walk_swap``, ``walk_swap_pending``, ``top_walk_dr12``
    * - DR-13
-     - ``trigger_unit``, ``event_builder_pack``; ``top_pack_dr13``, ``top_pack_dr13_stream`` (regress)
+     - ``trigger_unit``, ``event_builder_pack``; ``top_pack_dr13``, ``top_pack_dr13_stream``
+       (regress), ``top_review_more_lost_apply`` (lost runs that span an APPLY outside a spill)
    * - DR-14
-     - ``walk_floor``, ``walk_fold``, ``top_walk_dr14``, ``top_walk_enable_bos``
+     - ``walk_floor``, ``walk_fold``, ``top_walk_dr14``, ``top_walk_enable_bos``,
+       ``top_review_more_fold_clamp`` (the fourth of five begin-of-spill copies folds)
    * - DR-15
      - ``match_walk_reads``, ``match_walk_reads_props``; ``rbt_l1_match_fv`` (stop rule);
        ``top_walk_edges*``
    * - WR-1
      - ``calib_hold``, ``walk_backpressure``, ``top_walk_rated``
    * - WR-2
-     - ``walk_fold``, ``walk_fold_full``
+     - ``walk_fold``, ``walk_fold_full``, ``top_review_more_fold_clamp``
    * - WR-3
      - every top-level scenario through the reference model
    * - WR-4
