@@ -75,7 +75,7 @@
     int clamped_hits;
     event_num_t number;
 
-    // every table of group 0 holds the largest correction
+    // load the largest correction into every table of group 0
     walk_review_bring_up(FoldLatency, FoldWindow, 249, GROUP_CHANNELS, 2 * GROUP_CHANNELS);
     foreach (entries[s]) entries[s] = '{offset: 4095, slope: 0};
     for (int c = 0; c < GROUP_CHANNELS; c++) walk_review_load(c, entries);
@@ -96,7 +96,7 @@
     wait_ns(600.0);
     while (u_timing.pending() > 0) wait_core(1);
 
-    // Place one pulse per tick from 4 ticks before the first copy to 12 after the fifth, each
+    // Place one pulse per tick from 4 ticks before the first copy to 11 after the fifth, each
     // channel of group 0 every 16 ticks
     after_core_edge();
     planned = u_checker.tick_now() + FoldLead;
@@ -133,7 +133,7 @@
              $realtime / 1000.0, spill_ticks[0], spill_ticks[1], spill_ticks[2], spill_ticks[3],
              spill_ticks[4]);
 
-    // two overlapping windows over the pulses
+    // trigger two overlapping windows over the pulses
     wait_ns(400.0);
     u_macro.set_rate(0, GROUP_CHANNELS, 2.0);
     walk_review_trigger_at(planned - 20 + FoldLatency - walk_review_tick_shift, number);
@@ -326,7 +326,7 @@
     end
     review_more_wait_events(40.0);
 
-    // find the run: lost events of the burst, in one block that ends the burst
+    // find the lost events of the burst and the first of them
     first_lost = -1;
     lost_seen = 0;
     for (int e = kept_events; e < review_more_events.size(); e++) begin
@@ -346,7 +346,7 @@
     $display("  round %0d: the run opens at trigger %0d, %s", round, first_lost,
              review_more_name(run_bits));
 
-    // every lost event keeps the bits of the run's first trigger
+    // check that every lost event keeps the bits of the run's first trigger
     lost_after = 0;
     changed_after = 0;
     wrong = 0;
@@ -386,7 +386,7 @@
           $sformatf("round %0d: %0d lost triggers taken after APPLY, %0d with new settings in the model",
                     round, lost_after, changed_after));
 
-    // the triggers after the run carry the new settings
+    // check that the triggers after the run carry the new settings
     changed_after = 0;
     for (int e = kept_events; e < review_more_events.size(); e++) begin
       int unsigned offset;
@@ -425,7 +425,7 @@
     u_timing.end_spill();
     wait_core(8);
 
-    // packed to unpacked, unpacked to packed, then a new ToT width alone
+    // change packed to unpacked, unpacked to packed, then the ToT width alone
     lost_total = 0;
     review_more_lost_round(1, 900, 0, 12, lost_seen);
     lost_total += lost_seen;
