@@ -13,12 +13,17 @@
   localparam int FoldFolded = 3;
 
   typedef struct {
+    int                               phase;
     int                               channel;
     int                               offset;
     longint                           period;
     bit                               found;
     rbt_ref_model_pkg::ref_walk_hit_t hit;
   } review_more_pulse_t;
+
+  // trigger time and spill number of each copy, by phase
+  longint review_more_spill_tick  [2][FoldCopies];
+  int     review_more_spill_number[2][FoldCopies];
 
   // Ticks of the five begin-of-spill messages from the first. The fourth folds into the fifth,
   // and it lies 12 ticks after the third, so no other clamp reaches its first 8 ticks.
@@ -34,11 +39,12 @@
 
   // Correction that the specification gives for a 4,095 entry, from the begin-of-spill
   // messages whose copies did not fold
-  function automatic int review_more_fold_correction(longint key, int fine, longint spill_ticks[]);
+  function automatic int review_more_fold_correction(int phase, longint key, int fine);
     longint base;
     base = -1;
     for (int i = 0; i < FoldCopies; i++)
-      if (i != FoldFolded && spill_ticks[i] <= key) base = spill_ticks[i];
+      if (i != FoldFolded && review_more_spill_tick[phase][i] <= key)
+        base = review_more_spill_tick[phase][i];
     if (base < 0 || key - base >= rbt_ref_walk_pkg::REF_WALK_REACH) return 4095;
     if ((key - base) * 512 + fine < 4095) return int'((key - base) * 512 + fine);
     return 4095;
@@ -55,10 +61,10 @@
     maybe = u_checker.model.calib.folds_maybe;
   endtask
 
-  task automatic run_review_more_fold_clamp();
-    rbt_ref_walk_pkg::ref_walk_table_t entries;
-    review_more_pulse_t pulses[$];
-    longint spill_ticks[] = new[FoldCopies];
+  // Five begin-of-spill messages within 28 ticks with pulses keyed around them on group 0,
+  // then the fold checked in CALIB_FOLDS, calib_fold and the model. Triggered windows cover
+  // the pulses unless the spills are streaming.
+  task automatic review_more_fold_burst(int phase, bit streaming, ref review_more_pulse_t pulses[$]);
     longint planned;
     longint folds_before;
     longint folds_after;
@@ -66,33 +72,22 @@
     longint sure_after;
     longint maybe_before;
     longint maybe_after;
-    longint uncertain_before;
     bit sticky;
     int first_log;
-    int spill_first;
-    int placed;
-    int folded_hits;
-    int clamped_hits;
     event_num_t number;
+    string label;
+    label = streaming ? "streaming" : "triggered";
 
-    // load the largest correction into every table of group 0
-    walk_review_bring_up(FoldLatency, FoldWindow, 249, GROUP_CHANNELS, 2 * GROUP_CHANNELS);
-    foreach (entries[s]) entries[s] = '{offset: 4095, slope: 0};
-    for (int c = 0; c < GROUP_CHANNELS; c++) walk_review_load(c, entries);
-    walk_review_first_swap();
-
-    // run under walk traffic until every earlier copy is long gone
-    u_macro.walk_pulses = 1'b1;
-    u_macro.set_rate(0, 2 * GROUP_CHANNELS, 2.0);
-    u_timing.source(0.5, 1);
-    wait_ns(6000.0);
+    // wait until every earlier copy is long gone
+    wait_ns(4000.0);
     review_more_fold_counters(folds_before, sure_before, maybe_before, sticky);
-    check(!sticky, "calib_fold clear before the copies");
-    uncertain_before = u_checker.model.walk.uncertain_hits;
+    check(phase > 0 || !sticky, "calib_fold clear before the copies");
+    u_apb.write_ok(ADDR_STICKY, apb_data_t'(1 << 15));
 
     // quiet group 0 and the trigger source around the copies
     u_timing.source(0.0, 0);
     u_macro.set_rate(0, GROUP_CHANNELS, 0.0);
+    if (streaming) stream_mode(1, WalkReviewFramePeriod);
     wait_ns(600.0);
     while (u_timing.pending() > 0) wait_core(1);
 
@@ -108,12 +103,13 @@
       check(u_macro.inject(channel, walk_review_delay(channel, int'(period - u_macro.period),
                                                       $urandom_range(2, 29)),
                            (2.5 + 2.5 * uniform_real()) * TickNs),
-            $sformatf("pulse on channel %0d keyed %0d ticks from the first copy placed", channel, k));
-      pulses.push_back('{channel: channel, offset: k, period: period, found: 0, hit: '{default: 0}});
+            $sformatf("%s: pulse on channel %0d keyed %0d ticks from the first copy placed", label,
+                      channel, k));
+      pulses.push_back('{phase: phase, channel: channel, offset: k, period: period, found: 0,
+                         hit: '{default: 0}});
     end
 
     // send the five begin-of-spill messages on their planned ticks
-    spill_first = int'(u_timing.spill) + 1;
     for (int i = 0; i < FoldCopies; i++) begin
       while (u_checker.tick_now() + 4 < planned + review_more_bos_offset(i)) after_core_edge();
       u_timing.begin_spill();
@@ -122,88 +118,150 @@
     wait_core(2);
     first_log = u_timing.spill_log.size() - FoldCopies;
     for (int i = 0; i < FoldCopies; i++) begin
-      spill_ticks[i] = walk_review_tick(period_at(u_timing.spill_log[first_log+i].sampled));
-      walk_review_spill_start[spill_first+i] = spill_ticks[i];
+      review_more_spill_tick[phase][i] =
+          walk_review_tick(period_at(u_timing.spill_log[first_log+i].sampled));
+      review_more_spill_number[phase][i] = int'(u_timing.spill_log[first_log+i].spill);
+      walk_review_spill_start[review_more_spill_number[phase][i]] = review_more_spill_tick[phase][i];
       check(u_timing.spill_log[first_log+i].taken &&
-            spill_ticks[i] == planned + review_more_bos_offset(i),
-            $sformatf("begin-of-spill %0d of 5 at tick %0d, planned %0d", i + 1, spill_ticks[i],
-                      planned + review_more_bos_offset(i)));
+            review_more_spill_tick[phase][i] == planned + review_more_bos_offset(i),
+            $sformatf("%s: begin-of-spill %0d of 5 at tick %0d, planned %0d", label, i + 1,
+                      review_more_spill_tick[phase][i], planned + review_more_bos_offset(i)));
     end
-    $display("[%0.0f ns] five begin-of-spill messages at ticks %0d, %0d, %0d, %0d and %0d",
-             $realtime / 1000.0, spill_ticks[0], spill_ticks[1], spill_ticks[2], spill_ticks[3],
-             spill_ticks[4]);
+    $display("[%0.0f ns] %s: five begin-of-spill messages at ticks %0d, %0d, %0d, %0d and %0d",
+             $realtime / 1000.0, label, review_more_spill_tick[phase][0],
+             review_more_spill_tick[phase][1], review_more_spill_tick[phase][2],
+             review_more_spill_tick[phase][3], review_more_spill_tick[phase][4]);
 
     // trigger two overlapping windows over the pulses
     wait_ns(400.0);
     u_macro.set_rate(0, GROUP_CHANNELS, 2.0);
-    walk_review_trigger_at(planned - 20 + FoldLatency - walk_review_tick_shift, number);
-    walk_review_trigger_at(planned - 8 + FoldLatency - walk_review_tick_shift, number);
+    if (!streaming) begin
+      walk_review_trigger_at(planned - 20 + FoldLatency - walk_review_tick_shift, number);
+      walk_review_trigger_at(planned - 8 + FoldLatency - walk_review_tick_shift, number);
+    end
     wait_ns(3000.0);
     foreach (pulses[i]) begin
+      if (pulses[i].phase != phase) continue;
       walk_review_model_hit(pulses[i].channel, pulses[i].period,
-                            $sformatf("pulse keyed %0d ticks from the first copy", pulses[i].offset),
-                            pulses[i].hit, pulses[i].found);
+                            $sformatf("%s: pulse keyed %0d ticks from the first copy", label,
+                                      pulses[i].offset), pulses[i].hit, pulses[i].found);
     end
+
+    // check the fold in every group
     review_more_fold_counters(folds_after, sure_after, maybe_after, sticky);
-    $display("[%0.0f ns] CALIB_FOLDS %0d, before %0d; the model is sure of %0d, unsure of %0d",
-             $realtime / 1000.0, folds_after, folds_before, sure_after - sure_before,
+    $display("[%0.0f ns] %s: CALIB_FOLDS %0d, before %0d; the model is sure of %0d, unsure of %0d",
+             $realtime / 1000.0, label, folds_after, folds_before, sure_after - sure_before,
              maybe_after - maybe_before);
     check(sure_after - sure_before == NUM_GROUPS && maybe_after == maybe_before,
-          $sformatf("the model folds the fourth copy in each of the %0d groups (%0d sure, %0d unsure)",
-                    NUM_GROUPS, sure_after - sure_before, maybe_after - maybe_before));
+          $sformatf("%s: the model folds the fourth copy in each of the %0d groups (%0d sure, %0d unsure)",
+                    label, NUM_GROUPS, sure_after - sure_before, maybe_after - maybe_before));
     check(folds_after - folds_before == sure_after - sure_before,
-          $sformatf("CALIB_FOLDS up by %0d, the model's %0d folds", folds_after - folds_before,
-                    sure_after - sure_before));
-    check(sticky, "sticky calib_fold set");
-
+          $sformatf("%s: CALIB_FOLDS up by %0d, the model's %0d folds", label,
+                    folds_after - folds_before, sure_after - sure_before));
+    check(sticky, $sformatf("%s: sticky calib_fold set", label));
     u_timing.source(0.5, 1);
+  endtask
+
+  // Check one pulse's correction against the specification and find it in the events. Keyed
+  // in the first 8 ticks of the folded copy, it keeps the full 4,095 and lands before that
+  // copy's T, in the third spill's frame when the spills are streaming.
+  task automatic review_more_fold_pulse(review_more_pulse_t pulse, bit streaming,
+                                        output bit folded, output bit clamped);
+    rbt_ref_model_pkg::ref_walk_hit_t hit;
+    longint folded_tick;
+    string label;
+    int expected;
+    int seen;
+    int covering;
+    int in_third;
+    label = $sformatf("%s: pulse keyed %0d ticks from the first copy (channel %0d)",
+                      streaming ? "streaming" : "triggered", pulse.offset, pulse.channel);
+    hit = pulse.hit;
+    folded_tick = review_more_spill_tick[pulse.phase][FoldFolded];
+    expected = review_more_fold_correction(pulse.phase, hit.key, hit.fine);
+    check(hit.marked && hit.certain && hit.correction == expected,
+          $sformatf("%s: model correction %0d, by the specification %0d (marked %0d, certain %0d)",
+                    label, hit.correction, expected, hit.marked, hit.certain));
+    clamped = hit.correction < 4095;
+    folded = hit.key >= folded_tick && hit.key < folded_tick + rbt_ref_walk_pkg::REF_WALK_REACH;
+    if (folded)
+      check(hit.correction == 4095 && hit.corrected < folded_tick * 512,
+            $sformatf("%s: keyed %0d ticks after the folded copy, corrected by %0d to %0d fine before it",
+                      label, hit.key - folded_tick, hit.correction, folded_tick * 512 - hit.corrected));
+    walk_review_count(pulse.channel, hit.corrected, FoldLatency, streaming, label, seen, covering);
+    if (streaming && hit.key < review_more_spill_tick[pulse.phase][0]) begin
+      check(seen == 0 && covering == 0,
+            $sformatf("%s keyed before the first frame sent %0d times", label, seen));
+      return;
+    end
+    check(covering > 0 && seen == covering && (!streaming || covering == 1),
+          $sformatf("%s sent %0d times at its corrected time, %0d %s cover it", label, seen,
+                    covering, streaming ? "frames" : "windows"));
+    if (!streaming || !folded) return;
+    in_third = 0;
+    foreach (walk_review_events[e]) begin
+      if (!walk_review_events[e].frame ||
+          walk_review_events[e].spill != review_more_spill_number[pulse.phase][FoldFolded-1])
+        continue;
+      for (int h = 0; h < walk_review_events[e].hit_count; h++) begin
+        walk_review_hit_t sent;
+        sent = walk_review_hits[walk_review_events[e].first_hit+h];
+        if (sent.channel == pulse.channel &&
+            walk_review_start(e, FoldLatency) * 512 + sent.relative == hit.corrected)
+          in_third++;
+      end
+    end
+    check(in_third == 1, $sformatf("%s in the frame of the third spill", label));
+  endtask
+
+  task automatic run_review_more_fold_clamp();
+    rbt_ref_walk_pkg::ref_walk_table_t entries;
+    review_more_pulse_t pulses[$];
+    longint uncertain_before;
+    int placed;
+    int folded_hits;
+    int clamped_hits;
+    bit folded;
+    bit clamped;
+
+    // load the largest correction into every table of group 0
+    walk_review_bring_up(FoldLatency, FoldWindow, 249, GROUP_CHANNELS, 2 * GROUP_CHANNELS);
+    foreach (entries[s]) entries[s] = '{offset: 4095, slope: 0};
+    for (int c = 0; c < GROUP_CHANNELS; c++) walk_review_load(c, entries);
+    walk_review_first_swap();
+    uncertain_before = u_checker.model.walk.uncertain_hits;
+
+    // run both bursts under walk traffic, the second switching to streaming at its first copy
+    u_macro.walk_pulses = 1'b1;
+    u_macro.set_rate(0, 2 * GROUP_CHANNELS, 2.0);
+    u_timing.source(0.5, 1);
+    review_more_fold_burst(0, 0, pulses);
+    review_more_fold_burst(1, 1, pulses);
     wait_ns(4000.0);
     u_timing.end_spill();
     wait_ns(1000.0);
     u_macro.set_rate(0, 2 * GROUP_CHANNELS, 0.0);
-    drain(40.0);
+    stream_drain(60.0);
     u_checker.model.finish();
 
-    // compare each pulse's correction with the specification, then find it in the events
+    // compare each pulse with the specification and find it in the events
     placed = 0;
     folded_hits = 0;
     clamped_hits = 0;
     foreach (pulses[i]) begin
-      rbt_ref_model_pkg::ref_walk_hit_t hit;
-      string label;
-      int expected;
-      int seen;
-      int covering;
-      label = $sformatf("pulse keyed %0d ticks from the first copy (channel %0d)", pulses[i].offset,
-                        pulses[i].channel);
       if (!pulses[i].found) continue;
       placed++;
-      hit = pulses[i].hit;
-      expected = review_more_fold_correction(hit.key, hit.fine, spill_ticks);
-      check(hit.marked && hit.certain && hit.correction == expected,
-            $sformatf("%s: model correction %0d, by the specification %0d (marked %0d, certain %0d)",
-                      label, hit.correction, expected, hit.marked, hit.certain));
-      if (hit.correction < 4095) clamped_hits++;
-      if (hit.key >= spill_ticks[FoldFolded] &&
-          hit.key < spill_ticks[FoldFolded] + rbt_ref_walk_pkg::REF_WALK_REACH) begin
-        folded_hits++;
-        check(hit.correction == 4095 && hit.corrected < spill_ticks[FoldFolded] * 512,
-              $sformatf("%s: keyed %0d ticks after the folded copy, corrected by %0d to %0d fine before it",
-                        label, hit.key - spill_ticks[FoldFolded], hit.correction,
-                        spill_ticks[FoldFolded] * 512 - hit.corrected));
-      end
-      walk_review_count(pulses[i].channel, hit.corrected, FoldLatency, 0, label, seen, covering);
-      check(covering > 0 && seen == covering,
-            $sformatf("%s sent %0d times at its corrected time, %0d windows cover it", label, seen,
-                      covering));
+      review_more_fold_pulse(pulses[i], pulses[i].phase == 1, folded, clamped);
+      folded_hits += folded;
+      clamped_hits += clamped;
     end
-    $display("  %0d pulses compared, %0d keyed in the first 8 ticks of the folded copy, %0d clamped",
+    $display("  %0d pulses compared, %0d keyed in the first 8 ticks of a folded copy, %0d clamped",
              placed, folded_hits, clamped_hits);
     check(placed == pulses.size(), $sformatf("%0d of %0d pulses found in the model", placed,
                                              pulses.size()));
-    check(folded_hits == rbt_ref_walk_pkg::REF_WALK_REACH,
-          $sformatf("%0d pulses keyed in the first 8 ticks of the folded copy", folded_hits));
-    check(clamped_hits >= 2 * rbt_ref_walk_pkg::REF_WALK_REACH,
+    check(folded_hits == 2 * rbt_ref_walk_pkg::REF_WALK_REACH,
+          $sformatf("%0d pulses keyed in the first 8 ticks of a folded copy", folded_hits));
+    check(clamped_hits >= 4 * rbt_ref_walk_pkg::REF_WALK_REACH,
           $sformatf("%0d pulses clamped by the copies that did not fold", clamped_hits));
     check(u_checker.model.walk.uncertain_hits == uncertain_before,
           $sformatf("no hit left uncertain by the model (%0d)",
