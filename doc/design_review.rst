@@ -381,7 +381,8 @@ rows WR-1 to WR-4 were found while the unit was designed and wired into the grou
        ``top_review_more_fold_clamp`` (five begin-of-spill messages within 28 ticks, the
        fourth 12 ticks after the third, so it folds; hits keyed in its first 8 ticks keep the
        full 4,095 and land before its ``T``, and those after the other four are clamped, in
-       triggered and in streaming spills)
+       triggered spills, in streaming spills and with the mode changed to streaming at the
+       folded copy)
    * - DR-15
      - At 32 M hits/s the 8 ticks past a window end hold 0.41 hits, not the plan's 0.3, and a
        stop on corrected time would also read hits keyed up to 16 ticks past the end.
@@ -411,9 +412,10 @@ rows WR-1 to WR-4 were found while the unit was designed and wired into the grou
        check ``calib_fold`` as for calibration.
      - ``walk_fold``, ``walk_fold_full`` (unit, folds told by calibration and merges into a full
        change queue, begin-of-spill messages among them); ``top_review_more_fold_clamp`` (a
-       folded begin-of-spill in every group with ``CALIB_FOLDS`` and ``calib_fold`` checked,
-       the hits after it in triggered windows and in the third spill's frame; no mode change
-       at the folded copy)
+       folded begin-of-spill in every group with ``CALIB_FOLDS`` and ``calib_fold`` checked;
+       the hits keyed in its first 8 ticks are sent in triggered windows and in the frame of the
+       spill before it, and when the folded copy changes the mode to streaming, they are in
+       no frame and in no event, as the model predicts)
    * - WR-3
      - The wider wait and loss mask span of ``[start, end + 8)`` change the loss flags of
        events with walk correction off, so a reference model that widened them only for

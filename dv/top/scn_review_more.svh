@@ -21,9 +21,26 @@
     rbt_ref_model_pkg::ref_walk_hit_t hit;
   } review_more_pulse_t;
 
+  localparam int FoldPhases = 3;
+
   // trigger time and spill number of each copy, by phase
-  longint review_more_spill_tick  [2][FoldCopies];
-  int     review_more_spill_number[2][FoldCopies];
+  longint review_more_spill_tick  [FoldPhases][FoldCopies];
+  int     review_more_spill_number[FoldPhases][FoldCopies];
+
+  // Phase 0 runs triggered spills, phase 1 streaming ones, and phase 2 switches to streaming
+  // at the copy that folds
+  function automatic string review_more_phase(int phase);
+    case (phase)
+      0: return "triggered";
+      1: return "streaming";
+      default: return "switched at the fold";
+    endcase
+  endfunction
+
+  // first tick that a frame covers, in phases with frames
+  function automatic longint review_more_first_frame(int phase);
+    return review_more_spill_tick[phase][phase == 1 ? 0 : FoldFolded];
+  endfunction
 
   // Ticks of the five begin-of-spill messages from the first. The fourth folds into the fifth,
   // and it lies 12 ticks after the third, so no other clamp reaches its first 8 ticks.
@@ -63,8 +80,8 @@
 
   // Five begin-of-spill messages within 28 ticks with pulses keyed around them on group 0,
   // then the fold checked in CALIB_FOLDS, calib_fold and the model. Triggered windows cover
-  // the pulses unless the spills are streaming.
-  task automatic review_more_fold_burst(int phase, bit streaming, ref review_more_pulse_t pulses[$]);
+  // the pulses in phase 0.
+  task automatic review_more_fold_burst(int phase, ref review_more_pulse_t pulses[$]);
     longint planned;
     longint folds_before;
     longint folds_after;
@@ -76,7 +93,7 @@
     int first_log;
     event_num_t number;
     string label;
-    label = streaming ? "streaming" : "triggered";
+    label = review_more_phase(phase);
 
     // wait until every earlier copy is long gone
     wait_ns(4000.0);
@@ -87,7 +104,7 @@
     // quiet group 0 and the trigger source around the copies
     u_timing.source(0.0, 0);
     u_macro.set_rate(0, GROUP_CHANNELS, 0.0);
-    if (streaming) stream_mode(1, WalkReviewFramePeriod);
+    stream_mode(phase == 1, WalkReviewFramePeriod);
     wait_ns(600.0);
     while (u_timing.pending() > 0) wait_core(1);
 
@@ -113,6 +130,13 @@
     for (int i = 0; i < FoldCopies; i++) begin
       while (u_checker.tick_now() + 4 < planned + review_more_bos_offset(i)) after_core_edge();
       u_timing.begin_spill();
+
+      // Write MODE two core edges after the third copy is taken, so that it misses that copy
+      // and is in the fourth
+      if (phase == 2 && i == FoldFolded - 1) begin
+        after_core_edge();
+        u_apb.write_ok(ADDR_MODE, 32'd1);
+      end
     end
     while (u_timing.pending() > 0) wait_core(1);
     wait_core(2);
@@ -135,7 +159,7 @@
     // trigger two overlapping windows over the pulses
     wait_ns(400.0);
     u_macro.set_rate(0, GROUP_CHANNELS, 2.0);
-    if (!streaming) begin
+    if (phase == 0) begin
       walk_review_trigger_at(planned - 20 + FoldLatency - walk_review_tick_shift, number);
       walk_review_trigger_at(planned - 8 + FoldLatency - walk_review_tick_shift, number);
     end
@@ -164,9 +188,10 @@
 
   // Check one pulse's correction against the specification and find it in the events. Keyed
   // in the first 8 ticks of the folded copy, it keeps the full 4,095 and lands before that
-  // copy's T, in the third spill's frame when the spills are streaming.
-  task automatic review_more_fold_pulse(review_more_pulse_t pulse, bit streaming,
-                                        output bit folded, output bit clamped);
+  // copy's T, in the third spill's frame when the spills are streaming, and in no event when
+  // the mode changes to streaming at the folded copy.
+  task automatic review_more_fold_pulse(review_more_pulse_t pulse, output bit folded,
+                                        output bit clamped);
     rbt_ref_model_pkg::ref_walk_hit_t hit;
     longint folded_tick;
     string label;
@@ -175,7 +200,7 @@
     int covering;
     int in_third;
     label = $sformatf("%s: pulse keyed %0d ticks from the first copy (channel %0d)",
-                      streaming ? "streaming" : "triggered", pulse.offset, pulse.channel);
+                      review_more_phase(pulse.phase), pulse.offset, pulse.channel);
     hit = pulse.hit;
     folded_tick = review_more_spill_tick[pulse.phase][FoldFolded];
     expected = review_more_fold_correction(pulse.phase, hit.key, hit.fine);
@@ -188,16 +213,20 @@
       check(hit.correction == 4095 && hit.corrected < folded_tick * 512,
             $sformatf("%s: keyed %0d ticks after the folded copy, corrected by %0d to %0d fine before it",
                       label, hit.key - folded_tick, hit.correction, folded_tick * 512 - hit.corrected));
-    walk_review_count(pulse.channel, hit.corrected, FoldLatency, streaming, label, seen, covering);
-    if (streaming && hit.key < review_more_spill_tick[pulse.phase][0]) begin
+    walk_review_count(pulse.channel, hit.corrected, FoldLatency, pulse.phase == 1, label, seen,
+                      covering);
+    // Phase 2 follows a streaming spill, whose last frame ends at the first copy
+    if (pulse.phase > 0 && hit.corrected < review_more_first_frame(pulse.phase) * 512 &&
+        (pulse.phase == 1 || hit.corrected >= review_more_spill_tick[pulse.phase][0] * 512)) begin
       check(seen == 0 && covering == 0,
-            $sformatf("%s keyed before the first frame sent %0d times", label, seen));
+            $sformatf("%s corrected to a triggered spill without windows, sent %0d times, %0d events cover it",
+                      label, seen, covering));
       return;
     end
-    check(covering > 0 && seen == covering && (!streaming || covering == 1),
+    check(covering > 0 && seen == covering && (pulse.phase == 0 || covering == 1),
           $sformatf("%s sent %0d times at its corrected time, %0d %s cover it", label, seen,
-                    covering, streaming ? "frames" : "windows"));
-    if (!streaming || !folded) return;
+                    covering, pulse.phase == 0 ? "windows" : "frames"));
+    if (pulse.phase != 1 || !folded) return;
     in_third = 0;
     foreach (walk_review_events[e]) begin
       if (!walk_review_events[e].frame ||
@@ -231,12 +260,11 @@
     walk_review_first_swap();
     uncertain_before = u_checker.model.walk.uncertain_hits;
 
-    // run both bursts under walk traffic, the second switching to streaming at its first copy
+    // run the bursts under walk traffic
     u_macro.walk_pulses = 1'b1;
     u_macro.set_rate(0, 2 * GROUP_CHANNELS, 2.0);
     u_timing.source(0.5, 1);
-    review_more_fold_burst(0, 0, pulses);
-    review_more_fold_burst(1, 1, pulses);
+    for (int phase = 0; phase < FoldPhases; phase++) review_more_fold_burst(phase, pulses);
     wait_ns(4000.0);
     u_timing.end_spill();
     wait_ns(1000.0);
@@ -251,7 +279,7 @@
     foreach (pulses[i]) begin
       if (!pulses[i].found) continue;
       placed++;
-      review_more_fold_pulse(pulses[i], pulses[i].phase == 1, folded, clamped);
+      review_more_fold_pulse(pulses[i], folded, clamped);
       folded_hits += folded;
       clamped_hits += clamped;
     end
@@ -259,10 +287,20 @@
              placed, folded_hits, clamped_hits);
     check(placed == pulses.size(), $sformatf("%0d of %0d pulses found in the model", placed,
                                              pulses.size()));
-    check(folded_hits == 2 * rbt_ref_walk_pkg::REF_WALK_REACH,
+    check(folded_hits == FoldPhases * rbt_ref_walk_pkg::REF_WALK_REACH,
           $sformatf("%0d pulses keyed in the first 8 ticks of a folded copy", folded_hits));
-    check(clamped_hits >= 4 * rbt_ref_walk_pkg::REF_WALK_REACH,
+    check(clamped_hits >= 2 * FoldPhases * rbt_ref_walk_pkg::REF_WALK_REACH,
           $sformatf("%0d pulses clamped by the copies that did not fold", clamped_hits));
+    // check that phase 2 sends frames from the folded copy on
+    for (int i = 0; i < FoldCopies; i++) begin
+      int frames;
+      frames = 0;
+      foreach (walk_review_events[e])
+        frames += walk_review_events[e].frame &&
+            walk_review_events[e].spill == review_more_spill_number[2][i];
+      check((i < FoldFolded) ? frames == 0 : frames > 0,
+            $sformatf("%s: %0d frames in spill %0d of 5", review_more_phase(2), frames, i + 1));
+    end
     check(u_checker.model.walk.uncertain_hits == uncertain_before,
           $sformatf("no hit left uncertain by the model (%0d)",
                     u_checker.model.walk.uncertain_hits - uncertain_before));
