@@ -11,6 +11,7 @@
   localparam int FoldLast = 40;
   localparam int FoldCopies = 5;
   localparam int FoldFolded = 3;
+  localparam int FoldPhases = 3;
 
   typedef struct {
     int                               phase;
@@ -20,8 +21,6 @@
     bit                               found;
     rbt_ref_model_pkg::ref_walk_hit_t hit;
   } review_more_pulse_t;
-
-  localparam int FoldPhases = 3;
 
   // trigger time and spill number of each copy, by phase
   longint review_more_spill_tick  [FoldPhases][FoldCopies];
@@ -37,7 +36,7 @@
     endcase
   endfunction
 
-  // first tick that a frame covers, in phases with frames
+  // Tick at which the burst's first frame starts, in the phases with frames
   function automatic longint review_more_first_frame(int phase);
     return review_more_spill_tick[phase][phase == 1 ? 0 : FoldFolded];
   endfunction
