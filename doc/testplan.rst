@@ -120,7 +120,7 @@ Features
    * - Lost-trigger runs that keep every event numbered
      - ``trigger_unit*``, ``event_builder*``; ``top_trigger_overflow``,
        ``top_lost_run_close`` (regress), ``top_lost_run_error`` (regress),
-       ``top_review_lost_run_tail`` (regress)
+       ``top_review_lost_run_tail`` (regress), ``top_review_more_lost_apply``
      - ``RunJoined``, ``RunDropped``, ``UnreadableRunDrained``
    * - Matching with overlap duplication and bounded time per request
      - ``match_*``, ``match_hold_gap``, ``l1_index_port``; ``rbt_l1_match_fv``;
