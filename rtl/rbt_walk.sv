@@ -57,7 +57,8 @@ module rbt_walk
     logic          walk;
     logic          bank;
     walk_shift_t   shift;
-    walk_corr_t    limit;
+    logic          floor;
+    coarse_t       floor_time;
   } select_stage_t;
 
   // beat while its entry is read
@@ -105,6 +106,7 @@ module rbt_walk
   logic                                select_floor;
   coarse_t                             select_floor_time;
   coarse_t                             floor_distance;
+  walk_corr_t                          limit;
 
   select_stage_t                       select_d;
   select_stage_t                       select_q;
@@ -206,10 +208,6 @@ module rbt_walk
       .tmr_error_o          (table_tmr_error)
   );
 
-  // Limit the correction of a hit keyed less than WALK_REACH after the last begin-of-spill,
-  // so that it never moves to before the spill's start
-  assign floor_distance = head.hit.key.coarse - select_floor_time;
-
   always_comb begin
     select_d = select_q;
     if (flush_i) begin
@@ -225,10 +223,8 @@ module rbt_walk
             select_enable[head.hit.slice] && select_valid[head.hit.slice];
         select_d.bank = select_bank;
         select_d.shift = select_shift;
-        select_d.limit = walk_corr_t'(WALK_CORR_MAX);
-        if (select_floor && floor_distance < coarse_t'(WALK_REACH)) begin
-          select_d.limit = {floor_distance[WALK_CORR_W-FINE_W-1:0], head.hit.fine};
-        end
+        select_d.floor = select_floor;
+        select_d.floor_time = select_floor_time;
       end
     end
   end
@@ -258,6 +254,17 @@ module rbt_walk
     end
   end
 
+  // Limit the correction of a hit keyed less than WALK_REACH after the last begin-of-spill,
+  // so that it never moves to before the spill's start
+  assign floor_distance = select_q.beat.hit.key.coarse - select_q.floor_time;
+
+  always_comb begin
+    limit = walk_corr_t'(WALK_CORR_MAX);
+    if (select_q.floor && floor_distance < coarse_t'(WALK_REACH)) begin
+      limit = {floor_distance[WALK_CORR_W-FINE_W-1:0], select_q.beat.hit.fine};
+    end
+  end
+
   // Read the entry, holding the beat while the bank port is taken
   assign lookup_valid = select_q.walk;
   assign stall = lookup_valid && !lookup_gnt;
@@ -268,7 +275,7 @@ module rbt_walk
         walk: select_q.walk,
         shift: select_q.shift,
         frac: frac,
-        limit: select_q.limit
+        limit: limit
     };
     if (flush_i || stall) begin
       read_d = '0;

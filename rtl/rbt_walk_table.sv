@@ -72,6 +72,7 @@ module rbt_walk_table
   typedef struct packed {
     coarse_t     key_time;
     logic        spill;
+    logic        passed;
     look_state_t state;
   } change_t;
 
@@ -135,6 +136,8 @@ module rbt_walk_table
   logic                              window_mismatch;
   look_t                             look_q;
 
+  change_t      [       CHANGES-1:0] aged;
+  logic                              floor_expired;
   logic                              newest_bank;
   logic         [GROUP_CHANNELS-1:0] newest_valid;
   logic                              in_flight;
@@ -190,6 +193,16 @@ module rbt_walk_table
     end
   end
 
+  // Mark the changes and the floor that the watermark has passed
+  always_comb begin
+    for (int i = 0; i < CHANGES; i++) begin
+      aged[i] = control_q.pending[i];
+      if (!time_before(watermark_i, control_q.pending[i].key_time)) aged[i].passed = 1'b1;
+    end
+  end
+
+  assign floor_expired = !time_before(watermark_i, control_q.floor_time + coarse_t'(WALK_REACH));
+
   // Advance the changes, the configuration of the last copy, the floor and the loaded tables
   always_comb begin
     change_count_t retire;
@@ -197,39 +210,44 @@ module rbt_walk_table
     change_t       change;
     change_t       kept;
     logic          merge;
+    logic          spill_retired;
 
     control_d = control_q;
     kept = '0;
     newest_index = '0;
 
-    // Retire the changes that the watermark has passed, or every change in a flush
+    // Retire the changes that the watermark passed in an earlier cycle, or every change in a
+    // flush. The watermark compare is kept apart from the retirement to split the path.
     retire = '0;
+    spill_retired = 1'b0;
     for (int i = 0; i < CHANGES; i++) begin
       if (change_count_t'(i) == retire && change_count_t'(i) < control_q.count &&
-          (flush_i || !time_before(
-              watermark_i, control_q.pending[i].key_time
-          ))) begin
+          (flush_i || control_q.pending[i].passed)) begin
         retire = retire + change_count_t'(1);
       end
     end
     for (int i = 0; i < CHANGES; i++) begin
       if (change_count_t'(i) < retire) begin
         control_d.current = control_q.pending[i].state;
-        if (control_q.pending[i].spill) control_d.floor_time = control_q.pending[i].key_time;
+        if (control_q.pending[i].spill) begin
+          control_d.floor_time = control_q.pending[i].key_time;
+          spill_retired = 1'b1;
+        end
       end
     end
     for (int i = 0; i < CHANGES; i++) begin
       control_d.pending[i] = '0;
       for (int k = 0; k < CHANGES; k++) begin
         if (change_count_t'(k) == change_count_t'(i) + retire) begin
-          control_d.pending[i] = control_q.pending[k];
+          control_d.pending[i] = aged[k];
         end
       end
     end
     control_d.count = control_q.count - retire;
 
-    // Disarm the floor once no later hit can reach back past it, and in a flush
-    if (flush_i || !time_before(watermark_i, control_d.floor_time + coarse_t'(WALK_REACH))) begin
+    // Disarm the floor once no later hit can reach back past it, and in a flush. A floor that
+    // moves in this cycle is checked in the next.
+    if (flush_i || (floor_expired && !spill_retired)) begin
       control_d.current.floor = 1'b0;
     end
 
@@ -277,6 +295,7 @@ module rbt_walk_table
     // calibration's by less than the 32 ticks a copy waits at least; MergeMatchesFold checks it.
     change.key_time = bos_i ? bos_time_i : cfg_time_i;
     change.spill = bos_i;
+    change.passed = 1'b0;
     change.state = control_d.current;
     for (int i = 0; i < CHANGES; i++) begin
       if (change_count_t'(i) < control_d.count) change.state = control_d.pending[i].state;
