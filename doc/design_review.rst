@@ -405,8 +405,10 @@ rows WR-1 to WR-4 were found while the unit was designed and wired into the grou
        clamp of its own, as doc/interface.rst (Time-walk correction) states. The fold is
        counted in ``CALIB_FOLDS`` and sets ``calib_fold``, so the loss is flagged, and you
        check ``calib_fold`` as for calibration.
-     - ``walk_fold``, ``walk_fold_full`` (unit, folds told by calibration and merges into a full
-       change queue, begin-of-spill messages among them); not tested at the top level
+     - ``walk_fold``, ``walk_fold_full`` (unit, folded copies as the hits bring them,
+       begin-of-spill messages among them), and the proof ``rbt_calib_table_fv``
+       (``WalkSelectionOfKey``), because calibration selects the walk state of each hit with
+       its own; not tested at the top level
    * - WR-3
      - The wider wait and loss mask span of ``[start, end + 8)`` change the loss flags of
        events with walk correction off, so a reference model that widened them only for

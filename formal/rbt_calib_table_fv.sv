@@ -30,7 +30,10 @@ module rbt_calib_table_fv
     input logic                         apb_bank_i,
     input slice_t                       apb_slice_i,
     input pos_t                         apb_bin_i,
-    input fine_t                        apb_wdata_i
+    input fine_t                        apb_wdata_i,
+    input walk_cfg_t                    walk_cfg_i,
+    input logic                         walk_swap_ready_i,
+    input logic    [GROUP_CHANNELS-1:0] walk_loaded_i
 );
 
   logic                         rst_ni;
@@ -56,6 +59,14 @@ module rbt_calib_table_fv
   logic    [               1:0] ecc_corrected;
   logic    [               1:0] ecc_uncorrectable;
   logic                         tmr_error;
+  walk_select_t                 walk_select;
+  logic                         walk_swap_now;
+  // The walk unit's side of the copies is not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         walk_settled;
+  logic                         walk_bank;
+  logic    [GROUP_CHANNELS-1:0] walk_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset in the first cycle
   always_ff @(posedge clk_i) boot_q <= 1'b1;
@@ -123,6 +134,14 @@ module rbt_calib_table_fv
       .bos_time_i         (now_i),
       .chan_enable_i      (chan_enable_i),
       .start_i            (start_i),
+      .walk_cfg_i         (walk_cfg_i),
+      .walk_swap_ready_i  (walk_swap_ready_i),
+      .walk_loaded_i      (walk_loaded_i),
+      .walk_select_o      (walk_select),
+      .walk_settled_o     (walk_settled),
+      .walk_bank_o        (walk_bank),
+      .walk_valid_o       (walk_valid),
+      .walk_swap_now_o    (walk_swap_now),
       .engine_wr_valid_i  (engine_wr_valid_i),
       .engine_slice_i     (engine_slice_i),
       .engine_wr_bin_i    (engine_wr_bin_i),
@@ -163,6 +182,11 @@ module rbt_calib_table_fv
       .bos_i            (bos_i),
       .bos_time_i       (now_i),
       .swap_now_o       (swap_now),
+      .look_paired_i    (look_paired_i),
+      .walk_cfg_i       (walk_cfg_i),
+      .walk_loaded_i    (walk_loaded_i),
+      .walk_swap_now_i  (walk_swap_now),
+      .walk_select_i    (walk_select),
       .done_o           (done),
       .start_i          (start_i),
       .used_calibrated_i(u_table.calibrated),
@@ -202,6 +226,13 @@ module rbt_calib_table_fv
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       NoFold : assert (!u_props.overflow_q);
+    end
+  end
+
+  // Reach a walk-corrected lookup in a swapped walk bank
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      WalkAfterSwap : cover (look_valid_i && walk_select.walk && walk_select.bank);
     end
   end
 

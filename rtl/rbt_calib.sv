@@ -35,6 +35,13 @@ module rbt_calib
     output logic                               calib_fold_o,
     output logic                               calib_ecc_corrected_o,
     output logic                               calib_ecc_uncorrectable_o,
+    // walk table copies for the walk unit
+    input  walk_cfg_t                          walk_cfg_i,
+    input  logic                               walk_swap_ready_i,
+    input  logic          [GROUP_CHANNELS-1:0] walk_loaded_i,
+    output logic                               walk_bank_o,
+    output logic          [GROUP_CHANNELS-1:0] walk_valid_o,
+    output logic                               walk_swap_o,
     output logic                               tmr_error_o
 );
 
@@ -102,6 +109,8 @@ module rbt_calib
   logic         [               1:0] table_corrected;
   logic         [               1:0] table_uncorrectable;
   logic                              table_tmr_error;
+  walk_select_t                      walk_select;
+  logic                              walk_settled;
 
   window_t                           window_d;
   window_t                           window_q;
@@ -151,6 +160,8 @@ module rbt_calib
       .lookup_trail_pos_o (unused_trail_pos),
       .lookup_lead_fine_i (lead_fine),
       .lookup_trail_fine_i(trail_fine),
+      .walk_i             (walk_select),
+      .walk_settled_i     (walk_settled),
       .stream_o           (stream_o)
   );
 
@@ -179,6 +190,14 @@ module rbt_calib
       .bos_time_i         (bos_time_i),
       .chan_enable_i      (chan_enable_i),
       .start_i            (calib_start_i),
+      .walk_cfg_i         (walk_cfg_i),
+      .walk_swap_ready_i  (walk_swap_ready_i),
+      .walk_loaded_i      (walk_loaded_i),
+      .walk_select_o      (walk_select),
+      .walk_settled_o     (walk_settled),
+      .walk_bank_o        (walk_bank_o),
+      .walk_valid_o       (walk_valid_o),
+      .walk_swap_now_o    (walk_swap_o),
       .engine_wr_valid_i  (engine_wr_valid),
       .engine_slice_i     (engine_slice),
       .engine_wr_bin_i    (engine_wr_bin),

@@ -5,56 +5,65 @@
 module rbt_calib_table
   import rbt_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         flush_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              flush_i,
     // lookup of the hit taken this cycle
-    input  logic                         look_valid_i,
-    input  coarse_t                      look_coarse_i,
-    input  slice_t                       look_slice_i,
-    input  pos_t                         look_lead_pos_i,
-    input  pos_t                         look_trail_pos_i,
-    input  logic                         look_paired_i,
-    input  coarse_t                      watermark_i,
-    output logic                         busy_o,
-    output fine_t                        lead_fine_o,
-    output fine_t                        trail_fine_o,
+    input  logic                              look_valid_i,
+    input  coarse_t                           look_coarse_i,
+    input  slice_t                            look_slice_i,
+    input  pos_t                              look_lead_pos_i,
+    input  pos_t                              look_trail_pos_i,
+    input  logic                              look_paired_i,
+    input  coarse_t                           watermark_i,
+    output logic                              busy_o,
+    output fine_t                             lead_fine_o,
+    output fine_t                             trail_fine_o,
     // configuration copies and begin-of-spill
-    input  logic                         calib_enable_i,
-    input  logic                         cfg_copy_i,
-    input  coarse_t                      cfg_time_i,
-    input  logic                         bos_i,
-    input  coarse_t                      bos_time_i,
-    input  logic    [GROUP_CHANNELS-1:0] chan_enable_i,
-    input  logic    [GROUP_CHANNELS-1:0] start_i,
+    input  logic                              calib_enable_i,
+    input  logic                              cfg_copy_i,
+    input  coarse_t                           cfg_time_i,
+    input  logic                              bos_i,
+    input  coarse_t                           bos_time_i,
+    input  logic         [GROUP_CHANNELS-1:0] chan_enable_i,
+    input  logic         [GROUP_CHANNELS-1:0] start_i,
+    // walk table copies: selection of the looked-up hit, settled and newest state, swaps
+    input  walk_cfg_t                         walk_cfg_i,
+    input  logic                              walk_swap_ready_i,
+    input  logic         [GROUP_CHANNELS-1:0] walk_loaded_i,
+    output walk_select_t                      walk_select_o,
+    output logic                              walk_settled_o,
+    output logic                              walk_bank_o,
+    output logic         [GROUP_CHANNELS-1:0] walk_valid_o,
+    output logic                              walk_swap_now_o,
     // bin-center engine
-    input  logic                         engine_wr_valid_i,
-    input  slice_t                       engine_slice_i,
-    input  pos_t                         engine_wr_bin_i,
-    input  fine_t                        engine_wr_center_i,
-    input  logic                         engine_done_i,
-    output logic                         hold_o,
-    output logic                         swap_now_o,
+    input  logic                              engine_wr_valid_i,
+    input  slice_t                            engine_slice_i,
+    input  pos_t                              engine_wr_bin_i,
+    input  fine_t                             engine_wr_center_i,
+    input  logic                              engine_done_i,
+    output logic                              hold_o,
+    output logic                              swap_now_o,
     // window accesses
-    input  logic                         apb_valid_i,
-    input  logic                         apb_write_i,
-    input  logic                         apb_bank_i,
-    input  slice_t                       apb_slice_i,
-    input  pos_t                         apb_bin_i,
-    input  fine_t                        apb_wdata_i,
-    output logic                         apb_done_o,
-    output logic                         apb_error_o,
-    output fine_t                        apb_rdata_o,
+    input  logic                              apb_valid_i,
+    input  logic                              apb_write_i,
+    input  logic                              apb_bank_i,
+    input  slice_t                            apb_slice_i,
+    input  pos_t                              apb_bin_i,
+    input  fine_t                             apb_wdata_i,
+    output logic                              apb_done_o,
+    output logic                              apb_error_o,
+    output fine_t                             apb_rdata_o,
     // state and counter pulses
-    output logic    [GROUP_CHANNELS-1:0] done_o,
-    output logic                         active_bank_o,
-    output logic                         active_valid_o,
-    output logic                         swap_pending_o,
-    output logic                         swap_o,
-    output logic                         fold_o,
-    output logic    [               1:0] ecc_corrected_o,
-    output logic    [               1:0] ecc_uncorrectable_o,
-    output logic                         tmr_error_o
+    output logic         [GROUP_CHANNELS-1:0] done_o,
+    output logic                              active_bank_o,
+    output logic                              active_valid_o,
+    output logic                              swap_pending_o,
+    output logic                              swap_o,
+    output logic                              fold_o,
+    output logic         [               1:0] ecc_corrected_o,
+    output logic         [               1:0] ecc_uncorrectable_o,
+    output logic                              tmr_error_o
 );
 
   localparam int unsigned BINS = 1 << POS_W;
@@ -83,14 +92,27 @@ module rbt_calib_table
     logic [GROUP_CHANNELS-1:0] valid;
   } look_state_t;
 
-  // a state that takes over for hits keyed at or after its time
+  // walk configuration, bank and valid tables, and the armed begin-of-spill clamp
+  typedef struct packed {
+    walk_cfg_t                 cfg;
+    logic                      bank;
+    logic [GROUP_CHANNELS-1:0] valid;
+    logic                      floor;
+  } walk_look_t;
+
+  // a state that takes over for hits keyed at or after its time, and whether it is a
+  // begin-of-spill, which also moves the clamp to that time
   typedef struct packed {
     coarse_t     key_time;
+    logic        spill;
     look_state_t state;
+    walk_look_t  walk;
   } change_t;
 
   typedef struct packed {
     look_state_t               current;
+    walk_look_t                walk;
+    coarse_t                   floor_time;
     change_t [CHANGES-1:0]     pending;
     change_count_t             count;
     logic                      fix_enable;
@@ -165,6 +187,13 @@ module rbt_calib_table
   logic                              swap_now;
   look_state_t                       selected;
   logic                              calibrated;
+  logic                              newest_walk_bank;
+  logic         [GROUP_CHANNELS-1:0] newest_walk_valid;
+  logic                              walk_swap_now;
+  walk_shift_t                       shift_in_range;
+  logic                              floor_expired;
+  walk_look_t                        selected_walk;
+  coarse_t                           selected_floor_time;
 
   lead_stage_t                       lead_q;
   trail_stage_t                      trail_q;
@@ -209,11 +238,15 @@ module rbt_calib_table
 
   // State the newest change leaves, and whether a swap still waits for the hit stream
   always_comb begin
-    newest    = control_q.current;
-    in_flight = 1'b0;
+    newest            = control_q.current;
+    newest_walk_bank  = control_q.walk.bank;
+    newest_walk_valid = control_q.walk.valid;
+    in_flight         = 1'b0;
     for (int i = 0; i < CHANGES; i++) begin
       if (change_count_t'(i) < control_q.count) begin
-        newest = control_q.pending[i].state;
+        newest            = control_q.pending[i].state;
+        newest_walk_bank  = control_q.pending[i].walk.bank;
+        newest_walk_valid = control_q.pending[i].walk.valid;
         if (control_q.pending[i].state.bank != control_q.current.bank) in_flight = 1'b1;
       end
     end
@@ -221,13 +254,30 @@ module rbt_calib_table
 
   // Swap when some channel is complete and every enabled one is, a start this cycle first
   assign done_left = control_q.done & ~start_i;
-  assign swap_now  = bos_i && (|done_left) && ((done_left | ~chan_enable_i) == '1) && !in_flight;
+  assign swap_now = bos_i && (|done_left) && ((done_left | ~chan_enable_i) == '1) && !in_flight;
 
-  // Advance the changes, the enable of the last copy, and the complete channels
+  // Swap the walk banks when the walk unit asks, which it does only with no walk swap in flight
+  assign walk_swap_now = bos_i && walk_swap_ready_i;
+
+  // Hold the walk shift of a copy in its range
+  always_comb begin
+    shift_in_range = walk_cfg_i.shift;
+    if (walk_cfg_i.shift < walk_shift_t'(WALK_SHIFT_MIN)) begin
+      shift_in_range = walk_shift_t'(WALK_SHIFT_MIN);
+    end else if (walk_cfg_i.shift > walk_shift_t'(WALK_SHIFT_MAX)) begin
+      shift_in_range = walk_shift_t'(WALK_SHIFT_MAX);
+    end
+  end
+
+  assign floor_expired = !time_before(watermark_i, control_q.floor_time + coarse_t'(WALK_REACH));
+
+  // Advance the changes, the configuration of the last copy, the clamp and the complete
+  // channels
   always_comb begin
     change_count_t retire;
     change_t       change;
     logic          merge;
+    logic          spill_retired;
 
     control_d = control_q;
 
@@ -241,9 +291,15 @@ module rbt_calib_table
         retire = retire + change_count_t'(1);
       end
     end
+    spill_retired = 1'b0;
     for (int i = 0; i < CHANGES; i++) begin
       if (change_count_t'(i) + change_count_t'(1) == retire) begin
         control_d.current = control_q.pending[i].state;
+        control_d.walk    = control_q.pending[i].walk;
+      end
+      if (change_count_t'(i) < retire && control_q.pending[i].spill) begin
+        control_d.floor_time = control_q.pending[i].key_time;
+        spill_retired = 1'b1;
       end
     end
     for (int i = 0; i < CHANGES; i++) begin
@@ -256,14 +312,22 @@ module rbt_calib_table
     end
     control_d.count = control_q.count - retire;
 
-    // The active enable shows the copy's value one cycle after the copy
+    // Disarm the clamp once no later hit can reach back past it, and in a flush. A clamp that
+    // moves in this cycle is checked in the next, to keep one compare in the path.
+    if (flush_i || (floor_expired && !spill_retired)) control_d.walk.floor = 1'b0;
+
+    // The active configuration shows the copy's values one cycle after the copy
     if (control_q.fix_enable) begin
       if (control_d.count == '0) begin
-        control_d.current.enable = calib_enable_i;
+        control_d.current.enable  = calib_enable_i;
+        control_d.walk.cfg.enable = walk_cfg_i.enable;
+        control_d.walk.cfg.shift  = shift_in_range;
       end else begin
         for (int i = 0; i < CHANGES; i++) begin
           if (change_count_t'(i) + change_count_t'(1) == control_d.count) begin
             control_d.pending[i].state.enable = calib_enable_i;
+            control_d.pending[i].walk.cfg.enable = walk_cfg_i.enable;
+            control_d.pending[i].walk.cfg.shift = shift_in_range;
           end
         end
       end
@@ -271,18 +335,31 @@ module rbt_calib_table
     control_d.fix_enable = cfg_copy_i;
 
     // Queue a change at every copy. A full queue folds it into its last entry, which then
-    // takes effect at the new change's time, and the fold is counted.
+    // takes effect at the new change's time, and the fold is counted. A folded begin-of-spill
+    // sets no clamp, so the clamp stays as the state before it had it, unless the new copy is
+    // a begin-of-spill itself.
     change.key_time = bos_i ? bos_time_i : cfg_time_i;
+    change.spill = bos_i;
     change.state = control_d.current;
+    change.walk = control_d.walk;
     for (int i = 0; i < CHANGES; i++) begin
-      if (change_count_t'(i) < control_d.count) change.state = control_d.pending[i].state;
+      if (change_count_t'(i) < control_d.count) begin
+        change.state = control_d.pending[i].state;
+        change.walk  = control_d.pending[i].walk;
+      end
     end
     if (swap_now) begin
       change.state.bank  = !change.state.bank;
       change.state.valid = done_left;
     end
+    if (walk_swap_now) begin
+      change.walk.bank  = !change.walk.bank;
+      change.walk.valid = walk_loaded_i;
+    end
     merge = control_d.count == change_count_t'(CHANGES);
     fold  = (cfg_copy_i || bos_i) && merge;
+    if (merge) change.walk.floor = control_d.pending[CHANGES-2].walk.floor;
+    if (bos_i) change.walk.floor = 1'b1;
     if (cfg_copy_i || bos_i) begin
       for (int i = 0; i < CHANGES; i++) begin
         if ((merge && i == CHANGES - 1) || (!merge && change_count_t'(i) == control_d.count)) begin
@@ -315,19 +392,46 @@ module rbt_calib_table
       .mismatch_o(control_mismatch)
   );
 
-  // Pick the state of the hit by its key
+  // Pick the state of the hit by its key, and the clamp of the last begin-of-spill before it
   always_comb begin
-    selected = control_q.current;
+    selected            = control_q.current;
+    selected_walk       = control_q.walk;
+    selected_floor_time = control_q.floor_time;
     for (int i = 0; i < CHANGES; i++) begin
       if (change_count_t'(i) < control_q.count && !time_before(
               look_coarse_i, control_q.pending[i].key_time
           )) begin
-        selected = control_q.pending[i].state;
+        selected      = control_q.pending[i].state;
+        selected_walk = control_q.pending[i].walk;
+        if (control_q.pending[i].spill) selected_floor_time = control_q.pending[i].key_time;
       end
     end
   end
 
   assign calibrated = selected.enable && selected.valid[look_slice_i];
+
+  // The walk unit corrects the hit with the walk state of the same key
+  assign walk_select_o = '{
+          walk:
+          look_valid_i
+          &&
+          look_paired_i
+          &&
+          selected_walk.cfg.enable[look_slice_i]
+          &&
+          selected_walk.valid[look_slice_i],
+          bank: selected_walk.bank,
+          shift: selected_walk.cfg.shift,
+          floor: selected_walk.floor,
+          floor_time: selected_floor_time
+      };
+
+  // Hits taken from now on use the settled walk bank or a newer one. A flush retires every
+  // change at once.
+  assign walk_settled_o = flush_i ? newest_walk_bank : control_q.walk.bank;
+  assign walk_bank_o = newest_walk_bank;
+  assign walk_valid_o = newest_walk_valid;
+  assign walk_swap_now_o = walk_swap_now;
 
   // Grant the bank ports to lookups, the engine, write-backs and the window, in that order
   assign trail_read_due = lead_q.valid && lead_q.calibrated && lead_q.paired;
@@ -663,6 +767,8 @@ module rbt_calib_table
               rst_ni)
   `RBT_ASSERT(ChangeCountInRange, control_q.count <= change_count_t'(CHANGES), clk_i, rst_ni)
   `RBT_ASSERT(NoEngineInFlight, engine_wr_valid_i |-> !in_flight, clk_i, rst_ni)
+  `RBT_ASSERT(OneWalkSwapInFlight, walk_swap_now |-> newest_walk_bank == control_q.walk.bank,
+              clk_i, rst_ni)
   `RBT_ASSERT(OneLookupEdge, !(lead_corrected && trail_corrected), clk_i, rst_ni)
   `RBT_ASSERT(WindowAnsweredSoon, apb_q.valid |-> ##[0:WINDOW_WAIT] !apb_q.valid, clk_i, rst_ni)
   `RBT_ASSERT(WriteBackSoon, writeback_q[0].valid |-> ##[0:WRITEBACK_WAIT] !writeback_q[0].valid,

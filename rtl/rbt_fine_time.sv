@@ -23,6 +23,9 @@ module rbt_fine_time
     output pos_t          lookup_trail_pos_o,
     input  fine_t         lookup_lead_fine_i,
     input  fine_t         lookup_trail_fine_i,
+    // walk table selection of the hit, and the settled walk bank
+    input  walk_select_t  walk_i,
+    input  logic          walk_settled_i,
     output group_stream_t stream_o
 );
 
@@ -33,10 +36,12 @@ module rbt_fine_time
   typedef logic [SPAN_W-1:0] span_t;
 
   typedef struct packed {
-    logic     hit_valid;
-    logic     loss_valid;
-    raw_hit_t hit;
-    coarse_t  watermark;
+    logic         hit_valid;
+    logic         loss_valid;
+    raw_hit_t     hit;
+    walk_select_t walk;
+    logic         walk_settled;
+    coarse_t      watermark;
   } raw_beat_t;
 
   raw_beat_t     [      STAGES-1:0] beat;
@@ -48,11 +53,13 @@ module rbt_fine_time
   span_t                            mark_last;
   span_t                            mark_span;
 
-  // Request both edges' fine values
+  // Request both edges' fine values. Without calibration's tables there is no walk selection.
   assign beat[0] = '{
           hit_valid: hit_valid_i,
           loss_valid: loss_valid_i,
           hit: hit_i,
+          walk: CONSTANT_TABLE ? '0 : walk_i,
+          walk_settled: CONSTANT_TABLE ? 1'b0 : walk_settled_i,
           watermark: watermark_i
       };
   assign lookup_valid_o = hit_valid_i || loss_valid_i;
@@ -60,7 +67,8 @@ module rbt_fine_time
   assign lookup_lead_pos_o = hit_i.key.pos;
   assign lookup_trail_pos_o = hit_i.tot_pos;
 
-  // Delay the beat by the lookup latency, watermark included
+  // Delay the beat by the lookup latency, watermark included. A flush gives every stage the
+  // settled walk bank at once, because the hits behind the old one are gone.
   for (genvar s = 1; s < STAGES; s++) begin : g_delay
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -70,6 +78,8 @@ module rbt_fine_time
             hit_valid: 1'b0,
             loss_valid: 1'b0,
             hit: '0,
+            walk: '0,
+            walk_settled: beat[0].walk_settled,
             watermark: beat[s-1].watermark
         };
       end else begin
@@ -123,14 +133,16 @@ module rbt_fine_time
   assign mark_span = mark_last - span_t'(beat[STAGES-1].hit.key.coarse);
 
   always_comb begin
-    stream_d            = '0;
-    stream_d.hit_valid  = beat[STAGES-1].hit_valid;
-    stream_d.loss_valid = beat[STAGES-1].loss_valid;
-    stream_d.watermark  = beat[STAGES-1].watermark;
-    stream_d.hit.key    = beat[STAGES-1].hit.key;
-    stream_d.hit.slice  = beat[STAGES-1].hit.slice;
-    stream_d.hit.kind   = beat[STAGES-1].hit.kind;
-    stream_d.hit.fine   = lead_fine;
+    stream_d              = '0;
+    stream_d.hit_valid    = beat[STAGES-1].hit_valid;
+    stream_d.loss_valid   = beat[STAGES-1].loss_valid;
+    stream_d.watermark    = beat[STAGES-1].watermark;
+    stream_d.hit.key      = beat[STAGES-1].hit.key;
+    stream_d.hit.slice    = beat[STAGES-1].hit.slice;
+    stream_d.hit.kind     = beat[STAGES-1].hit.kind;
+    stream_d.hit.fine     = lead_fine;
+    stream_d.walk         = beat[STAGES-1].walk;
+    stream_d.walk_settled = beat[STAGES-1].walk_settled;
     if (beat[STAGES-1].hit_valid && beat[STAGES-1].hit.kind == KIND_PAIRED) begin
       stream_d.hit.tot = (tot_wide < 0) ? '0 : tot_wide[TOT_W-1:0];
     end
@@ -148,6 +160,8 @@ module rbt_fine_time
           loss_valid: 1'b0,
           hit: '0,
           loss_span: '0,
+          walk: '0,
+          walk_settled: beat[0].walk_settled,
           watermark: stream_d.watermark
       };
     end else begin

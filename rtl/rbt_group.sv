@@ -192,6 +192,11 @@ module rbt_group
   group_stream_t calib_stream;
   logic walk_ready;
   logic calib_tmr_error;
+  logic walk_swap_ready;
+  logic [GROUP_CHANNELS-1:0] walk_loaded;
+  logic walk_bank;
+  logic [GROUP_CHANNELS-1:0] walk_valid;
+  logic walk_swap;
 
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_chan_enable
     assign chan_enable[c] = chan_cfg_i[c].enable;
@@ -228,13 +233,18 @@ module rbt_group
       .calib_fold_o             (calib_fold_o),
       .calib_ecc_corrected_o    (calib_ecc_corrected_o),
       .calib_ecc_uncorrectable_o(calib_ecc_uncorrectable_o),
+      .walk_cfg_i               (walk_cfg_i),
+      .walk_swap_ready_i        (walk_swap_ready),
+      .walk_loaded_i            (walk_loaded),
+      .walk_bank_o              (walk_bank),
+      .walk_valid_o             (walk_valid),
+      .walk_swap_o              (walk_swap),
       .tmr_error_o              (calib_tmr_error)
   );
 
   // Walk correction. Calibration stops taking hits while the walk unit's queue has no room
   // for more than the hits calibration has already taken.
   walk_stream_t stream;
-  logic walk_fold;
   logic walk_tmr_error;
 
   rbt_walk u_walk (
@@ -244,19 +254,17 @@ module rbt_group
       .stream_i           (calib_stream),
       .ready_o            (walk_ready),
       .stream_o           (stream),
-      .walk_cfg_i         (walk_cfg_i),
-      .cfg_copy_i         (cfg_copy_i),
-      .cfg_time_i         (cfg_time_i),
-      .bos_i              (bos_i),
-      .bos_time_i         (bos_time_i),
-      .fold_i             (calib_fold_o),
+      .bank_i             (walk_bank),
+      .valid_i            (walk_valid),
       .swap_request_i     (walk_swap_request_i),
+      .swap_ready_o       (walk_swap_ready),
+      .swap_i             (walk_swap),
+      .loaded_o           (walk_loaded),
       .access_i           (walk_access_i),
       .answer_o           (walk_answer_o),
       .state_o            (walk_state_o),
       .swap_requested_o   (walk_swap_requested_o),
       .swap_o             (walk_swap_o),
-      .fold_o             (walk_fold),
       .ecc_corrected_o    (walk_ecc_corrected_o),
       .ecc_uncorrectable_o(walk_ecc_uncorrectable_o),
       .loss_o             (walk_loss_o),
@@ -379,7 +387,6 @@ module rbt_group
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(NoLanesInFlushTail, tail_q != '0 |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)
-  `RBT_ASSERT(WalkNeverFolds, !walk_fold, clk_core_i, rst_core_ni)
   `RBT_COVER(HitEntersRing, |chan_hit_o, clk_core_i, rst_core_ni)
 
 endmodule

@@ -242,14 +242,28 @@ package rbt_pkg;
 
   localparam int unsigned HIT_W = $bits(hit_t);
 
-  // group stream into the ring: a hit or a loss mark, with the in-band watermark.
-  // A loss mark covers the lost hits from hit.key to hit.key.coarse + loss_span.
+  // walk table state that calibration's copies select for a hit at its key: whether it is
+  // corrected, bank, shift, and the last begin-of-spill clamp before it
   typedef struct packed {
-    logic    hit_valid;
-    logic    loss_valid;
-    hit_t    hit;
-    coarse_t loss_span;
-    coarse_t watermark;
+    logic        walk;
+    logic        bank;
+    walk_shift_t shift;
+    logic        floor;
+    coarse_t     floor_time;
+  } walk_select_t;
+
+  // group stream into the ring: a hit or a loss mark, with the in-band watermark.
+  // A loss mark covers the lost hits from hit.key to hit.key.coarse + loss_span. Like the
+  // watermark, walk_settled travels in every beat: it is the walk bank of every hit that
+  // follows.
+  typedef struct packed {
+    logic         hit_valid;
+    logic         loss_valid;
+    hit_t         hit;
+    coarse_t      loss_span;
+    walk_select_t walk;
+    logic         walk_settled;
+    coarse_t      watermark;
   } group_stream_t;
 
   // hit as stored in the ring with time-walk correction: the raw hit, the mark and the

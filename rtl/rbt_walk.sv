@@ -15,14 +15,13 @@ module rbt_walk
     input  group_stream_t                      stream_i,
     output logic                               ready_o,
     output walk_stream_t                       stream_o,
-    // configuration copies, begin-of-spill and swap request
-    input  walk_cfg_t                          walk_cfg_i,
-    input  logic                               cfg_copy_i,
-    input  coarse_t                            cfg_time_i,
-    input  logic                               bos_i,
-    input  coarse_t                            bos_time_i,
-    input  logic                               fold_i,
+    // newest bank and valid tables of calibration's copies, swap request and swap
+    input  logic                               bank_i,
+    input  logic          [GROUP_CHANNELS-1:0] valid_i,
     input  logic                               swap_request_i,
+    output logic                               swap_ready_o,
+    input  logic                               swap_i,
+    output logic          [GROUP_CHANNELS-1:0] loaded_o,
     // table window
     input  walk_access_t                       access_i,
     output walk_answer_t                       answer_o,
@@ -30,7 +29,6 @@ module rbt_walk
     output walk_state_t                        state_o,
     output logic                               swap_requested_o,
     output logic                               swap_o,
-    output logic                               fold_o,
     output logic                               ecc_corrected_o,
     output logic                               ecc_uncorrectable_o,
     output logic          [GROUP_CHANNELS-1:0] loss_o,
@@ -50,16 +48,6 @@ module rbt_walk
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [ECC_CARRY_W-1:0] ecc_carry_t;
   typedef logic [ECC_CARRY_W:0] ecc_total_t;
-
-  // beat with the state its key selected
-  typedef struct packed {
-    group_stream_t beat;
-    logic          walk;
-    logic          bank;
-    walk_shift_t   shift;
-    logic          floor;
-    coarse_t       floor_time;
-  } select_stage_t;
 
   // beat while its entry is read
   typedef struct packed {
@@ -90,54 +78,49 @@ module rbt_walk
     product_t                 product;
   } product_stage_t;
 
-  group_stream_t                       head;
-  logic                                queue_empty;
-  logic           [  QUEUE_FILL_W-1:0] queue_fill;
-  logic                                queue_full;
-  logic                                queue_push;
-  logic                                queue_pop;
-  logic                                queue_tmr_error;
-  coarse_t                             watermark_q;
+  group_stream_t                     head;
+  logic                              queue_empty;
+  logic           [QUEUE_FILL_W-1:0] queue_fill;
+  logic                              queue_full;
+  logic                              queue_push;
+  logic                              queue_pop;
+  logic                              queue_tmr_error;
+  coarse_t                           watermark_q;
+  logic                              settled_q;
 
-  logic           [GROUP_CHANNELS-1:0] select_enable;
-  logic           [GROUP_CHANNELS-1:0] select_valid;
-  logic                                select_bank;
-  walk_shift_t                         select_shift;
-  logic                                select_floor;
-  coarse_t                             select_floor_time;
-  coarse_t                             floor_distance;
-  walk_corr_t                          limit;
+  coarse_t                           floor_distance;
+  walk_corr_t                        limit;
 
-  select_stage_t                       select_d;
-  select_stage_t                       select_q;
-  read_stage_t                         read_d;
-  read_stage_t                         read_q;
-  entry_stage_t                        entry_q;
-  product_stage_t                      product_q;
-  walk_stream_t                        out_d;
-  walk_stream_t                        out_q;
+  group_stream_t                     select_d;
+  group_stream_t                     select_q;
+  read_stage_t                       read_d;
+  read_stage_t                       read_q;
+  entry_stage_t                      entry_q;
+  product_stage_t                    product_q;
+  walk_stream_t                      out_d;
+  walk_stream_t                      out_q;
 
-  logic                                stall;
-  logic                                lookup_valid;
-  logic                                lookup_gnt;
-  walk_segment_t                       segment;
-  frac_t                               frac;
-  logic                                past_last;
-  walk_entry_t                         entry;
-  logic                                entry_uncorrectable;
-  logic                                drop;
-  product_t                            product;
-  product_t                            scaled;
-  sum_t                                sum;
-  walk_corr_t                          clamped;
+  logic                              stall;
+  logic                              lookup_valid;
+  logic                              lookup_gnt;
+  walk_segment_t                     segment;
+  frac_t                             frac;
+  logic                              past_last;
+  walk_entry_t                       entry;
+  logic                              entry_uncorrectable;
+  logic                              drop;
+  product_t                          product;
+  product_t                          scaled;
+  sum_t                              sum;
+  walk_corr_t                        clamped;
 
-  logic           [               1:0] table_corrected;
-  logic           [               1:0] table_uncorrectable;
-  logic                                table_tmr_error;
-  ecc_carry_t                          corrected_carry_q;
-  ecc_carry_t                          uncorrectable_carry_q;
-  ecc_total_t                          corrected_total;
-  ecc_total_t                          uncorrectable_total;
+  logic           [             1:0] table_corrected;
+  logic           [             1:0] table_uncorrectable;
+  logic                              table_tmr_error;
+  ecc_carry_t                        corrected_carry_q;
+  ecc_carry_t                        uncorrectable_carry_q;
+  ecc_total_t                        corrected_total;
+  ecc_total_t                        uncorrectable_total;
 
   // Queue hits and loss marks. Empty beats are not queued, so their watermark is taken up
   // once the queue is empty. A flush empties every stage and loads each with the newest
@@ -163,68 +146,60 @@ module rbt_walk
       .tmr_error_o(queue_tmr_error)
   );
 
+  // Keep the settled bank like the watermark. A flush settles the newest bank, because the
+  // beats still on their way from calibration may bring an older one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watermark_q <= '0;
+      settled_q   <= 1'b0;
     end else begin
       watermark_q <= stream_i.watermark;
+      settled_q   <= flush_i ? bank_i : stream_i.walk_settled;
     end
   end
 
-  // Select the table state by the key of the queue head
+  // Tables, with the bank the hit being looked up settles
   rbt_walk_table u_table (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .flush_i              (flush_i),
-      .select_coarse_i      (head.hit.key.coarse),
-      .select_enable_o      (select_enable),
-      .select_valid_o       (select_valid),
-      .select_bank_o        (select_bank),
-      .select_shift_o       (select_shift),
-      .select_floor_o       (select_floor),
-      .select_floor_time_o  (select_floor_time),
-      .watermark_i          (select_q.beat.watermark),
+      .settled_bank_i       (select_q.walk_settled),
       .lookup_valid_i       (lookup_valid),
-      .lookup_bank_i        (select_q.bank),
-      .lookup_addr_i        ({select_q.beat.hit.slice, segment}),
+      .lookup_bank_i        (select_q.walk.bank),
+      .lookup_addr_i        ({select_q.hit.slice, segment}),
       .lookup_gnt_o         (lookup_gnt),
       .entry_o              (entry),
       .entry_uncorrectable_o(entry_uncorrectable),
-      .walk_cfg_i           (walk_cfg_i),
-      .cfg_copy_i           (cfg_copy_i),
-      .cfg_time_i           (cfg_time_i),
-      .bos_i                (bos_i),
-      .bos_time_i           (bos_time_i),
-      .fold_i               (fold_i),
+      .newest_valid_i       (valid_i),
+      .newest_bank_i        (bank_i),
       .swap_request_i       (swap_request_i),
+      .swap_ready_o         (swap_ready_o),
+      .swap_i               (swap_i),
+      .loaded_o             (loaded_o),
       .access_i             (access_i),
       .answer_o             (answer_o),
       .state_o              (state_o),
       .swap_requested_o     (swap_requested_o),
       .swap_o               (swap_o),
-      .fold_o               (fold_o),
       .ecc_corrected_o      (table_corrected),
       .ecc_uncorrectable_o  (table_uncorrectable),
       .tmr_error_o          (table_tmr_error)
   );
 
+  // Take the queue head with the walk state calibration selected for it
   always_comb begin
     select_d = select_q;
     if (flush_i) begin
       select_d = '0;
-      select_d.beat.watermark = stream_i.watermark;
+      select_d.watermark = stream_i.watermark;
+      select_d.walk_settled = bank_i;
     end else if (!stall) begin
       select_d = '0;
       if (queue_empty) begin
-        select_d.beat.watermark = watermark_q;
+        select_d.watermark = watermark_q;
+        select_d.walk_settled = settled_q;
       end else begin
-        select_d.beat = head;
-        select_d.walk = head.hit_valid && head.hit.kind == KIND_PAIRED &&
-            select_enable[head.hit.slice] && select_valid[head.hit.slice];
-        select_d.bank = select_bank;
-        select_d.shift = select_shift;
-        select_d.floor = select_floor;
-        select_d.floor_time = select_floor_time;
+        select_d = head;
       end
     end
   end
@@ -242,38 +217,38 @@ module rbt_walk
   always_comb begin
     logic  [TOT_W-1:0] above;
     frac_t             mask;
-    above = select_q.beat.hit.tot >> select_q.shift;
-    mask = ~(frac_t'('1) << select_q.shift);
+    above = select_q.hit.tot >> select_q.walk.shift;
+    mask = ~(frac_t'('1) << select_q.walk.shift);
     past_last = above >= TOT_W'(WALK_SEGMENTS);
     if (past_last) begin
       segment = walk_segment_t'(WALK_SEGMENTS - 1);
       frac = mask;
     end else begin
       segment = walk_segment_t'(above);
-      frac = frac_t'(select_q.beat.hit.tot) & mask;
+      frac = frac_t'(select_q.hit.tot) & mask;
     end
   end
 
   // Limit the correction of a hit keyed less than WALK_REACH after the last begin-of-spill,
   // so that it never moves to before the spill's start
-  assign floor_distance = select_q.beat.hit.key.coarse - select_q.floor_time;
+  assign floor_distance = select_q.hit.key.coarse - select_q.walk.floor_time;
 
   always_comb begin
     limit = walk_corr_t'(WALK_CORR_MAX);
-    if (select_q.floor && floor_distance < coarse_t'(WALK_REACH)) begin
-      limit = {floor_distance[WALK_CORR_W-FINE_W-1:0], select_q.beat.hit.fine};
+    if (select_q.walk.floor && floor_distance < coarse_t'(WALK_REACH)) begin
+      limit = {floor_distance[WALK_CORR_W-FINE_W-1:0], select_q.hit.fine};
     end
   end
 
   // Read the entry, holding the beat while the bank port is taken
-  assign lookup_valid = select_q.walk;
+  assign lookup_valid = select_q.walk.walk;
   assign stall = lookup_valid && !lookup_gnt;
 
   always_comb begin
     read_d = '{
-        beat: select_q.beat,
-        walk: select_q.walk,
-        shift: select_q.shift,
+        beat: select_q,
+        walk: select_q.walk.walk,
+        shift: select_q.walk.shift,
         frac: frac,
         limit: limit
     };
@@ -441,7 +416,7 @@ module rbt_walk
   `RBT_COVER(BeatInSkid, !ready_o && queue_push, clk_i, rst_ni)
   `RBT_COVER(LookupStalled, stall, clk_i, rst_ni)
   `RBT_COVER(HitDropped, drop, clk_i, rst_ni)
-  `RBT_COVER(SegmentPastLast, select_q.walk && past_last, clk_i, rst_ni)
+  `RBT_COVER(SegmentPastLast, select_q.walk.walk && past_last, clk_i, rst_ni)
   `RBT_COVER(CorrectionClampedLow, product_q.walk && sum < 0, clk_i, rst_ni)
   `RBT_COVER(CorrectionClampedHigh, product_q.walk && sum > sum_t'(WALK_CORR_MAX), clk_i, rst_ni)
   `RBT_COVER(

@@ -280,6 +280,12 @@ module tb_rbt_calib;
       .calib_fold_o            (fold_pulse),
       .calib_ecc_corrected_o   (ecc_corrected),
       .calib_ecc_uncorrectable_o(ecc_uncorrectable),
+      .walk_cfg_i               ('0),
+      .walk_swap_ready_i        (1'b0),
+      .walk_loaded_i            ('0),
+      .walk_bank_o              (),
+      .walk_valid_o             (),
+      .walk_swap_o              (),
       .tmr_error_o             (tmr_error)
   );
 

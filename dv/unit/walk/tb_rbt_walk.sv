@@ -17,6 +17,8 @@ module tb_rbt_walk;
   localparam longint WRAP = longint'(1) << COARSE_W;
   // beats between a take upstream and their arrival, as calibration's pipeline has them
   localparam int UPSTREAM = CALIB_LOOKUP_LATENCY;
+  // ticks after a begin-of-spill for which upstream keeps its clamp armed
+  localparam int FLOOR_ARMED = 64;
   localparam int ANSWER_LIMIT = 16;
 
   // one input beat, keyed in absolute ticks
@@ -55,19 +57,17 @@ module tb_rbt_walk;
   group_stream_t             stream_in;
   logic                      ready;
   walk_stream_t              stream_out;
-  walk_cfg_t                 walk_cfg;
-  logic                      cfg_copy;
-  coarse_t                   cfg_time;
-  logic                      bos;
-  coarse_t                   bos_time;
-  logic                      fold;
+  logic                      newest_bank;
+  logic         [CHANNELS-1:0] newest_valid;
   logic                      swap_request;
+  logic                      swap_ready;
+  logic                      swap;
+  logic         [CHANNELS-1:0] loaded_out;
   walk_access_t              access;
   walk_answer_t              answer;
   walk_state_t               state;
   logic                      swap_requested;
   logic                      swap_pulse;
-  logic                      fold_pulse;
   logic                      ecc_corrected;
   logic                      ecc_uncorrectable;
   logic         [CHANNELS-1:0] loss_pulse;
@@ -93,7 +93,7 @@ module tb_rbt_walk;
   bit                        requested;
   bit                        track_pending;
   longint                    calib_waiting    [$];
-  longint                    merges_seen;
+  longint                    folds_modelled;
   bit                        pending_model;
   int                        shadow_shift;
   logic         [CHANNELS-1:0] shadow_enable;
@@ -124,19 +124,17 @@ module tb_rbt_walk;
       .stream_i           (stream_in),
       .ready_o            (ready),
       .stream_o           (stream_out),
-      .walk_cfg_i         (walk_cfg),
-      .cfg_copy_i         (cfg_copy),
-      .cfg_time_i         (cfg_time),
-      .bos_i              (bos),
-      .bos_time_i         (bos_time),
-      .fold_i             (fold),
+      .bank_i             (newest_bank),
+      .valid_i            (newest_valid),
       .swap_request_i     (swap_request),
+      .swap_ready_o       (swap_ready),
+      .swap_i             (swap),
+      .loaded_o           (loaded_out),
       .access_i           (access),
       .answer_o           (answer),
       .state_o            (state),
       .swap_requested_o   (swap_requested),
       .swap_o             (swap_pulse),
-      .fold_o             (fold_pulse),
       .ecc_corrected_o    (ecc_corrected),
       .ecc_uncorrectable_o(ecc_uncorrectable),
       .loss_o             (loss_pulse),
@@ -231,8 +229,23 @@ module tb_rbt_walk;
     return e;
   endfunction
 
+  // Walk state that calibration's copies select for a beat at its key
+  function automatic walk_select_t select_of(beat_t b);
+    epoch_t       e;
+    walk_select_t selection;
+    e = epoch_at(b.key_tick);
+    selection.walk = !b.loss && b.hit.kind == KIND_PAIRED && e.enable[b.hit.slice] &&
+        e.valid[b.hit.slice];
+    selection.bank = 1'(e.bank);
+    selection.shift = walk_shift_t'(e.shift);
+    selection.floor = e.floor && b.key_tick < e.floor_tick + FLOOR_ARMED;
+    selection.floor_time = coarse_t'(e.floor_tick);
+    return selection;
+  endfunction
+
   //--------------------------------------------------------------------------------------
-  // Upstream: takes a beat when the unit is ready, delivers it UPSTREAM cycles later
+  // Upstream: takes a beat when the unit is ready, delivers it UPSTREAM cycles later, with
+  // the walk state of its key and the bank settled at the watermark, as calibration does
   //--------------------------------------------------------------------------------------
 
   always @(posedge clk) begin
@@ -256,15 +269,19 @@ module tb_rbt_walk;
         beat.hit_valid = !b.loss;
         beat.loss_valid = b.loss;
         beat.hit = b.hit;
+        beat.walk = select_of(b);
       end
       // calibration held without taking keeps sending the watermark of its last taken beat
       if (hold_watermark > 0) hold_watermark--;
       else wm_sent = wm_tick;
       beat.watermark = coarse_t'(wm_sent);
+      beat.walk_settled = 1'(epoch_at(wm_sent).bank);
       upstream.push_back(beat);
       if (upstream.size() > UPSTREAM) stream_in <= upstream.pop_front();
-      else stream_in <= '{watermark: beat.watermark, default: '0};
+      else stream_in <= '{watermark: beat.watermark, walk_settled: beat.walk_settled, default: '0};
     end
+    newest_bank  <= 1'(epochs[$].bank);
+    newest_valid <= epochs[$].valid;
   end
 
   //--------------------------------------------------------------------------------------
@@ -278,8 +295,6 @@ module tb_rbt_walk;
       if (ecc_corrected) corrected_seen++;
       if (ecc_uncorrectable) uncorrectable_seen++;
       if (swap_pulse) swaps_seen++;
-      if (dut.u_table.fold) merges_seen++;
-      check(!fold_pulse, "fold pulse without a fold");
       check(!tmr_error, "voter mismatch without an upset");
       check($countones(loss_pulse) <= 1, "more than one loss pulse in a cycle");
       if (loss_pulse != '0) loss_seen++;
@@ -478,40 +493,41 @@ module tb_rbt_walk;
     end
   endtask
 
-  // A configuration copy at a key time, with its begin-of-spill when asked, and calibration's
-  // fold pulse in the cycle after it when asked
-  task automatic copy(bit spill, longint tick, bit folds = 1'b0);
+  // Calibration's swap at a begin-of-spill, which it takes when the unit is ready for it
+  function automatic bit swap_taken(bit spill);
+    bit take;
+    take = spill && swap_ready === 1'b1;
+    check(take == (spill && requested && !(track_pending && pending_model)),
+          $sformatf("swap ready %0d at a begin-of-spill, request %0d", swap_ready, requested));
+    check(loaded_out == loaded, $sformatf("loaded tables %04h at a copy, expected %04h",
+                                          loaded_out, loaded));
+    return take;
+  endfunction
+
+  // A configuration copy at a key time, with its begin-of-spill when asked. The new state is
+  // upstream's from the next beat on and the unit's newest from the next cycle on.
+  task automatic copy(bit spill, longint tick);
     epoch_t e;
     e = epochs[$];
     e.from = tick;
     e.shift = shadow_shift;
     e.enable = shadow_enable;
+    @(negedge clk);
     if (spill) begin
       e.floor = 1'b1;
       e.floor_tick = tick;
-      if (requested && !(track_pending && pending_model)) begin
-        pending_model = track_pending;
-        e.bank = 1 - e.bank;
-        e.valid = loaded;
-        loaded = '0;
-        requested = 1'b0;
-      end
     end
-    @(posedge clk);
-    cfg_copy <= 1'b1;
-    cfg_time <= coarse_t'(tick);
-    bos <= spill;
-    bos_time <= coarse_t'(tick);
+    if (swap_taken(spill)) begin
+      pending_model = track_pending;
+      e.bank = 1 - e.bank;
+      e.valid = loaded;
+      loaded = '0;
+      requested = 1'b0;
+      swap <= 1'b1;
+    end
     epochs.push_back(e);
-    @(posedge clk);
-    cfg_copy <= 1'b0;
-    bos <= 1'b0;
-    fold <= folds;
-    walk_cfg <= '{shift: walk_shift_t'(shadow_shift), enable: shadow_enable};
-    if (folds) begin
-      @(posedge clk);
-      fold <= 1'b0;
-    end
+    @(negedge clk);
+    swap <= 1'b0;
   endtask
 
   // Calibration folded the newest waiting copy into the one just made: that copy's change
@@ -858,9 +874,6 @@ module tb_rbt_walk;
   // drops those its watermark (wm_tick, which the unit sees some cycles later) has passed, and
   // folds a fifth into the newest of them.
   task automatic copy_burst(bit spills[$], longint ticks[$], longint watermark = -1);
-    walk_cfg_t next_cfg;
-    bit        fold_next;
-    fold_next = 1'b0;
     foreach (ticks[k]) begin
       epoch_t e;
       bit     folds;
@@ -870,19 +883,22 @@ module tb_rbt_walk;
       e.from = ticks[k];
       e.shift = shadow_shift;
       e.enable = shadow_enable;
-      if (spills[k]) begin
-        e.floor = 1'b1;
-        e.floor_tick = ticks[k];
-        if (requested) begin
-          e.bank = 1 - e.bank;
-          e.valid = loaded;
-          loaded = '0;
-          requested = 1'b0;
-        end
-      end
       if (k == 0 && watermark >= 0) begin
         wm_tick = watermark;
         hold_watermark = 3 + $urandom_range(6);
+      end
+      @(negedge clk);
+      swap <= 1'b0;
+      if (spills[k]) begin
+        e.floor = 1'b1;
+        e.floor_tick = ticks[k];
+      end
+      if (swap_taken(spills[k])) begin
+        e.bank = 1 - e.bank;
+        e.valid = loaded;
+        loaded = '0;
+        requested = 1'b0;
+        swap <= 1'b1;
       end
       while (calib_waiting.size() > 0 && calib_waiting[0] <= wm_tick) begin
         void'(calib_waiting.pop_front());
@@ -890,31 +906,19 @@ module tb_rbt_walk;
       folds = calib_waiting.size() == 4;
       if (folds) calib_waiting[$] = ticks[k];
       else calib_waiting.push_back(ticks[k]);
-      @(posedge clk);
-      cfg_copy <= 1'b1;
-      cfg_time <= coarse_t'(ticks[k]);
-      bos <= spills[k];
-      bos_time <= coarse_t'(ticks[k]);
-      fold <= fold_next;
-      if (k > 0) walk_cfg <= next_cfg;
       epochs.push_back(e);
-      if (folds) model_fold();
-      fold_next = folds;
-      next_cfg = '{shift: walk_shift_t'(shadow_shift), enable: shadow_enable};
+      if (folds) begin
+        model_fold();
+        folds_modelled++;
+      end
     end
-    @(posedge clk);
-    cfg_copy <= 1'b0;
-    bos <= 1'b0;
-    fold <= fold_next;
-    walk_cfg <= next_cfg;
-    @(posedge clk);
-    fold <= 1'b0;
+    @(negedge clk);
+    swap <= 1'b0;
   endtask
 
-  // Four copies wait in calibration and in the unit. The watermark then passes them while
-  // calibration is held for a few cycles, so calibration drops them at once and the unit still
-  // keeps them, and a burst of five to eight copies fills the unit's eight places. The copy that finds them full is merged as
-  // calibration folds it, and calibration's fold pulse for it must change nothing more.
+  // Four copies wait in calibration. The watermark then passes them while calibration is held
+  // for a few cycles, and a burst of five to eight copies follows, of which calibration folds
+  // those that find four waiting. The unit follows the state each hit brings.
   task automatic run_fold_full();
     longint tick;
     longint base;
@@ -957,8 +961,8 @@ module tb_rbt_walk;
       wm_tick = tick;
       wait_cycles(10);
     end
-    $display("%0d copies merged in a full queue", merges_seen);
-    check(merges_seen > 0, "no copy found the unit's queue full");
+    $display("%0d copies folded", folds_modelled);
+    check(folds_modelled > 0, "no copy folded");
   endtask
 
   // Five copies a few ticks apart while the stream waits before the first. Calibration folds
@@ -984,7 +988,7 @@ module tb_rbt_walk;
         shadow_shift = $urandom_range(WALK_SHIFT_MIN, 10);
         shadow_enable = 16'($urandom()) | 16'h0101;
         if (c == 3) request_swap();
-        copy(spill, first + c * gap, c == 4);
+        copy(spill, first + c * gap);
       end
       spill_floor_before = clamped_floor;
       model_fold();
@@ -1096,11 +1100,9 @@ module tb_rbt_walk;
     rst_n = 1'b0;
     flush = 1'b0;
     stream_in = '0;
-    cfg_copy = 1'b0;
-    cfg_time = '0;
-    bos = 1'b0;
-    bos_time = '0;
-    fold = 1'b0;
+    swap = 1'b0;
+    newest_bank = 1'b0;
+    newest_valid = '0;
     swap_request = 1'b0;
     access = '0;
     errors = 0;
@@ -1114,7 +1116,7 @@ module tb_rbt_walk;
     requested = 1'b0;
     track_pending = 1'b0;
     pending_model = 1'b0;
-    merges_seen = 0;
+    folds_modelled = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "arith";
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 400_000;
     if (!$value$plusargs("SHIFT=%d", shadow_shift)) shadow_shift = 9;
@@ -1124,7 +1126,6 @@ module tb_rbt_walk;
       wm_tick = WRAP - 500;
       out_wm_tick = wm_tick;
     end
-    walk_cfg = '{shift: walk_shift_t'(shadow_shift), enable: shadow_enable};
     epochs.push_back('{from: -WRAP, shift: shadow_shift, enable: shadow_enable, bank: 0,
                        valid: '0, floor: 1'b0, floor_tick: 0});
     $display("scenario %s, shift %0d, watchdog %0d cycles", scenario, shadow_shift,

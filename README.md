@@ -414,12 +414,6 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
 - A calibration configuration copy folds into the one before it when four wait in a group,
   and the wait grows behind an open leading edge, so copies far apart can fold; every fold is
   counted in `CALIB_FOLDS` and sets `calib_fold`.
-- The walk unit queues up to eight configuration copies and follows calibration's folds by
-  folding the same copy. This holds while its stream lags calibration's input by less than
-  16 core cycles, the shortest wait of a copy in calibration. A longer lag, from calibration
-  held or busy for long or a long run of stalled lookups, could let the two units apply a
-  folded copy at different times. The assertion `MergeMatchesFold` checks it, and no run
-  has reached it; 12 places would cover a lag of 32 cycles.
 - Packing is chosen per request and the packed stream has no word of its own per hit, so a
   reader must decode the whole event from its headers (doc/interface.rst, Packed hit format).
   At the rated load with `PACK_TOT_BITS` 12, 42% of the PAIRED records take the full 19-bit
