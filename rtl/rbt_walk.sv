@@ -410,6 +410,10 @@ module rbt_walk
   `RBT_ASSERT(CorrectionOnlyWithMark, !stream_o.hit.walk |-> stream_o.hit.correction == '0, clk_i,
               rst_ni)
   `RBT_ASSERT(StreamOneKind, !(stream_o.hit_valid && stream_o.loss_valid), clk_i, rst_ni)
+  `RBT_ASSERT(
+      BankSettledOrNewest,
+      select_q.walk.walk |-> select_q.walk.bank == select_q.walk_settled || select_q.walk.bank == bank_i,
+      clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadyKnown, ready_o, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(StreamValidKnown, {stream_o.hit_valid, stream_o.loss_valid}, clk_i, rst_ni)
   `RBT_COVER(QueueBacksUp, !ready_o, clk_i, rst_ni)
