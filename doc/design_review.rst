@@ -410,12 +410,14 @@ rows WR-1 to WR-4 were found while the unit was designed and wired into the grou
        clamp of its own, as doc/interface.rst (Time-walk correction) states. The fold is
        counted in ``CALIB_FOLDS`` and sets ``calib_fold``, so the loss is flagged, and you
        check ``calib_fold`` as for calibration.
-     - ``walk_fold``, ``walk_fold_full`` (unit, folds told by calibration and merges into a full
-       change queue, begin-of-spill messages among them); ``top_review_more_fold_clamp`` (a
-       folded begin-of-spill in every group with ``CALIB_FOLDS`` and ``calib_fold`` checked;
-       the hits keyed in its first 8 ticks are sent in triggered windows and in the frame of the
-       spill before it, and when the folded copy changes the mode to streaming, they are in
-       no frame and in no event, as the model predicts)
+     - ``walk_fold``, ``walk_fold_full`` (unit, folded copies as the hits bring them,
+       begin-of-spill messages among them), the proof ``rbt_calib_table_fv``
+       (``WalkSelectionOfKey``), because calibration selects the walk state of each hit with
+       its own, and ``top_review_more_fold_clamp`` (a folded begin-of-spill in every group with
+       ``CALIB_FOLDS`` and ``calib_fold`` checked; the hits keyed in its first 8 ticks are sent
+       in triggered windows and in the frame of the spill before it, and when the folded copy
+       changes the mode to streaming, they are in no frame and in no event, as the model
+       predicts)
    * - WR-3
      - The wider wait and loss mask span of ``[start, end + 8)`` change the loss flags of
        events with walk correction off, so a reference model that widened them only for
