@@ -83,6 +83,51 @@ module rbt_group
 
   `include "rbt_assert.svh"
 
+  // Register the inputs from the shared units
+  chan_cfg_t [GROUP_CHANNELS-1:0] chan_cfg_q;
+  orphan_t orphan_timeout_q;
+  latency_t latency_q;
+  logic calib_enable_q, cfg_copy_q, bos_q, walk_swap_request_q;
+  coarse_t cfg_time_q, bos_time_q, calib_start_time_q;
+  calib_log2_t calib_log2_q;
+  logic [GROUP_CHANNELS-1:0] calib_start_q, calib_abort_q;
+  walk_cfg_t walk_cfg_q;
+  logic inputs_tmr_error;
+
+  rbt_group_inputs u_inputs (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_ni),
+      .chan_cfg_i         (chan_cfg_i),
+      .orphan_timeout_i   (orphan_timeout_i),
+      .latency_i          (latency_i),
+      .calib_enable_i     (calib_enable_i),
+      .cfg_copy_i         (cfg_copy_i),
+      .cfg_time_i         (cfg_time_i),
+      .bos_i              (bos_i),
+      .bos_time_i         (bos_time_i),
+      .calib_log2_i       (calib_log2_i),
+      .calib_start_i      (calib_start_i),
+      .calib_abort_i      (calib_abort_i),
+      .calib_start_time_i (calib_start_time_i),
+      .walk_cfg_i         (walk_cfg_i),
+      .walk_swap_request_i(walk_swap_request_i),
+      .chan_cfg_o         (chan_cfg_q),
+      .orphan_timeout_o   (orphan_timeout_q),
+      .latency_o          (latency_q),
+      .calib_enable_o     (calib_enable_q),
+      .cfg_copy_o         (cfg_copy_q),
+      .cfg_time_o         (cfg_time_q),
+      .bos_o              (bos_q),
+      .bos_time_o         (bos_time_q),
+      .calib_log2_o       (calib_log2_q),
+      .calib_start_o      (calib_start_q),
+      .calib_abort_o      (calib_abort_q),
+      .calib_start_time_o (calib_start_time_q),
+      .walk_cfg_o         (walk_cfg_q),
+      .walk_swap_request_o(walk_swap_request_q),
+      .tmr_error_o        (inputs_tmr_error)
+  );
+
   // Capture, fast domain
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_fast;
   logic core_taking;
@@ -99,7 +144,7 @@ module rbt_group
       .tap_snapshot_i (tap_snapshot_i),
       .tap_cycle_i    (tap_cycle_i),
       .now_fast_i     (now_fast_i),
-      .chan_cfg_i     (chan_cfg_i),
+      .chan_cfg_i     (chan_cfg_q),
       .lanes_o        (lanes_fast),
       .glitch_o       (glitch_fast),
       .dead_drop_o    (dead_drop_fast),
@@ -173,8 +218,8 @@ module rbt_group
       .rst_ni             (rst_core_ni),
       .flush_i            (flush),
       .lanes_i            (lanes),
-      .cfg_i              (chan_cfg_i),
-      .orphan_timeout_i   (orphan_timeout_i),
+      .cfg_i              (chan_cfg_q),
+      .orphan_timeout_i   (orphan_timeout_q),
       .now_i              (now_i),
       .ready_i            (calib_ready),
       .hit_valid_o        (raw_hit_valid),
@@ -194,7 +239,7 @@ module rbt_group
   logic calib_tmr_error;
 
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_chan_enable
-    assign chan_enable[c] = chan_cfg_i[c].enable;
+    assign chan_enable[c] = chan_cfg_q[c].enable;
   end
 
   rbt_calib u_calib (
@@ -210,15 +255,15 @@ module rbt_group
       .hold_i                   (!walk_ready),
       .ready_o                  (calib_ready),
       .stream_o                 (calib_stream),
-      .calib_enable_i           (calib_enable_i),
-      .cfg_copy_i               (cfg_copy_i),
-      .cfg_time_i               (cfg_time_i),
-      .bos_i                    (bos_i),
-      .bos_time_i               (bos_time_i),
-      .calib_log2_i             (calib_log2_i),
-      .calib_start_i            (calib_start_i),
-      .calib_abort_i            (calib_abort_i),
-      .calib_start_time_i       (calib_start_time_i),
+      .calib_enable_i           (calib_enable_q),
+      .cfg_copy_i               (cfg_copy_q),
+      .cfg_time_i               (cfg_time_q),
+      .bos_i                    (bos_q),
+      .bos_time_i               (bos_time_q),
+      .calib_log2_i             (calib_log2_q),
+      .calib_start_i            (calib_start_q),
+      .calib_abort_i            (calib_abort_q),
+      .calib_start_time_i       (calib_start_time_q),
       .calib_access_i           (calib_access_i),
       .calib_answer_o           (calib_answer_o),
       .calib_state_o            (calib_state_o),
@@ -244,13 +289,13 @@ module rbt_group
       .stream_i           (calib_stream),
       .ready_o            (walk_ready),
       .stream_o           (stream),
-      .walk_cfg_i         (walk_cfg_i),
-      .cfg_copy_i         (cfg_copy_i),
-      .cfg_time_i         (cfg_time_i),
-      .bos_i              (bos_i),
-      .bos_time_i         (bos_time_i),
+      .walk_cfg_i         (walk_cfg_q),
+      .cfg_copy_i         (cfg_copy_q),
+      .cfg_time_i         (cfg_time_q),
+      .bos_i              (bos_q),
+      .bos_time_i         (bos_time_q),
       .fold_i             (calib_fold_o),
-      .swap_request_i     (walk_swap_request_i),
+      .swap_request_i     (walk_swap_request_q),
       .access_i           (walk_access_i),
       .answer_o           (walk_answer_o),
       .state_o            (walk_state_o),
@@ -297,7 +342,7 @@ module rbt_group
       .rst_ni             (rst_core_ni),
       .flush_i            (flush),
       .now_i              (now_i),
-      .latency_i          (latency_i),
+      .latency_i          (latency_q),
       .stream_i           (stream),
       .hold_valid_i       (hold_valid),
       .hold_start_i       (hold_start),
@@ -373,7 +418,7 @@ module rbt_group
       .tmr_error_o           (engine_tmr_error)
   );
 
-  assign tmr_error_o = capture_tmr_seen || tail_mismatch || derandomizer_tmr_error ||
+  assign tmr_error_o = inputs_tmr_error || capture_tmr_seen || tail_mismatch || derandomizer_tmr_error ||
       calib_tmr_error || walk_tmr_error || l1_tmr_error || engine_tmr_error;
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)

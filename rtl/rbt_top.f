@@ -15,6 +15,7 @@ rbt_event_builder.sv
 rbt_packer.sv
 rbt_fifo.sv
 rbt_fine_time.sv
+rbt_group_inputs.sv
 rbt_group.sv
 rbt_l1_ageout.sv
 rbt_l1_buffer.sv

@@ -1,0 +1,223 @@
+// Group boundary registers
+
+module rbt_group_inputs
+  import rbt_pkg::*;
+  import rbt_reg_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // from the shared units
+    input  chan_cfg_t   [GROUP_CHANNELS-1:0] chan_cfg_i,
+    input  orphan_t                          orphan_timeout_i,
+    input  latency_t                         latency_i,
+    input  logic                             calib_enable_i,
+    input  logic                             cfg_copy_i,
+    input  coarse_t                          cfg_time_i,
+    input  logic                             bos_i,
+    input  coarse_t                          bos_time_i,
+    input  calib_log2_t                      calib_log2_i,
+    input  logic        [GROUP_CHANNELS-1:0] calib_start_i,
+    input  logic        [GROUP_CHANNELS-1:0] calib_abort_i,
+    input  coarse_t                          calib_start_time_i,
+    input  walk_cfg_t                        walk_cfg_i,
+    input  logic                             walk_swap_request_i,
+    // into the group
+    output chan_cfg_t   [GROUP_CHANNELS-1:0] chan_cfg_o,
+    output orphan_t                          orphan_timeout_o,
+    output latency_t                         latency_o,
+    output logic                             calib_enable_o,
+    output logic                             cfg_copy_o,
+    output coarse_t                          cfg_time_o,
+    output logic                             bos_o,
+    output coarse_t                          bos_time_o,
+    output calib_log2_t                      calib_log2_o,
+    output logic        [GROUP_CHANNELS-1:0] calib_start_o,
+    output logic        [GROUP_CHANNELS-1:0] calib_abort_o,
+    output coarse_t                          calib_start_time_o,
+    output walk_cfg_t                        walk_cfg_o,
+    output logic                             walk_swap_request_o,
+    output logic                             tmr_error_o
+);
+
+  `include "rbt_assert.svh"
+
+  localparam chan_cfg_t ChanCfgReset = '{
+      enable: 1'b0,
+      mode: MODE_PAIRED,
+      dead_time: dead_time_t'(2),
+      glitch: '0
+  };
+  localparam walk_cfg_t WalkCfgReset = '{shift: WALK_SHIFT_RESET, enable: '0};
+
+  localparam int unsigned NUM_REGS = 14;
+
+  logic [NUM_REGS-1:0] mismatch;
+
+  // Configuration buses
+  for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_chan_cfg
+    logic chan_mismatch;
+
+    rbt_tmr_reg #(
+        .WIDTH      ($bits(chan_cfg_t)),
+        .RESET_VALUE(ChanCfgReset)
+    ) u_chan_cfg (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (chan_cfg_i[c]),
+        .q_o       (chan_cfg_o[c]),
+        .mismatch_o(chan_mismatch)
+    );
+  end
+
+  logic [GROUP_CHANNELS-1:0] chan_mismatch;
+
+  for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_chan_mismatch
+    assign chan_mismatch[c] = g_chan_cfg[c].chan_mismatch;
+  end
+
+  assign mismatch[0] = |chan_mismatch;
+
+  rbt_tmr_reg #(
+      .WIDTH      ($bits(orphan_t)),
+      .RESET_VALUE(ORPHAN_TIMEOUT_RESET)
+  ) u_orphan_timeout (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (orphan_timeout_i),
+      .q_o       (orphan_timeout_o),
+      .mismatch_o(mismatch[1])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH      ($bits(latency_t)),
+      .RESET_VALUE(LATENCY_RESET)
+  ) u_latency (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (latency_i),
+      .q_o       (latency_o),
+      .mismatch_o(mismatch[2])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_calib_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (calib_enable_i),
+      .q_o       (calib_enable_o),
+      .mismatch_o(mismatch[3])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH      ($bits(calib_log2_t)),
+      .RESET_VALUE(CALIB_HITS_RESET)
+  ) u_calib_log2 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (calib_log2_i),
+      .q_o       (calib_log2_o),
+      .mismatch_o(mismatch[4])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH      ($bits(walk_cfg_t)),
+      .RESET_VALUE(WalkCfgReset)
+  ) u_walk_cfg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (walk_cfg_i),
+      .q_o       (walk_cfg_o),
+      .mismatch_o(mismatch[5])
+  );
+
+  // Configuration copy and begin-of-spill
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_cfg_copy (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (cfg_copy_i),
+      .q_o       (cfg_copy_o),
+      .mismatch_o(mismatch[6])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(coarse_t))
+  ) u_cfg_time (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (cfg_time_i),
+      .q_o       (cfg_time_o),
+      .mismatch_o(mismatch[7])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_bos (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (bos_i),
+      .q_o       (bos_o),
+      .mismatch_o(mismatch[8])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(coarse_t))
+  ) u_bos_time (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (bos_time_i),
+      .q_o       (bos_time_o),
+      .mismatch_o(mismatch[9])
+  );
+
+  // Calibration commands
+  rbt_tmr_reg #(
+      .WIDTH(GROUP_CHANNELS)
+  ) u_calib_start (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (calib_start_i),
+      .q_o       (calib_start_o),
+      .mismatch_o(mismatch[10])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH(GROUP_CHANNELS)
+  ) u_calib_abort (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (calib_abort_i),
+      .q_o       (calib_abort_o),
+      .mismatch_o(mismatch[11])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(coarse_t))
+  ) u_calib_start_time (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (calib_start_time_i),
+      .q_o       (calib_start_time_o),
+      .mismatch_o(mismatch[12])
+  );
+
+  // Walk swap request
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_walk_swap_request (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (walk_swap_request_i),
+      .q_o       (walk_swap_request_o),
+      .mismatch_o(mismatch[13])
+  );
+
+  assign tmr_error_o = |mismatch;
+
+  `RBT_ASSERT(BosFollows, bos_o == $past(bos_i), clk_i, rst_ni)
+  `RBT_ASSERT(CopyFollows, cfg_copy_o == $past(cfg_copy_i), clk_i, rst_ni)
+  `RBT_ASSERT(StartFollows, calib_start_o == $past(calib_start_i), clk_i, rst_ni)
+
+endmodule
