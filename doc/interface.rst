@@ -422,16 +422,17 @@ channel's entries of the inactive bank, then clears ``CALIB_RUNNING``, sets ``CA
 and sets the sticky bit ``calib_done``. The histogram keeps its counts until the next start.
 Only the engine sets ``calib_done``. Loading entry 31 over APB sets ``CALIB_DONE`` only.
 
-Bank swap. At every begin-of-spill, each group checks its inactive bank. The bank swaps when
-at least one channel of the group has its ``CALIB_DONE`` bit set and every channel of the
-group that is enabled (``CHAN_CFG.enable`` of the configuration in force before the
-begin-of-spill) has it set. Otherwise the group keeps its banks. A swap is counted in
-``CALIB_SWAPS``. After a swap, a channel uses the new active bank if its ``CALIB_DONE`` bit
-was set at the swap, and the uncalibrated value otherwise. Every ``CALIB_DONE`` bit of the
-group is cleared at the core edge at which the swapping begin-of-spill is taken, because the
-new inactive bank holds the old tables, so a ``CALIB_DONE`` read from the next core cycle on
-shows them clear. A later begin-of-spill therefore keeps the banks until a channel is done
-again, and one that comes while the swap is still in progress always keeps them.
+Bank swap. At every begin-of-spill, each group checks its inactive bank. The bank swaps when at
+least one channel of the group has its ``CALIB_DONE`` bit set and every channel of the group
+that is enabled (``CHAN_CFG.enable`` of the configuration in force before the begin-of-spill)
+has it set. Otherwise the group keeps its banks. A swap is counted in ``CALIB_SWAPS``. After a
+swap, a channel uses the new active bank if its ``CALIB_DONE`` bit was set at the swap, and the
+uncalibrated value otherwise. Every ``CALIB_DONE`` bit of the group is cleared because the new
+inactive bank holds the old tables. For a swapping begin-of-spill message taken at core edge
+``n``, the bits are cleared at edge ``n + 2``, so a ``CALIB_DONE`` read whose setup phase
+begins at edge ``n + 2`` or later shows them clear. A later begin-of-spill therefore keeps the
+banks until a channel is done again, and one that comes while the swap is still in progress
+always keeps them.
 
 The swap applies to hits by key, so it splits them exactly: with ``T`` the trigger time of
 the begin-of-spill, a hit whose key is before ``T`` uses the tables in force before the
@@ -562,21 +563,22 @@ swapped in.
 Bank swap. Writing bit ``g`` of ``WALK_SWAP`` requests a swap of group ``g``, which
 ``WALK_STATUS`` shows. At the next begin-of-spill, every group with a request swaps its banks,
 its request is cleared and the swap is counted in ``WALK_SWAPS``. A group whose previous swap
-is still pending keeps its banks and its request until a later begin-of-spill. After the
-swap, a channel uses the new active bank if its ``WALK_LOADED`` bit was set at the swap, and
-is not corrected otherwise. Every ``WALK_LOADED`` bit of the group is cleared at the core edge
-at which the swapping begin-of-spill is taken, because the new inactive bank holds the old
-tables. To keep a channel's correction across a swap, load its table again before the swap.
+is still pending keeps its banks and its request until a later begin-of-spill. After the swap,
+a channel uses the new active bank if its ``WALK_LOADED`` bit was set at the swap, and is not
+corrected otherwise. Every ``WALK_LOADED`` bit of the group is cleared because the new inactive
+bank holds the old tables, at edge ``n + 2`` for a swapping begin-of-spill message taken at
+core edge ``n``. To keep a channel's correction across a swap, load its table again before the
+swap.
 
 The swap applies by key at the begin-of-spill's trigger time ``T``: a hit keyed before ``T``
 uses the old bank and a hit keyed at or after ``T`` the new one. Each group swaps when its own
-hit stream passes ``T``, which takes as long as calibration's copy (see Calibration) plus a
-few core cycles, because hits keyed before ``T`` can still be on their way. Until then the
-swap is pending for the group. ``WALK_STATUS`` shows it from the core cycle after the
-begin-of-spill is taken, together with the new active bank. From the request until the swap
-has taken effect, every ``WALK_DATA`` write to the group is refused, so a bank is never
-rewritten while hits still read it. Load the tables before you request the swap, and read
-``WALK_STATUS`` before you load the next ones.
+hit stream passes ``T``, which takes as long as calibration's copy (see Calibration) plus a few
+core cycles, because hits keyed before ``T`` can still be on their way. Until then the swap is
+pending for the group. For a begin-of-spill message taken at core edge ``n``, ``WALK_STATUS``
+shows it, together with the new active bank, in a read whose setup phase begins at edge ``n +
+2`` or later. From the request until the swap has taken effect, every ``WALK_DATA`` write to
+the group is refused, so a bank is never rewritten while hits still read it. Load the tables
+before you request the swap, and read ``WALK_STATUS`` before you load the next ones.
 
 APB window. ``WALK_ADDR`` selects a table entry by segment, channel and bank. Every
 ``WALK_DATA`` access reads or writes the selected entry and then increments ``WALK_ADDR`` by

@@ -18,7 +18,7 @@ module rbt_group
     input  logic                                clk_core_i,
     input  logic                                rst_core_ni,
     input  logic                                fast_in_reset_i,
-    input  coarse_t                             now_i,
+    input  coarse_t                             now_next_i,
     input  chan_cfg_t      [GROUP_CHANNELS-1:0] chan_cfg_i,
     input  orphan_t                             orphan_timeout_i,
     input  latency_t                            latency_i,
@@ -84,6 +84,7 @@ module rbt_group
   `include "rbt_assert.svh"
 
   // Register the inputs from the shared units
+  coarse_t now_q;
   chan_cfg_t [GROUP_CHANNELS-1:0] chan_cfg_q;
   orphan_t orphan_timeout_q;
   latency_t latency_q;
@@ -92,11 +93,14 @@ module rbt_group
   calib_log2_t calib_log2_q;
   logic [GROUP_CHANNELS-1:0] calib_start_q, calib_abort_q;
   walk_cfg_t walk_cfg_q;
+  calib_access_t calib_access_q;
+  walk_access_t walk_access_q;
   logic inputs_tmr_error;
 
   rbt_group_inputs u_inputs (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
+      .now_next_i         (now_next_i),
       .chan_cfg_i         (chan_cfg_i),
       .orphan_timeout_i   (orphan_timeout_i),
       .latency_i          (latency_i),
@@ -111,6 +115,9 @@ module rbt_group
       .calib_start_time_i (calib_start_time_i),
       .walk_cfg_i         (walk_cfg_i),
       .walk_swap_request_i(walk_swap_request_i),
+      .calib_access_i     (calib_access_i),
+      .walk_access_i      (walk_access_i),
+      .now_o              (now_q),
       .chan_cfg_o         (chan_cfg_q),
       .orphan_timeout_o   (orphan_timeout_q),
       .latency_o          (latency_q),
@@ -125,6 +132,8 @@ module rbt_group
       .calib_start_time_o (calib_start_time_q),
       .walk_cfg_o         (walk_cfg_q),
       .walk_swap_request_o(walk_swap_request_q),
+      .calib_access_o     (calib_access_q),
+      .walk_access_o      (walk_access_q),
       .tmr_error_o        (inputs_tmr_error)
   );
 
@@ -220,7 +229,7 @@ module rbt_group
       .lanes_i            (lanes),
       .cfg_i              (chan_cfg_q),
       .orphan_timeout_i   (orphan_timeout_q),
-      .now_i              (now_i),
+      .now_i              (now_q),
       .ready_i            (calib_ready),
       .hit_valid_o        (raw_hit_valid),
       .loss_valid_o       (raw_loss_valid),
@@ -235,6 +244,7 @@ module rbt_group
   // Calibration: histograms, bin centers, correction tables and the fine-time lookup
   logic [GROUP_CHANNELS-1:0] chan_enable;
   group_stream_t calib_stream;
+  calib_state_t calib_state;
   logic walk_ready;
   logic calib_tmr_error;
 
@@ -264,9 +274,9 @@ module rbt_group
       .calib_start_i            (calib_start_q),
       .calib_abort_i            (calib_abort_q),
       .calib_start_time_i       (calib_start_time_q),
-      .calib_access_i           (calib_access_i),
+      .calib_access_i           (calib_access_q),
       .calib_answer_o           (calib_answer_o),
-      .calib_state_o            (calib_state_o),
+      .calib_state_o            (calib_state),
       .calib_done_o             (calib_done_o),
       .calib_skip_o             (calib_skip_o),
       .calib_swap_o             (calib_swap_o),
@@ -276,9 +286,21 @@ module rbt_group
       .tmr_error_o              (calib_tmr_error)
   );
 
+  // Show a start or abort from the register block's write on, also while it crosses the
+  // boundary, as the histogram takes it at the coming edge. A start in a fast reset is not
+  // shown, because the reset stops the run at that edge.
+  always_comb begin
+    calib_state_o = calib_state;
+    calib_state_o.running = (calib_start_q & ~{GROUP_CHANNELS{fast_in_reset_i}}) |
+        (calib_state.running & ~calib_abort_q);
+    calib_state_o.done = calib_state.done & ~calib_start_q;
+    calib_state_o.skipped = calib_state.skipped & ~calib_start_q;
+  end
+
   // Walk correction. Calibration stops taking hits while the walk unit's queue has no room
   // for more than the hits calibration has already taken.
   walk_stream_t stream;
+  logic walk_swap_requested;
   logic walk_fold;
   logic walk_tmr_error;
 
@@ -296,10 +318,10 @@ module rbt_group
       .bos_time_i         (bos_time_q),
       .fold_i             (calib_fold_o),
       .swap_request_i     (walk_swap_request_q),
-      .access_i           (walk_access_i),
+      .access_i           (walk_access_q),
       .answer_o           (walk_answer_o),
       .state_o            (walk_state_o),
-      .swap_requested_o   (walk_swap_requested_o),
+      .swap_requested_o   (walk_swap_requested),
       .swap_o             (walk_swap_o),
       .fold_o             (walk_fold),
       .ecc_corrected_o    (walk_ecc_corrected_o),
@@ -307,6 +329,9 @@ module rbt_group
       .loss_o             (walk_loss_o),
       .tmr_error_o        (walk_tmr_error)
   );
+
+  // Show a swap request from the register block's write on, also while it crosses the boundary
+  assign walk_swap_requested_o = walk_swap_requested || walk_swap_request_q;
 
   // Count the hits that enter the level-1 buffer. A hit dropped for a walk table error is
   // not one of them.
@@ -341,7 +366,7 @@ module rbt_group
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
       .flush_i            (flush),
-      .now_i              (now_i),
+      .now_i              (now_q),
       .latency_i          (latency_q),
       .stream_i           (stream),
       .hold_valid_i       (hold_valid),

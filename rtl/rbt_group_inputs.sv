@@ -4,39 +4,45 @@ module rbt_group_inputs
   import rbt_pkg::*;
   import rbt_reg_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // from the shared units
-    input  chan_cfg_t   [GROUP_CHANNELS-1:0] chan_cfg_i,
-    input  orphan_t                          orphan_timeout_i,
-    input  latency_t                         latency_i,
-    input  logic                             calib_enable_i,
-    input  logic                             cfg_copy_i,
-    input  coarse_t                          cfg_time_i,
-    input  logic                             bos_i,
-    input  coarse_t                          bos_time_i,
-    input  calib_log2_t                      calib_log2_i,
-    input  logic        [GROUP_CHANNELS-1:0] calib_start_i,
-    input  logic        [GROUP_CHANNELS-1:0] calib_abort_i,
-    input  coarse_t                          calib_start_time_i,
-    input  walk_cfg_t                        walk_cfg_i,
-    input  logic                             walk_swap_request_i,
+    input  coarse_t                            now_next_i,
+    input  chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_i,
+    input  orphan_t                            orphan_timeout_i,
+    input  latency_t                           latency_i,
+    input  logic                               calib_enable_i,
+    input  logic                               cfg_copy_i,
+    input  coarse_t                            cfg_time_i,
+    input  logic                               bos_i,
+    input  coarse_t                            bos_time_i,
+    input  calib_log2_t                        calib_log2_i,
+    input  logic          [GROUP_CHANNELS-1:0] calib_start_i,
+    input  logic          [GROUP_CHANNELS-1:0] calib_abort_i,
+    input  coarse_t                            calib_start_time_i,
+    input  walk_cfg_t                          walk_cfg_i,
+    input  logic                               walk_swap_request_i,
+    input  calib_access_t                      calib_access_i,
+    input  walk_access_t                       walk_access_i,
     // into the group
-    output chan_cfg_t   [GROUP_CHANNELS-1:0] chan_cfg_o,
-    output orphan_t                          orphan_timeout_o,
-    output latency_t                         latency_o,
-    output logic                             calib_enable_o,
-    output logic                             cfg_copy_o,
-    output coarse_t                          cfg_time_o,
-    output logic                             bos_o,
-    output coarse_t                          bos_time_o,
-    output calib_log2_t                      calib_log2_o,
-    output logic        [GROUP_CHANNELS-1:0] calib_start_o,
-    output logic        [GROUP_CHANNELS-1:0] calib_abort_o,
-    output coarse_t                          calib_start_time_o,
-    output walk_cfg_t                        walk_cfg_o,
-    output logic                             walk_swap_request_o,
-    output logic                             tmr_error_o
+    output coarse_t                            now_o,
+    output chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_o,
+    output orphan_t                            orphan_timeout_o,
+    output latency_t                           latency_o,
+    output logic                               calib_enable_o,
+    output logic                               cfg_copy_o,
+    output coarse_t                            cfg_time_o,
+    output logic                               bos_o,
+    output coarse_t                            bos_time_o,
+    output calib_log2_t                        calib_log2_o,
+    output logic          [GROUP_CHANNELS-1:0] calib_start_o,
+    output logic          [GROUP_CHANNELS-1:0] calib_abort_o,
+    output coarse_t                            calib_start_time_o,
+    output walk_cfg_t                          walk_cfg_o,
+    output logic                               walk_swap_request_o,
+    output calib_access_t                      calib_access_o,
+    output walk_access_t                       walk_access_o,
+    output logic                               tmr_error_o
 );
 
   `include "rbt_assert.svh"
@@ -49,7 +55,7 @@ module rbt_group_inputs
   };
   localparam walk_cfg_t WalkCfgReset = '{shift: WALK_SHIFT_RESET, enable: '0};
 
-  localparam int unsigned NUM_REGS = 14;
+  localparam int unsigned NUM_REGS = 17;
 
   logic [NUM_REGS-1:0] mismatch;
 
@@ -212,6 +218,38 @@ module rbt_group_inputs
       .d_i       (walk_swap_request_i),
       .q_o       (walk_swap_request_o),
       .mismatch_o(mismatch[13])
+  );
+
+  // Time
+  rbt_tmr_reg #(
+      .WIDTH($bits(coarse_t))
+  ) u_now (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (now_next_i),
+      .q_o       (now_o),
+      .mismatch_o(mismatch[14])
+  );
+
+  // Window accesses
+  rbt_tmr_reg #(
+      .WIDTH($bits(calib_access_t))
+  ) u_calib_access (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (calib_access_i),
+      .q_o       (calib_access_o),
+      .mismatch_o(mismatch[15])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(walk_access_t))
+  ) u_walk_access (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (walk_access_i),
+      .q_o       (walk_access_o),
+      .mismatch_o(mismatch[16])
   );
 
   assign tmr_error_o = |mismatch;

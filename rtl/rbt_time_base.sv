@@ -21,7 +21,7 @@ module rbt_time_base
     output logic                         core_toggle_o,
     output coarse_t                      now_o,
     output coarse_t                      now_trigger_o,
-    output coarse_t     [NUM_GROUPS-1:0] now_group_o,
+    output coarse_t     [NUM_GROUPS-1:0] now_next_group_o,
     output spill_time_t                  spill_time_o,
     output logic                         time_valid_o,
     // Only the mode and the frame length are read here.
@@ -57,24 +57,28 @@ module rbt_time_base
   // Tag to the macros, one copy of C per group and C + 1 for the core, each reloaded from the
   // vote. The core loads C + 1 from its own flop to keep the adder off the crossing. The group
   // copies are kept apart so that each drives only its own group. A second flop of C + 1 feeds
-  // the core's copies of now, so that their loads stay off the frame adders behind the first.
+  // the trigger unit's copy of now, so that its load stays off the frame adders behind the
+  // first, and one more per group feeds that group's now.
   tap_cycle_t coarse_tag_q;
   coarse_t    ahead_q;
 
   (* keep = "true", dont_touch = "true" *) coarse_t [NUM_GROUPS-1:0] now_fast_q;
   (* keep = "true", dont_touch = "true" *) coarse_t ahead_copy_q;
+  (* keep = "true", dont_touch = "true" *) coarse_t [NUM_GROUPS-1:0] ahead_group_q;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin
-      coarse_tag_q <= '0;
-      now_fast_q   <= '0;
-      ahead_q      <= coarse_t'(1);
-      ahead_copy_q <= coarse_t'(1);
+      coarse_tag_q  <= '0;
+      now_fast_q    <= '0;
+      ahead_q       <= coarse_t'(1);
+      ahead_copy_q  <= coarse_t'(1);
+      ahead_group_q <= {NUM_GROUPS{coarse_t'(1)}};
     end else begin
-      coarse_tag_q <= count_d[TAP_CYCLE_W-1:0];
-      now_fast_q   <= {NUM_GROUPS{count_d}};
-      ahead_q      <= count_q + coarse_t'(2);
-      ahead_copy_q <= count_q + coarse_t'(2);
+      coarse_tag_q  <= count_d[TAP_CYCLE_W-1:0];
+      now_fast_q    <= {NUM_GROUPS{count_d}};
+      ahead_q       <= count_q + coarse_t'(2);
+      ahead_copy_q  <= count_q + coarse_t'(2);
+      ahead_group_q <= {NUM_GROUPS{count_q + coarse_t'(2)}};
     end
   end
 
@@ -161,30 +165,36 @@ module rbt_time_base
   );
 
   // Copies of now for each group and for the trigger unit, each loaded with the shared one's
-  // value and voted on its own, so that no single voter drives a net across the die
-  coarse_t                now_copy_d;
+  // value and voted on its own, so that no single voter drives a net across the die. A group
+  // takes the value of its copy's next cycle and registers it at its own boundary, so its now
+  // equals the shared one.
+  coarse_t [NUM_GROUPS:0] now_copy_d;
   coarse_t [NUM_GROUPS:0] now_copy_q;
   logic    [NUM_GROUPS:0] now_copy_mismatch;
 
-  assign now_copy_d = fast_in_reset_i ? core_q.now : ahead_copy_q;
-
   for (genvar copy = 0; copy <= NUM_GROUPS; copy++) begin : g_now_copy
+    if (copy < NUM_GROUPS) begin : g_group
+      assign now_copy_d[copy] = fast_in_reset_i ? now_copy_q[copy] : ahead_group_q[copy];
+    end else begin : g_trigger
+      assign now_copy_d[copy] = fast_in_reset_i ? now_copy_q[copy] : ahead_copy_q;
+    end
+
     rbt_tmr_reg #(
         .WIDTH(COARSE_W)
     ) u_now (
         .clk_i     (clk_core_i),
         .rst_ni    (rst_core_ni),
-        .d_i       (now_copy_d),
+        .d_i       (now_copy_d[copy]),
         .q_o       (now_copy_q[copy]),
         .mismatch_o(now_copy_mismatch[copy])
     );
   end
 
-  assign now_o         = core_q.now;
-  assign now_group_o   = now_copy_q[NUM_GROUPS-1:0];
-  assign now_trigger_o = now_copy_q[NUM_GROUPS];
-  assign spill_time_o  = core_q.spill_time;
-  assign time_valid_o  = core_q.time_valid;
+  assign now_o            = core_q.now;
+  assign now_next_group_o = now_copy_d[NUM_GROUPS-1:0];
+  assign now_trigger_o    = now_copy_q[NUM_GROUPS];
+  assign spill_time_o     = core_q.spill_time;
+  assign time_valid_o     = core_q.time_valid;
 
   // Frame markers. Begin-of-spill and end-of-spill are acted on in the cycle after their sampling
   // edge, when now is their trigger time. The new mode is visible one cycle later, so a
@@ -379,6 +389,8 @@ module rbt_time_base
   `RBT_ASSERT(TagFollowsCount, coarse_tag_o == count_q[TAP_CYCLE_W-1:0], clk_fast_i, rst_fast_ni)
   `RBT_ASSERT(CopiesFollowCount, now_fast_o == {NUM_GROUPS{count_q}}, clk_fast_i, rst_fast_ni)
   `RBT_ASSERT(AheadFollowsCount, ahead_q == count_q + coarse_t'(1), clk_fast_i, rst_fast_ni)
+  `RBT_ASSERT(GroupAheadFollowsCount, ahead_group_q == {NUM_GROUPS{count_q + coarse_t'(1)}},
+              clk_fast_i, rst_fast_ni)
   `RBT_ASSERT(CountAdvances, $past(rst_fast_ni) |-> count_q == $past(count_q) + coarse_t'(1),
               clk_fast_i, rst_fast_ni)
 
@@ -389,6 +401,9 @@ module rbt_time_base
               rst_core_ni)
   `RBT_ASSERT(NowAdvances, time_valid_o && $past(time_valid_o) |-> now_o == $past(now_o)
                            + coarse_t'(2), clk_core_i, rst_core_ni)
+  `RBT_ASSERT(GroupCopiesLead, $past(rst_core_ni) |-> {NUM_GROUPS{now_o}} == $past(now_next_group_o
+                                                                                      ),
+              clk_core_i, rst_core_ni)
   `RBT_ASSERT(NowHeldWhileBlocked, $past(rst_core_ni) && $past(fast_in_reset_i) |-> $stable(now_o),
               clk_core_i, rst_core_ni)
   `RBT_ASSERT(ValidOnlyAfterBos, $rose(time_valid_o) |-> $past(bos), clk_core_i, rst_core_ni)

@@ -62,7 +62,7 @@ module rbt_top
   logic core_toggle;
   coarse_t now;
   coarse_t now_trigger;
-  coarse_t [NUM_GROUPS-1:0] now_group;
+  coarse_t [NUM_GROUPS-1:0] now_next_group;
   spill_time_t spill_time;
   logic time_valid;
   logic time_tmr_error;
@@ -97,7 +97,7 @@ module rbt_top
       .core_toggle_o     (core_toggle),
       .now_o             (now),
       .now_trigger_o     (now_trigger),
-      .now_group_o       (now_group),
+      .now_next_group_o  (now_next_group),
       .spill_time_o      (spill_time),
       .time_valid_o      (time_valid),
       .run_cfg_i         (run_cfg),
@@ -216,7 +216,7 @@ module rbt_top
         .clk_core_i               (clk_core_i),
         .rst_core_ni              (rst_core_n),
         .fast_in_reset_i          (fast_in_reset),
-        .now_i                    (now_group[g]),
+        .now_next_i               (now_next_group[g]),
         .chan_cfg_i               (chan_cfg[FIRST+:GROUP_CHANNELS]),
         .orphan_timeout_i         (global_cfg.orphan_timeout),
         .latency_i                (global_cfg.latency),

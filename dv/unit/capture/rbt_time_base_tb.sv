@@ -36,7 +36,7 @@ module rbt_time_base_tb;
   logic                         core_toggle;
   coarse_t                      now;
   coarse_t                      now_trigger;
-  coarse_t     [NUM_GROUPS-1:0] now_group;
+  coarse_t     [NUM_GROUPS-1:0] now_next_group;
   spill_time_t                  spill_time;
   logic                         time_valid;
   run_cfg_t                     run_cfg = RUN_CFG_RESET;
@@ -59,7 +59,7 @@ module rbt_time_base_tb;
       .core_toggle_o     (core_toggle),
       .now_o             (now),
       .now_trigger_o     (now_trigger),
-      .now_group_o       (now_group),
+      .now_next_group_o  (now_next_group),
       .spill_time_o      (spill_time),
       .time_valid_o      (time_valid),
       .run_cfg_i         (run_cfg),
@@ -317,6 +317,8 @@ module rbt_time_base_tb;
     bit fast_reset_now;
     bit core_running;
     bit error_at_edge;
+    coarse_t [NUM_GROUPS-1:0] group_next;
+    group_next = now_next_group;
     bos_now = timing_valid && timing_msg.kind == MSG_BOS && rst_core_n;
     eos_now = timing_valid && timing_msg.kind == MSG_EOS && rst_core_n;
     fast_reset_now = fast_in_reset;
@@ -356,9 +358,11 @@ module rbt_time_base_tb;
       if (now_trigger != now) begin
         fail($sformatf("trigger unit's copy of now %0d, shared now %0d", now_trigger, now));
       end
-      foreach (now_group[group]) begin
-        if (now_group[group] != now) begin
-          fail($sformatf("group %0d's copy of now %0d, shared now %0d", group, now_group[group], now));
+      // Each group registers the value its copy showed before the edge
+      foreach (group_next[group]) begin
+        if (group_next[group] != now) begin
+          fail($sformatf("group %0d's next now %0d before the edge, shared now %0d after it", group,
+                         group_next[group], now));
         end
       end
       if (rst_fast_n && !fast_reset_now && now != now_fast[0]) begin
