@@ -95,6 +95,9 @@ module rbt_group
   walk_cfg_t walk_cfg_q;
   calib_access_t calib_access_q;
   walk_access_t walk_access_q;
+  logic req_valid_q, req_stale_q, oldest_valid_q;
+  request_t req_q;
+  coarse_t oldest_start_q;
   logic inputs_tmr_error;
 
   rbt_group_inputs u_inputs (
@@ -117,6 +120,12 @@ module rbt_group
       .walk_swap_request_i(walk_swap_request_i),
       .calib_access_i     (calib_access_i),
       .walk_access_i      (walk_access_i),
+      .req_valid_i        (req_valid_i),
+      .req_i              (req_i),
+      .req_stale_i        (req_stale_i),
+      .oldest_valid_i     (oldest_valid_i),
+      .oldest_start_i     (oldest_start_i),
+      .req_pop_i          (req_pop_o),
       .now_o              (now_q),
       .chan_cfg_o         (chan_cfg_q),
       .orphan_timeout_o   (orphan_timeout_q),
@@ -134,6 +143,11 @@ module rbt_group
       .walk_swap_request_o(walk_swap_request_q),
       .calib_access_o     (calib_access_q),
       .walk_access_o      (walk_access_q),
+      .req_valid_o        (req_valid_q),
+      .req_o              (req_q),
+      .req_stale_o        (req_stale_q),
+      .oldest_valid_o     (oldest_valid_q),
+      .oldest_start_o     (oldest_start_q),
       .tmr_error_o        (inputs_tmr_error)
   );
 
@@ -371,8 +385,8 @@ module rbt_group
       .stream_i           (stream),
       .hold_valid_i       (hold_valid),
       .hold_start_i       (hold_start),
-      .oldest_valid_i     (oldest_valid_i),
-      .oldest_start_i     (oldest_start_i),
+      .oldest_valid_i     (oldest_valid_q),
+      .oldest_start_i     (oldest_start_q),
       .ring_rd_req_i      (ring_rd_req),
       .ring_rd_ptr_i      (ring_rd_ptr),
       .ring_rd_gnt_o      (ring_rd_gnt),
@@ -405,10 +419,10 @@ module rbt_group
       .clk_i                 (clk_core_i),
       .rst_ni                (rst_core_ni),
       .flush_i               (flush),
-      .req_valid_i           (req_valid_i),
-      .req_i                 (req_i),
+      .req_valid_i           (req_valid_q),
+      .req_i                 (req_q),
       .req_pop_o             (req_pop_o),
-      .req_stale_i           (req_stale_i),
+      .req_stale_i           (req_stale_q),
       .hold_valid_o          (hold_valid),
       .hold_start_o          (hold_start),
       .ring_rd_req_o         (ring_rd_req),

@@ -24,6 +24,13 @@ module rbt_group_inputs
     input  logic                               walk_swap_request_i,
     input  calib_access_t                      calib_access_i,
     input  walk_access_t                       walk_access_i,
+    input  logic                               req_valid_i,
+    input  request_t                           req_i,
+    input  logic                               req_stale_i,
+    input  logic                               oldest_valid_i,
+    input  coarse_t                            oldest_start_i,
+    // from the group
+    input  logic                               req_pop_i,
     // into the group
     output coarse_t                            now_o,
     output chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_o,
@@ -42,6 +49,11 @@ module rbt_group_inputs
     output logic                               walk_swap_request_o,
     output calib_access_t                      calib_access_o,
     output walk_access_t                       walk_access_o,
+    output logic                               req_valid_o,
+    output request_t                           req_o,
+    output logic                               req_stale_o,
+    output logic                               oldest_valid_o,
+    output coarse_t                            oldest_start_o,
     output logic                               tmr_error_o
 );
 
@@ -55,7 +67,7 @@ module rbt_group_inputs
   };
   localparam walk_cfg_t WalkCfgReset = '{shift: WALK_SHIFT_RESET, enable: '0};
 
-  localparam int unsigned NUM_REGS = 17;
+  localparam int unsigned NUM_REGS = 20;
 
   logic [NUM_REGS-1:0] mismatch;
 
@@ -252,10 +264,53 @@ module rbt_group_inputs
       .mismatch_o(mismatch[16])
   );
 
+  // Request at the head of the trigger FIFO. The engine's pop takes the FIFO's head at the
+  // coming edge, so the copy drops it at that same edge and the next entry shows a cycle
+  // after the FIFO shows it. The head is stable until its pop, apart from the expired mark.
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_req_valid (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (req_valid_i && !req_pop_i),
+      .q_o       (req_valid_o),
+      .mismatch_o(mismatch[17])
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_o <= '0;
+    end else begin
+      req_o <= req_i;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_req_stale (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (req_stale_i),
+      .q_o       (req_stale_o),
+      .mismatch_o(mismatch[18])
+  );
+
+  // Oldest start queued for the group
+  rbt_tmr_reg #(
+      .WIDTH(1 + $bits(coarse_t))
+  ) u_oldest (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({oldest_valid_i, oldest_start_i}),
+      .q_o       ({oldest_valid_o, oldest_start_o}),
+      .mismatch_o(mismatch[19])
+  );
+
   assign tmr_error_o = |mismatch;
 
   `RBT_ASSERT(BosFollows, bos_o == $past(bos_i), clk_i, rst_ni)
   `RBT_ASSERT(CopyFollows, cfg_copy_o == $past(cfg_copy_i), clk_i, rst_ni)
+  `RBT_ASSERT(PoppedHeadLeaves, req_pop_i |=> !req_valid_o, clk_i, rst_ni)
   `RBT_ASSERT(StartFollows, calib_start_o == $past(calib_start_i), clk_i, rst_ni)
 
 endmodule

@@ -47,10 +47,10 @@ module rbt_trigger_fifo
 
   localparam pointers_t POINTERS_RESET = '0;
 
-  // Cycles from a push to the export of its window start, and the ticks a trigger may spend
-  // in decode before its push, so that the export is seen before the latency bound of age-out
-  // passes the window start.
-  localparam int unsigned EXPORT_CYCLES = 2;
+  // Cycles from a push to the export of its window start at the group, which registers it at
+  // its boundary, and the ticks a trigger may spend in decode before its push, so that the
+  // export is seen before the latency bound of age-out passes the window start.
+  localparam int unsigned EXPORT_CYCLES = 3;
   localparam int unsigned DECODE_TICKS = TRIGGER_MARGIN - 2 * EXPORT_CYCLES;
 
   // Age past which an exported start is moved up to now - STALE_TICKS. It matches the expiry
