@@ -85,6 +85,7 @@ module rbt_group
 
   // Register the inputs from the shared units
   coarse_t now_q;
+  logic fast_in_reset_q, fast_in_reset_state_q;
   chan_cfg_t [GROUP_CHANNELS-1:0] chan_cfg_q;
   orphan_t orphan_timeout_q;
   latency_t latency_q;
@@ -101,54 +102,57 @@ module rbt_group
   logic inputs_tmr_error;
 
   rbt_group_inputs u_inputs (
-      .clk_i              (clk_core_i),
-      .rst_ni             (rst_core_ni),
-      .now_next_i         (now_next_i),
-      .chan_cfg_i         (chan_cfg_i),
-      .orphan_timeout_i   (orphan_timeout_i),
-      .latency_i          (latency_i),
-      .calib_enable_i     (calib_enable_i),
-      .cfg_copy_i         (cfg_copy_i),
-      .cfg_time_i         (cfg_time_i),
-      .bos_i              (bos_i),
-      .bos_time_i         (bos_time_i),
-      .calib_log2_i       (calib_log2_i),
-      .calib_start_i      (calib_start_i),
-      .calib_abort_i      (calib_abort_i),
-      .calib_start_time_i (calib_start_time_i),
-      .walk_cfg_i         (walk_cfg_i),
-      .walk_swap_request_i(walk_swap_request_i),
-      .calib_access_i     (calib_access_i),
-      .walk_access_i      (walk_access_i),
-      .req_valid_i        (req_valid_i),
-      .req_i              (req_i),
-      .req_stale_i        (req_stale_i),
-      .oldest_valid_i     (oldest_valid_i),
-      .oldest_start_i     (oldest_start_i),
-      .req_pop_i          (req_pop_o),
-      .now_o              (now_q),
-      .chan_cfg_o         (chan_cfg_q),
-      .orphan_timeout_o   (orphan_timeout_q),
-      .latency_o          (latency_q),
-      .calib_enable_o     (calib_enable_q),
-      .cfg_copy_o         (cfg_copy_q),
-      .cfg_time_o         (cfg_time_q),
-      .bos_o              (bos_q),
-      .bos_time_o         (bos_time_q),
-      .calib_log2_o       (calib_log2_q),
-      .calib_start_o      (calib_start_q),
-      .calib_abort_o      (calib_abort_q),
-      .calib_start_time_o (calib_start_time_q),
-      .walk_cfg_o         (walk_cfg_q),
-      .walk_swap_request_o(walk_swap_request_q),
-      .calib_access_o     (calib_access_q),
-      .walk_access_o      (walk_access_q),
-      .req_valid_o        (req_valid_q),
-      .req_o              (req_q),
-      .req_stale_o        (req_stale_q),
-      .oldest_valid_o     (oldest_valid_q),
-      .oldest_start_o     (oldest_start_q),
-      .tmr_error_o        (inputs_tmr_error)
+      .clk_i                (clk_core_i),
+      .rst_ni               (rst_core_ni),
+      .now_next_i           (now_next_i),
+      .fast_in_reset_i      (fast_in_reset_i),
+      .chan_cfg_i           (chan_cfg_i),
+      .orphan_timeout_i     (orphan_timeout_i),
+      .latency_i            (latency_i),
+      .calib_enable_i       (calib_enable_i),
+      .cfg_copy_i           (cfg_copy_i),
+      .cfg_time_i           (cfg_time_i),
+      .bos_i                (bos_i),
+      .bos_time_i           (bos_time_i),
+      .calib_log2_i         (calib_log2_i),
+      .calib_start_i        (calib_start_i),
+      .calib_abort_i        (calib_abort_i),
+      .calib_start_time_i   (calib_start_time_i),
+      .walk_cfg_i           (walk_cfg_i),
+      .walk_swap_request_i  (walk_swap_request_i),
+      .calib_access_i       (calib_access_i),
+      .walk_access_i        (walk_access_i),
+      .req_valid_i          (req_valid_i),
+      .req_i                (req_i),
+      .req_stale_i          (req_stale_i),
+      .oldest_valid_i       (oldest_valid_i),
+      .oldest_start_i       (oldest_start_i),
+      .req_pop_i            (req_pop_o),
+      .now_o                (now_q),
+      .fast_in_reset_o      (fast_in_reset_q),
+      .fast_in_reset_state_o(fast_in_reset_state_q),
+      .chan_cfg_o           (chan_cfg_q),
+      .orphan_timeout_o     (orphan_timeout_q),
+      .latency_o            (latency_q),
+      .calib_enable_o       (calib_enable_q),
+      .cfg_copy_o           (cfg_copy_q),
+      .cfg_time_o           (cfg_time_q),
+      .bos_o                (bos_q),
+      .bos_time_o           (bos_time_q),
+      .calib_log2_o         (calib_log2_q),
+      .calib_start_o        (calib_start_q),
+      .calib_abort_o        (calib_abort_q),
+      .calib_start_time_o   (calib_start_time_q),
+      .walk_cfg_o           (walk_cfg_q),
+      .walk_swap_request_o  (walk_swap_request_q),
+      .calib_access_o       (calib_access_q),
+      .walk_access_o        (walk_access_q),
+      .req_valid_o          (req_valid_q),
+      .req_o                (req_q),
+      .req_stale_o          (req_stale_q),
+      .oldest_valid_o       (oldest_valid_q),
+      .oldest_start_o       (oldest_start_q),
+      .tmr_error_o          (inputs_tmr_error)
   );
 
   // Capture, fast domain
@@ -179,11 +183,11 @@ module rbt_group
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes;
   logic capture_tmr_seen;
 
-  assign lanes = fast_in_reset_i ? '0 : lanes_fast;
-  assign glitch_o = fast_in_reset_i ? '0 : glitch_fast;
-  assign dead_drop_o = fast_in_reset_i ? '0 : dead_drop_fast;
-  assign repair_o = fast_in_reset_i ? '0 : repair_fast;
-  assign capture_tmr_seen = !fast_in_reset_i && capture_tmr_error;
+  assign lanes = fast_in_reset_q ? '0 : lanes_fast;
+  assign glitch_o = fast_in_reset_q ? '0 : glitch_fast;
+  assign dead_drop_o = fast_in_reset_q ? '0 : dead_drop_fast;
+  assign repair_o = fast_in_reset_q ? '0 : repair_fast;
+  assign capture_tmr_seen = !fast_in_reset_q && capture_tmr_error;
 
   // Flush the hit path while the fast domain is blocked and for FLUSH_TAIL core cycles after
   // the block or a core reset ends. Core now is stale until the cycle after the block falls.
@@ -191,7 +195,9 @@ module rbt_group
   // CALIB_LOOKUP_LATENCY + 1 in calibration and one in walk correction, which loads its whole
   // pipeline with the newest watermark while flushed, before the level-1 buffer can start from
   // it, and one cycle is kept spare. The tail must stay short, because capture holds its edges
-  // until the flush ends and must still deliver them within CAPTURE_BOUND.
+  // until the flush ends and must still deliver them within CAPTURE_BOUND. The block is seen
+  // a cycle late through the boundary register, so the tail after it is loaded a cycle
+  // shorter and ends where it did.
   localparam int unsigned FLUSH_TAIL = 3 + CALIB_LOOKUP_LATENCY + 1 + 1 + 1;
   localparam int unsigned TAIL_W = $clog2(FLUSH_TAIL + 1);
 
@@ -200,11 +206,12 @@ module rbt_group
   tail_t tail_d;
   tail_t tail_q;
   logic  tail_mismatch;
+  logic  taking_mismatch;
   logic  flush;
 
   always_comb begin
-    if (fast_in_reset_i) begin
-      tail_d = tail_t'(FLUSH_TAIL);
+    if (fast_in_reset_q) begin
+      tail_d = tail_t'(FLUSH_TAIL - 1);
     end else if (tail_q != '0) begin
       tail_d = tail_q - tail_t'(1);
     end else begin
@@ -214,7 +221,7 @@ module rbt_group
 
   rbt_tmr_reg #(
       .WIDTH      (TAIL_W),
-      .RESET_VALUE(tail_t'(FLUSH_TAIL))
+      .RESET_VALUE(tail_t'(FLUSH_TAIL - 1))
   ) u_flush_tail (
       .clk_i     (clk_core_i),
       .rst_ni    (rst_core_ni),
@@ -223,11 +230,21 @@ module rbt_group
       .mismatch_o(tail_mismatch)
   );
 
-  assign flush = fast_in_reset_i || (tail_q != '0);
+  assign flush = fast_in_reset_q || (tail_q != '0);
 
   // Tell capture whether lanes loaded at the coming core edge will be taken, that is whether
-  // the flush is over by then. Capture keeps its edges queued until it is.
-  assign core_taking = !fast_in_reset_i && (tail_q <= tail_t'(1));
+  // the flush is over by then. Capture keeps its edges queued until it is. The flag is
+  // registered from the next block and tail, because it crosses to the fast edge in the
+  // middle of the cycle.
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_core_taking (
+      .clk_i     (clk_core_i),
+      .rst_ni    (rst_core_ni),
+      .d_i       (!fast_in_reset_i && (tail_d <= tail_t'(1))),
+      .q_o       (core_taking),
+      .mismatch_o(taking_mismatch)
+  );
 
   // Pairing and merge
   logic raw_hit_valid, raw_loss_valid;
@@ -270,7 +287,7 @@ module rbt_group
       .clk_i                    (clk_core_i),
       .rst_ni                   (rst_core_ni),
       .flush_i                  (flush),
-      .fast_in_reset_i          (fast_in_reset_i),
+      .fast_in_reset_i          (fast_in_reset_q),
       .chan_enable_i            (chan_enable),
       .hit_valid_i              (raw_hit_valid),
       .loss_valid_i             (raw_loss_valid),
@@ -305,7 +322,7 @@ module rbt_group
   // shown, because the reset stops the run at that edge.
   always_comb begin
     calib_state_o = calib_state;
-    calib_state_o.running = (calib_start_q & ~{GROUP_CHANNELS{fast_in_reset_i}}) |
+    calib_state_o.running = (calib_start_q & ~{GROUP_CHANNELS{fast_in_reset_state_q}}) |
         (calib_state.running & ~calib_abort_q);
     calib_state_o.done = calib_state.done & ~calib_start_q;
     calib_state_o.skipped = calib_state.skipped & ~calib_start_q;
@@ -457,11 +474,14 @@ module rbt_group
       .tmr_error_o           (engine_tmr_error)
   );
 
-  assign tmr_error_o = inputs_tmr_error || capture_tmr_seen || tail_mismatch || derandomizer_tmr_error ||
+  assign tmr_error_o = inputs_tmr_error || capture_tmr_seen || tail_mismatch || taking_mismatch ||
+      derandomizer_tmr_error ||
       calib_tmr_error || walk_tmr_error || l1_tmr_error || engine_tmr_error;
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(NoLanesInFlushTail, tail_q != '0 |-> lanes == '0, clk_core_i, rst_core_ni)
+  `RBT_ASSERT(TakingAfterFlush, core_taking == (!fast_in_reset_q && tail_q <= tail_t'(1)),
+              clk_core_i, rst_core_ni)
   `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)
   `RBT_ASSERT(WalkNeverFolds, !walk_fold, clk_core_i, rst_core_ni)
   `RBT_COVER(HitEntersRing, |chan_hit_o, clk_core_i, rst_core_ni)

@@ -8,6 +8,7 @@ module rbt_group_inputs
     input  logic                               rst_ni,
     // from the shared units
     input  coarse_t                            now_next_i,
+    input  logic                               fast_in_reset_i,
     input  chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_i,
     input  orphan_t                            orphan_timeout_i,
     input  latency_t                           latency_i,
@@ -33,6 +34,8 @@ module rbt_group_inputs
     input  logic                               req_pop_i,
     // into the group
     output coarse_t                            now_o,
+    output logic                               fast_in_reset_o,
+    output logic                               fast_in_reset_state_o,
     output chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_o,
     output orphan_t                            orphan_timeout_o,
     output latency_t                           latency_o,
@@ -67,7 +70,7 @@ module rbt_group_inputs
   };
   localparam walk_cfg_t WalkCfgReset = '{shift: WALK_SHIFT_RESET, enable: '0};
 
-  localparam int unsigned NUM_REGS = 20;
+  localparam int unsigned NUM_REGS = 22;
 
   logic [NUM_REGS-1:0] mismatch;
 
@@ -241,6 +244,30 @@ module rbt_group_inputs
       .d_i       (now_next_i),
       .q_o       (now_o),
       .mismatch_o(mismatch[14])
+  );
+
+  // The fast domain's block, as blocked in a core reset as the flush tail is. The copy for the
+  // hit path drives wide masks, so the state shown to the register block takes its own.
+  rbt_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_fast_in_reset (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (fast_in_reset_i),
+      .q_o       (fast_in_reset_o),
+      .mismatch_o(mismatch[20])
+  );
+
+  rbt_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_fast_in_reset_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (fast_in_reset_i),
+      .q_o       (fast_in_reset_state_o),
+      .mismatch_o(mismatch[21])
   );
 
   // Window accesses
