@@ -21,7 +21,8 @@ module rbt_capture_tb;
     STIM_DR3,
     STIM_LAST_BIN,
     STIM_LATE_END,
-    STIM_BUBBLES
+    STIM_BUBBLES,
+    STIM_RESET
   } stim_e;
 
   typedef struct {
@@ -32,9 +33,10 @@ module rbt_capture_tb;
   } edge_rec_t;
 
   typedef struct {
-    longint    deliver;
-    longint    period;
-    snapshot_t taps;
+    longint     deliver;
+    longint     period;
+    tap_cycle_t tag;
+    snapshot_t  taps;
     bit        in_period;
     bit        last_only;
     bit        bubbles_only;
@@ -62,11 +64,18 @@ module rbt_capture_tb;
     forever #(2 * HALF_FAST) clk_core = ~clk_core;
   end
 
-  // Time: tick is the C of the current fast period
-  longint tick = START_TICK;
-  logic   core_toggle = 1'b0;
+  // Time: tick counts fast periods and never restarts. The count C shown to the group is
+  // tick - origin, and 0 while a fast reset is applied; origin moves to the period before the
+  // count advances at each fast reset.
+  longint  tick = START_TICK;
+  longint  origin = 0;
+  bit      fast_resetting = 1'b0;
+  coarse_t now_c;
+  logic    core_toggle = 1'b0;
 
   always @(posedge clk_fast) tick <= tick + 1;
+
+  assign now_c = fast_resetting ? '0 : coarse_t'(tick - origin);
 
   always @(posedge clk_core) begin
     if (core_in_reset) core_toggle <= 1'b0;
@@ -93,7 +102,7 @@ module rbt_capture_tb;
       .tap_valid_i    (tap_valid),
       .tap_snapshot_i (tap_snapshot),
       .tap_cycle_i    (tap_cycle),
-      .now_fast_i     (coarse_t'(tick)),
+      .now_fast_i     (now_c),
       .chan_cfg_i     (chan_cfg),
       .lanes_o        (lanes),
       .glitch_o       (glitch),
@@ -107,6 +116,7 @@ module rbt_capture_tb;
   int        delay_min         [CH];
   int        delay_max         [CH];
   int        bubble_pct;
+  int        bubble_last;
   int        snap_pct;
   bit        generate_on;
   int        gap_min           [CH];
@@ -153,6 +163,23 @@ module rbt_capture_tb;
   int        lost_edges;
   int        loss_reports;
   string     scenario;
+
+  // Fast-reset plan: the reset is applied in periods reset_start to reset_zero - 1, and
+  // reset_zero is the period with C = 0 before the count advances. Generated pulses keep out
+  // of [keep_from, keep_to) in bins, where the directed transitions of the plan go instead.
+  longint    reset_start = -1000;
+  longint    reset_zero = -1000;
+  bit        zero_delivery_allowed = 1'b1;
+  longint    keep_from[CH];
+  longint    keep_to[CH];
+  longint    directed[CH][$];
+  longint    want_deliver[CH][longint];
+  int        stale_zero_snapshots;
+  int        stale_before_snapshots;
+  int        ignored_snapshots;
+  int        early_snapshots;
+  longint    watch_rise[CH];
+  bit        watch_seen[CH];
 
   // Decode one snapshot by the port rules, giving the edges, the new tracked level and doubt
   function automatic void decode(input snapshot_t taps, input logic level, input bit doubt,
@@ -341,7 +368,7 @@ module rbt_capture_tb;
     if ($urandom_range(99) >= bubble_pct) return out;
     tries = $urandom_range(1, 3);
     repeat (tries) begin
-      i = $urandom_range(1, 30);
+      i = $urandom_range(1, bubble_last);
       if (taps[i-1] == taps[i] && taps[i+1] == taps[i] && out[i-1] == taps[i-1]
           && out[i+1] == taps[i+1]) begin
         out[i] = ~taps[i];
@@ -438,6 +465,23 @@ module rbt_capture_tb;
           end
         endcase
       end
+      STIM_RESET: begin
+        // Random pulses clear of the keep-out, the plan's own transitions in place of the
+        // first pulse that would reach it
+        longint fall;
+        base = last + $urandom_range(gap_min[c], gap_max[c]);
+        fall = base + $urandom_range(width_min[c], width_max[c]);
+        if (directed[c].size() > 0 && fall >= keep_from[c]) begin
+          while (directed[c].size() > 0) transitions[c].push_back(directed[c].pop_front());
+        end else begin
+          if (fall >= keep_from[c] && base < keep_to[c]) begin
+            base = keep_to[c] + $urandom_range(gap_min[c], gap_max[c]);
+            fall = base + $urandom_range(width_min[c], width_max[c]);
+          end
+          transitions[c].push_back(base);
+          transitions[c].push_back(fall);
+        end
+      end
       default: begin
         base = last + $urandom_range(gap_min[c], gap_max[c]);
         transitions[c].push_back(base);
@@ -459,6 +503,21 @@ module rbt_capture_tb;
       taps[i] = level_in[c];
     end
     return changed;
+  endfunction
+
+  // A snapshot brought while the reset is applied or in the period before the count advances
+  // is not taken. Nor is one of a period before the advance, whose edges read as keyed at
+  // C = 0 or before and must be dropped.
+  function automatic void take_snapshot(int c, snap_rec_t s);
+    if (s.deliver >= reset_start && s.deliver <= reset_zero) begin
+      ignored_snapshots++;
+      if (s.deliver == reset_zero) early_snapshots++;
+    end else if (s.deliver > reset_zero && s.period <= reset_zero) begin
+      if (s.period >= reset_start) stale_zero_snapshots++;
+      else stale_before_snapshots++;
+    end else begin
+      ref_snapshot(c, s);
+    end
   endfunction
 
   // Macro model: snapshot of the period that just ended, delivered in order 1 to 8 later
@@ -510,6 +569,7 @@ module rbt_capture_tb;
       end
       if (changed) begin
         s.period = period;
+        s.tag    = tap_cycle_t'(now_c);
         s.taps   = taps;
         if (delay_sweep) begin
           // Delays fall from 8 to 1 and rise again, bunching deliveries together
@@ -518,8 +578,11 @@ module rbt_capture_tb;
         end else begin
           s.deliver = period + $urandom_range(delay_min[c], delay_max[c]);
         end
+        if (want_deliver[c].exists(period)) s.deliver = want_deliver[c][period];
         if (s.deliver <= last_deliver[c]) s.deliver = last_deliver[c] + 1;
         if (s.deliver > period + MAX_TAP_DELAY) $fatal(1, "macro model broke its delay");
+        if (s.deliver == reset_zero && !zero_delivery_allowed)
+          $fatal(1, "macro model delivers in the period before the advance");
         last_deliver[c] = s.deliver;
         in_flight[c].push_back(s);
       end
@@ -527,8 +590,8 @@ module rbt_capture_tb;
         s = in_flight[c].pop_front();
         tap_valid[c] <= 1'b1;
         tap_snapshot[c] <= s.taps;
-        tap_cycle[c] <= tap_cycle_t'(s.period);
-        ref_snapshot(c, s);
+        tap_cycle[c] <= s.tag;
+        take_snapshot(c, s);
       end else begin
         tap_valid[c] <= 1'b0;
         tap_snapshot[c] <= {$urandom(), $urandom()};
@@ -588,7 +651,7 @@ module rbt_capture_tb;
         end
         for (int l = 0; l < 2; l++) begin
           if (lanes[c][l].valid) begin
-            age = coarse_t'(now_core) - lanes[c][l].edge_data.coarse;
+            age = coarse_t'(now_core - origin) - lanes[c][l].edge_data.coarse;
             latency = int'(age);
             if (latency > max_latency) max_latency = latency;
             if (latency > CAPTURE_BOUND) begin
@@ -600,6 +663,7 @@ module rbt_capture_tb;
             e.tick = now_core - latency;
             e.pos = lanes[c][l].edge_data.pos;
             e.loss_after = lanes[c][l].loss_after;
+            if (e.rising && e.tick == watch_rise[c] / 32) watch_seen[c] = 1;
             delivered[c].push_back(e);
           end
         end
@@ -918,6 +982,312 @@ module rbt_capture_tb;
     end
   endtask
 
+  // Fast resets. The model forgets the channel state and the edges not yet delivered, and the
+  // counts on their way to the core, which the reset clears. Every edge delivered before it
+  // must have been expected, but the rising edge of a pulse still open in the model, and
+  // every expected edge keyed more than the capture bound before it must have been delivered.
+  dead_time_t plan_dead[CH];
+  glitch_t    plan_glitch[CH];
+
+  function automatic void ref_fast_reset();
+    edge_rec_t e;
+    for (int c = 0; c < CH; c++) begin
+      while (delivered[c].size() > 0) begin
+        e = delivered[c].pop_front();
+        if (!(delivered[c].size() == 0 && ref_pending[c] && same_edge(e, ref_rise[c]))) begin
+          $error("channel %0d: %s at %0d.%0d delivered before the fast reset, not expected", c,
+                 e.rising ? "rise" : "fall", e.tick, e.pos);
+          errors++;
+        end
+      end
+      foreach (expected[c][i]) begin
+        if (expected[c][i].tick + CAPTURE_BOUND + 2 < reset_start) begin
+          $error("channel %0d: %s at %0d.%0d not delivered before the fast reset", c,
+                 expected[c][i].rising ? "rise" : "fall", expected[c][i].tick, expected[c][i].pos);
+          errors++;
+        end
+      end
+      if (seen_glitches[c] > ref_glitches[c] || seen_dead_drops[c] > ref_dead_drops[c]
+          || seen_group_repairs[c] > ref_group_repairs[c]) begin
+        $error("channel %0d: more glitches, dead-time drops or repairs than expected before the fast reset",
+               c);
+        errors++;
+      end
+      expected[c].delete();
+      skip_open[c] = 0;
+      ref_level[c] = 0;
+      ref_doubt[c] = 0;
+      ref_muted[c] = 0;
+      ref_pending[c] = 0;
+      ref_accepted_once[c] = 0;
+      ref_glitches[c] = seen_glitches[c];
+      ref_dead_drops[c] = seen_dead_drops[c];
+      ref_repairs[c] = seen_repairs[c];
+      ref_group_repairs[c] = seen_group_repairs[c];
+    end
+  endfunction
+
+  // Plan a reset of the given length about 100 periods ahead. An aligned reset ends where the
+  // low four bits of the restarted count match those of the old one, so the tags of the last
+  // periods before it name their periods in the restarted count (C below 0).
+  function automatic void plan_reset(int length, bit aligned);
+    longint start;
+    start = tick + 100 + $urandom_range(15);
+    if (aligned) start += (16 - ((start + length - origin) % 16)) % 16;
+    reset_start = start;
+    reset_zero  = start + length;
+    for (int c = 0; c < CH; c++) begin
+      keep_from[c] = (reset_start - 14) * 32;
+      keep_to[c]   = (reset_zero + 4) * 32;
+      directed[c].delete();
+      want_deliver[c].delete();
+      plan_dead[c]   = chan_cfg[c].dead_time;
+      plan_glitch[c] = chan_cfg[c].glitch;
+      watch_rise[c]  = -1;
+      watch_seen[c]  = 0;
+    end
+  endfunction
+
+  // Apply the planned reset: asserted in period reset_start, released in period reset_zero,
+  // lanes taken again from the core edge at C = 21 or 22 on. The configuration of the plan is
+  // loaded while the reset is applied.
+  task automatic apply_fast_reset();
+    do begin
+      @(posedge clk_fast);
+      #10;
+    end while (tick < reset_start);
+    rst_fast_n = 1'b0;
+    fast_resetting = 1'b1;
+    core_taking <= 1'b0;
+    ref_fast_reset();
+    for (int c = 0; c < CH; c++) begin
+      chan_cfg[c].dead_time = plan_dead[c];
+      chan_cfg[c].glitch = plan_glitch[c];
+    end
+    do begin
+      @(posedge clk_fast);
+      #10;
+    end while (tick < reset_zero);
+    rst_fast_n = 1'b1;
+    fast_resetting = 1'b0;
+    origin = reset_zero;
+    do begin
+      @(posedge clk_core);
+      #10;
+    end while (tick - origin < 21);
+    core_taking <= 1'b1;
+  endtask
+
+  // A pulse of the plan, its snapshots delivered after the period before the advance
+  function automatic void plan_pulse(int c, longint rise, longint fall, bit late);
+    longint period;
+    directed[c].push_back(rise);
+    directed[c].push_back(fall);
+    if (late) begin
+      period = rise / 32;
+      want_deliver[c][period] = reset_zero + 1;
+      if (fall / 32 != period) begin
+        want_deliver[c][fall/32] = reset_zero + 1 + $urandom_range(1, fall / 32 + 7 - reset_zero);
+      end else begin
+        want_deliver[c][period] = reset_zero + 1 + $urandom_range(period + 7 - reset_zero);
+      end
+    end
+  endfunction
+
+  // Roles of a channel at a reset: 0 a pulse from the first advanced period, 1 a pulse
+  // before the advance keyed at C = 0, 2 one keyed below 0 before an aligned reset, 3 a pulse
+  // open across the reset, whose falling snapshot reads from level 0 as a pulse at position 0
+  localparam int unsigned FAST_RESETS = 8;
+
+  task automatic fast_reset_phase();
+    string name;
+    int    role;
+    int    length;
+    bit    aligned;
+    longint rise;
+    longint zero;
+    longint start;
+    name = "fast resets under traffic";
+    $display("[%0t] %s", $time, name);
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    for (int c = 0; c < CH; c++) begin
+      set_pulses(c, 300, 1600, 20, 300);
+      chan_cfg[c].dead_time = dead_time_t'($urandom_range(2, 63));
+    end
+    zero_delivery_allowed = 0;
+    stim = STIM_RESET;
+    generate_on = 1;
+
+    // Keep bubbles off tap 30, where one would leave a stale snapshot in doubt. The slice
+    // decodes the snapshots it drops, so it would repair the level at the next one.
+    bubble_last = 28;
+    for (int k = 0; k < FAST_RESETS; k++) begin
+      aligned = k % 2 == 1;
+      length  = aligned ? $urandom_range(2, 5) : $urandom_range(8, 14);
+      plan_reset(length, aligned);
+      start = reset_start;
+      zero  = reset_zero;
+      $display("  reset %0d: %0d periods, C = 0 in period %0d", k, length, zero);
+      for (int c = 0; c < CH; c++) begin
+        role = $urandom_range(aligned ? 3 : 2);
+        if (!aligned && role == 2) role = 3;
+        plan_dead[c] = dead_time_t'($urandom_range(2, 63));
+        plan_glitch[c] = '0;
+        case (role)
+          1: begin
+            plan_dead[c] = dead_time_t'(2);
+            if ($urandom_range(1)) begin
+              plan_glitch[c] = glitch_t'($urandom_range(8));
+              rise = zero * 32 + $urandom_range(16);
+              plan_pulse(c, rise, rise + $urandom_range(10, 14), 1);
+            end else begin
+              rise = (zero - $urandom_range(1, 5)) * 32 + $urandom_range(30);
+              plan_pulse(c, rise, zero * 32 + $urandom_range(30), 1);
+            end
+            rise = (zero + 2) * 32 + $urandom_range(30);
+            plan_pulse(c, rise, rise + $urandom_range(40, 200), 0);
+          end
+          2: begin
+            plan_dead[c] = dead_time_t'(2);
+            if (length <= 4 && $urandom_range(1)) begin
+              plan_pulse(c, (start - 2) * 32 + $urandom_range(30),
+                         (start - 1) * 32 + $urandom_range(30), 1);
+            end else begin
+              rise = (start - 1) * 32 + $urandom_range(16);
+              plan_pulse(c, rise, rise + $urandom_range(10, 14), 1);
+            end
+            rise = (zero + 1) * 32 + $urandom_range(24);
+            plan_pulse(c, rise, rise + $urandom_range(40, 200), 0);
+          end
+          3: begin
+            plan_pulse(c, (start - 12) * 32 + $urandom_range(31),
+                       (zero + 3) * 32 + $urandom_range(2, 30), 0);
+          end
+          default: begin
+            plan_glitch[c] = glitch_t'($urandom_range(30));
+            if (length >= 10) begin
+              rise = (start + 1) * 32 + $urandom_range(16);
+              plan_pulse(c, rise, rise + $urandom_range(10, 14), 0);
+            end
+            rise = (zero + 1) * 32 + $urandom_range(24);
+            plan_pulse(c, rise, rise + $urandom_range(40, 200), 0);
+          end
+        endcase
+      end
+      apply_fast_reset();
+      repeat (150) @(posedge clk_fast);
+    end
+    finish_phase(name);
+    zero_delivery_allowed = 1;
+    bubble_last = 30;
+    $display("  %0d snapshots of periods before the advance dropped (%0d keyed at C = 0, %0d below), %0d brought in reset",
+             stale_zero_snapshots + stale_before_snapshots, stale_zero_snapshots,
+             stale_before_snapshots, ignored_snapshots);
+    if (stale_zero_snapshots == 0 || stale_before_snapshots == 0 || ignored_snapshots == 0) begin
+      $error("%s: no stale snapshot keyed at C = 0, none keyed below it or none brought in reset",
+             name);
+      errors++;
+    end
+  endtask
+
+  // A pulse keyed before the advance and a pulse from the first advanced periods on, within
+  // the dead time of the first. Only the second is taken after the reset, so it is the first
+  // pulse and must be accepted. Dead times 2, 63 and 20 with the second pulse at C = 1, 1 to
+  // 46 and 19, and a pulse at C = 2 with dead time 2 to compare, after a reset of 10 periods
+  // (first pulse at C = 0) and an aligned one of 3 (first pulse at C = -4).
+  task automatic stale_dead_time();
+    string  name;
+    int     dead;
+    int     key;
+    longint rise;
+    int     missing;
+    name = "pulses within the dead time of a pulse keyed before the advance";
+    $display("[%0t] %s", $time, name);
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    stim = STIM_PULSES;
+    generate_on = 0;
+    zero_delivery_allowed = 0;
+    missing = 0;
+    for (int k = 0; k < 2; k++) begin
+      plan_reset(k == 0 ? 10 : 3, k == 1);
+      for (int c = 0; c < CH; c++) begin
+        case (c % 4)
+          0: begin
+            dead = 2;
+            key  = 1;
+          end
+          1: begin
+            dead = 63;
+            key  = 1 + (c / 4) * 15;
+          end
+          2: begin
+            dead = 20;
+            key  = 19;
+          end
+          default: begin
+            dead = 2;
+            key  = 2;
+          end
+        endcase
+        plan_dead[c] = dead_time_t'(dead);
+        rise = (k == 0 ? reset_zero : reset_start - 1) * 32 + $urandom_range(16);
+        plan_pulse(c, rise, rise + $urandom_range(10, 14), 1);
+        rise = (reset_zero + key) * 32 + $urandom_range(30);
+        plan_pulse(c, rise, rise + 40, 0);
+        watch_rise[c] = rise;
+        while (directed[c].size() > 0) transitions[c].push_back(directed[c].pop_front());
+      end
+      apply_fast_reset();
+      repeat (120) @(posedge clk_fast);
+      for (int c = 0; c < CH; c++) begin
+        if (!watch_seen[c]) begin
+          $display("  channel %0d: pulse at C = %0d lost behind the one at C = %0d, dead time %0d",
+                   c, watch_rise[c] / 32 - reset_zero, k == 0 ? 0 : reset_start - 1 - reset_zero,
+                   chan_cfg[c].dead_time);
+          missing++;
+        end
+      end
+    end
+    finish_phase(name);
+    zero_delivery_allowed = 1;
+    if (missing != 0) begin
+      $error("%s: %0d pulses lost", name, missing);
+      errors++;
+    end
+  endtask
+
+  // Snapshots of periods in reset brought in the period before the advance are not taken,
+  // and a pulse at C = 8 to 23 follows on each channel
+  task automatic early_snapshot();
+    string  name;
+    longint rise;
+    longint period;
+    name = "snapshots brought in the period before the advance";
+    $display("[%0t] %s", $time, name);
+    set_all(1, MODE_PAIRED, 2, 0, 1, 8);
+    stim = STIM_PULSES;
+    generate_on = 0;
+    zero_delivery_allowed = 1;
+    plan_reset(10, 0);
+    for (int c = 0; c < CH; c++) begin
+      period = reset_zero - 1 - c % 4;
+      rise = period * 32 + $urandom_range(16);
+      transitions[c].push_back(rise);
+      transitions[c].push_back(rise + $urandom_range(10, 14));
+      want_deliver[c][period] = reset_zero;
+      rise = (reset_zero + 8 + c) * 32 + $urandom_range(30);
+      transitions[c].push_back(rise);
+      transitions[c].push_back(rise + 40);
+    end
+    apply_fast_reset();
+    finish_phase(name);
+    $display("  %0d snapshots brought in the period before the advance", early_snapshots);
+    if (early_snapshots != CH) begin
+      $error("%s: %0d snapshots brought there, %0d planned", name, early_snapshots, CH);
+      errors++;
+    end
+  endtask
+
   task automatic run_phase(string name, stim_e kind, int periods);
     $display("[%0t] %s", $time, name);
     stim = kind;
@@ -931,12 +1301,17 @@ module rbt_capture_tb;
     errors = 0;
     lost_edges = 0;
     loss_reports = 0;
+    stale_zero_snapshots = 0;
+    stale_before_snapshots = 0;
+    ignored_snapshots = 0;
+    early_snapshots = 0;
     settled_seen = 0;
     edges_checked = 0;
     last_only_seen = 0;
     bubbles_only_seen = 0;
     max_latency = 0;
     bubble_pct = 30;
+    bubble_last = 30;
     snap_pct = 30;
     generate_on = 0;
     delay_sweep = 0;
@@ -962,6 +1337,10 @@ module rbt_capture_tb;
       seen_glitches[c] = 0;
       seen_dead_drops[c] = 0;
       last_deliver[c] = 0;
+      keep_from[c] = 0;
+      keep_to[c] = 0;
+      watch_rise[c] = -1;
+      watch_seen[c] = 0;
       set_pulses(c, 40, 400, 20, 300);
     end
     set_all(1, MODE_PAIRED, 2, 0, 1, 8);
@@ -973,15 +1352,24 @@ module rbt_capture_tb;
     core_in_reset = 1'b0;
     repeat (10) @(posedge clk_fast);
 
-    // Run the wait after a fast reset alone when asked
+    // Run one scenario alone when asked
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "all";
-    if (scenario == "reset_wait") begin
-      reset_wait();
-      $display("  %0d edges lost in capture, reported by %0d lanes", lost_edges, loss_reports);
-      if (max_fill < int'(dut.QUEUE_DEPTH) - 4) begin
-        $error("deepest queue %0d never reached the room limit", max_fill);
-        errors++;
-      end
+    if (scenario != "all") begin
+      case (scenario)
+        "reset_wait": begin
+          reset_wait();
+          $display("  %0d edges lost in capture, reported by %0d lanes", lost_edges,
+                   loss_reports);
+          if (max_fill < int'(dut.QUEUE_DEPTH) - 4) begin
+            $error("deepest queue %0d never reached the room limit", max_fill);
+            errors++;
+          end
+        end
+        "fast_reset": fast_reset_phase();
+        "stale_dead_time": stale_dead_time();
+        "early_snapshot": early_snapshot();
+        default: $fatal(1, "unknown scenario %s", scenario);
+      endcase
       if (errors != 0) $fatal(1, "capture test FAILED with %0d errors", errors);
       $display("capture test PASSED: %0d edges checked, worst latency %0d ticks (bound %0d), deepest queue %0d",
                edges_checked, max_latency, CAPTURE_BOUND, max_fill);
@@ -1169,6 +1557,9 @@ module rbt_capture_tb;
     disable drop_lanes;
     @(posedge clk_core);
     core_taking <= 1'b1;
+
+    // Fast resets last, because the count restarts at 0
+    fast_reset_phase();
 
     // Every phase above stays within the queues
     if (lost_edges != 0 || loss_reports != 0) begin
