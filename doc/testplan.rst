@@ -214,6 +214,15 @@ Features
        reset)
      - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``, ``PushRefused``, ``LossCarried``,
        ``EdgesHeldForCore``, ``LossFromCapture``, ``CaptureLossQueued``
+   * - Snapshots around a fast-domain reset: a snapshot brought while the reset is applied or
+       in the period before the count advances is not taken, and the edges of periods before
+       the advance (keyed at C = 0, or below it after a reset of 2 to 5 periods) are dropped,
+       beside pulses from the first advanced period, pulses open across the reset and random
+       traffic, over eight resets of 2 to 14 periods. A pulse within the dead time of a dropped
+       pulse must be accepted as the first pulse after the reset
+     - ``capture_fast_reset``, ``capture_group``, ``capture_stale_dead_time`` and
+       ``capture_early_snapshot`` (both known issues); ``top_reset_fast_edges``
+     -
    * - Core edges at which a fast-domain reset starts to count: a resync-failing trigger at
        each edge 0 to 5 after the pin falls, at four pin phases, an end-of-spill at each
        edge 0 to 4 in streaming mode, and a begin-of-spill at each edge from 2 before to 17
