@@ -37,12 +37,12 @@ module rbt_capture_tb;
     longint     period;
     tap_cycle_t tag;
     snapshot_t  taps;
-    bit        in_period;
-    bit        last_only;
-    bit        bubbles_only;
-    logic      start_level;
-    logic      end_level;
-    bit        settles;
+    bit         in_period;
+    bit         last_only;
+    bit         bubbles_only;
+    logic       start_level;
+    logic       end_level;
+    bit         settles;
   } snap_rec_t;
 
   // Clocks and reset
@@ -1119,7 +1119,8 @@ module rbt_capture_tb;
     generate_on = 1;
 
     // Keep bubbles off tap 30, where one would leave a stale snapshot in doubt. The slice
-    // decodes the snapshots it drops, so it would repair the level at the next one.
+    // decodes the snapshots whose edges it drops, so the next snapshot could count a repair
+    // that the model, which takes no stale snapshot, does not make.
     bubble_last = 28;
     for (int k = 0; k < FAST_RESETS; k++) begin
       aligned = k % 2 == 1;
