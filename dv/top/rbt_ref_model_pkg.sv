@@ -288,6 +288,15 @@ package rbt_ref_model_pkg;
   // Ticks after a dropped hit's trailing edge until its counts and sticky bits show
   localparam longint WALK_DROP_SETTLE = 2048;
   localparam longint WALK_FINE = 512;
+  // Ticks from a read that finds a one-bit error to its write-back, eight core cycles
+  localparam longint WALK_WRITE_BACK = 16;
+  // Ticks from a counted read until the count surely shows, and from a clear until a read
+  // surely counts after it
+  localparam longint WALK_COUNT_SETTLE = 32;
+  // Ticks a window read can take, its wait states included
+  localparam longint WALK_WINDOW_WAIT = 32;
+  // Ticks before a clear in which a hit can still be lost and counted after it
+  localparam longint WALK_LOSS_REACH = 4096;
 
   // A hit with its walk correction, as the model predicts it
   typedef struct {
@@ -302,6 +311,9 @@ package rbt_ref_model_pkg;
     bit     marked;
     bit     certain;
     bit     dropped;
+    int     bank;
+    int     segment;
+    bit     sent;
   } ref_walk_hit_t;
 
   // Walk configuration in force for a group's hits from one key on
@@ -325,6 +337,27 @@ package rbt_ref_model_pkg;
     longint cause_cycle;
     bit     marked;
   } ref_walk_drop_t;
+
+  // A table entry in error, from its upset until it is written
+  typedef struct {
+    int     group;
+    int     bank;
+    int     slot;
+    int     segment;
+    bit     double_bit;
+    longint from;
+    longint ends;
+  } ref_walk_fault_t;
+
+  // A lookup or window read that may find an entry in error, and the ticks it may read at
+  typedef struct {
+    int     fault;
+    int     channel;
+    bit     lookup;
+    bit     sure;
+    longint earliest;
+    longint latest;
+  } ref_walk_read_t;
 
   class rbt_ref_walk_state;
 
@@ -367,6 +400,13 @@ package rbt_ref_model_pkg;
     longint          drops_total  [NUM_CHANNELS];
     longint          swap_log     [$];
     bit              swap_log_sure[$];
+
+    // entries in error and the reads that may find them; a hit whose configuration is in
+    // doubt near an entry in error leaves its group's counts open
+    ref_walk_fault_t faults       [$];
+    ref_walk_read_t  fault_lookups[longint];
+    ref_walk_read_t  window_finds [$];
+    bit              fault_open   [NUM_GROUPS];
 
     // results
     int              errors;
@@ -589,11 +629,14 @@ package rbt_ref_model_pkg;
       walk.marked = result.marked;
       walk.certain = epoch.certain && !in_doubt(g, hit.key);
       walk.dropped = 1'b0;
+      walk.bank = epoch.bank;
+      walk.segment = -1;
       drop_doubt = 1'b0;
 
       // a double-bit entry drops every marked hit that reads it
       if (result.marked) begin
         where = rbt_ref_walk::place(hit.tot, epoch.shift);
+        walk.segment = where.segment;
         if (hit.trail_key < broken_until[g][epoch.bank][s][where.segment]) begin
           if (hit.trail_key > broken_from[g][epoch.bank][s][where.segment] + WALK_BREAK_AFTER)
             walk.dropped = 1'b1;
@@ -671,7 +714,10 @@ package rbt_ref_model_pkg;
       if (addr == SPEC_WALK_SWAP) expected = '0;
       else if (addr == SPEC_WALK_STATUS) status_word(calib, now, expected, mask);
       else if (addr == SPEC_WALK_ADDR) expected = apb_data_t'(window_address);
-      else if (addr == SPEC_WALK_DATA) window_read(now, expected, mask);
+      else if (addr == SPEC_WALK_DATA) begin
+        note_window(calib, now);
+        window_read(now, expected, mask);
+      end
       else loaded_word((addr - SPEC_WALK_LOADED) >> 2, now, expected, mask);
       reads_checked++;
       if ((rdata & mask) != (expected & mask))
@@ -756,11 +802,16 @@ package rbt_ref_model_pkg;
       expect_error = b == bank[g] || request[g] || pending == 1;
       either = pending == 2 || !certain[g] || (allow_upsets && !expect_error) ||
           now < request_changed[g] + WALK_STATE_SETTLE;
+      if (write_back_waits(g, b, s, e, now)) either = 1'b1;
       if (slverr) return;
       merged = rbt_ref_regs::merge(rbt_ref_walk::word_of_entry(tables[g][b][s][e]), wdata, strobe);
       tables[g][b][s][e] = rbt_ref_walk::entry_of_word(merged);
       entry_known[g][b][s][e] = entry_known[g][b][s][e] || strobe[2:0] == 3'b111;
       if (broken_from[g][b][s][e] != FOREVER && broken_until[g][b][s][e] == FOREVER) broken_until[g][b][s][e] = now;
+      foreach (faults[f])
+        if (faults[f].ends == FOREVER && faults[f].group == g && faults[f].bank == b && faults[f].slot == s &&
+            faults[f].segment == e)
+          faults[f].ends = now;
       entries_loaded++;
       if (e == REF_WALK_SEGMENTS - 1) begin
         loaded[g][s] = 1'b1;
@@ -783,15 +834,195 @@ package rbt_ref_model_pkg;
       return 1'b1;
     endfunction
 
-    // Drops that have surely been counted since a clear, of one channel or all (-1)
-    function longint drops_since(int channel, longint cleared, longint now);
-      longint count;
-      count = 0;
-      foreach (drops[i]) begin
-        if (channel >= 0 && drops[i].channel != channel) continue;
-        if (drops[i].key > cleared + WALK_STATE_SETTLE && drops[i].settled <= now) count++;
+    // ------------------------------------------------------------------
+    // Table errors
+
+    function int fault_of(int g, int b, int s, int e, longint earliest, longint latest);
+      int found;
+      found = -1;
+      foreach (faults[f])
+        if (faults[f].group == g && faults[f].bank == b && faults[f].slot == s && faults[f].segment == e &&
+            latest >= faults[f].from && earliest < faults[f].ends)
+          found = f;
+      return found;
+    endfunction
+
+    // A test flipped one or two bits of an entry now
+    function void upset(int g, int b, int s, int e, bit double_bit, longint now);
+      ref_walk_fault_t fault;
+      foreach (faults[f])
+        if (faults[f].ends == FOREVER && faults[f].group == g && faults[f].bank == b && faults[f].slot == s &&
+            faults[f].segment == e)
+          faults[f].ends = now;
+      fault = '{group: g, bank: b, slot: s, segment: e, double_bit: double_bit, from: now, ends: FOREVER};
+      faults.push_back(fault);
+    endfunction
+
+    // The lookup of a marked hit, against the entries in error it may read
+    function void note_lookup(longint id, ref_walk_hit_t hit, longint trail, bit config_sure, bit drop_doubt);
+      ref_walk_read_t read;
+      int g;
+      int f;
+      g = hit.channel / GROUP_CHANNELS;
+      if (fault_lookups.exists(id)) fault_lookups.delete(id);
+      if (hit.kind != REF_WALK_KIND_PAIRED) return;
+      if (!config_sure) begin
+        foreach (faults[k])
+          if (faults[k].group == g && trail + WALK_DROP_SETTLE >= faults[k].from &&
+              trail - WALK_BREAK_AFTER < faults[k].ends)
+            fault_open[g] = 1'b1;
+        return;
       end
-      return count;
+      if (!hit.marked) return;
+      read.earliest = trail - WALK_BREAK_AFTER;
+      read.latest = trail + WALK_DROP_SETTLE;
+      f = fault_of(g, hit.bank, hit.channel % GROUP_CHANNELS, hit.segment, read.earliest, read.latest);
+      if (f < 0) return;
+      read.fault = f;
+      read.channel = hit.channel;
+      read.lookup = 1'b1;
+      if (faults[f].double_bit) begin
+        if (!hit.dropped && !drop_doubt) return;
+        read.sure = hit.dropped && !drop_doubt;
+      end else begin
+        read.sure = read.earliest > faults[f].from + WALK_BREAK_AFTER && read.latest < faults[f].ends;
+      end
+      fault_lookups[id] = read;
+    endfunction
+
+    // A window read counts an error where the channel's table in that bank is valid or loaded
+    function void note_window(rbt_ref_calib calib, longint now);
+      ref_walk_read_t read;
+      bit settled;
+      bit counts;
+      int g;
+      int s;
+      int b;
+      int f;
+      g = window_address[11:5] / GROUP_CHANNELS;
+      s = window_address[11:5] % GROUP_CHANNELS;
+      b = window_address[12];
+      f = fault_of(g, b, s, window_address[4:0], now - WALK_WINDOW_WAIT, now);
+      if (f < 0) return;
+      settled = certain[g] && now >= changed[g] + WALK_STATE_SETTLE &&
+          now >= loaded_changed[g][s] + WALK_STATE_SETTLE && pending_state(calib, g, now) == 0;
+      counts = (b == bank[g]) ? valid[g][s] : loaded[g][s];
+      if (settled && !counts) return;
+      read.fault = f;
+      read.channel = g * GROUP_CHANNELS + s;
+      read.lookup = 1'b0;
+      read.earliest = now - WALK_WINDOW_WAIT;
+      read.latest = now;
+      read.sure = settled && read.earliest > faults[f].from + WALK_BREAK_AFTER && now < faults[f].ends;
+      window_finds.push_back(read);
+    endfunction
+
+    // A write of an entry whose one-bit error a read may have found in the last few cycles
+    // can meet its write-back and be refused
+    function bit write_back_waits(int g, int b, int s, int e, longint now);
+      int f;
+      f = fault_of(g, b, s, e, now, now);
+      if (f < 0 || faults[f].double_bit) return 1'b0;
+      foreach (fault_lookups[id])
+        if (fault_lookups[id].fault == f && fault_lookups[id].earliest <= now &&
+            fault_lookups[id].latest + WALK_WRITE_BACK + WALK_COUNT_SETTLE >= now)
+          return 1'b1;
+      foreach (window_finds[i])
+        if (window_finds[i].fault == f && window_finds[i].latest + WALK_WRITE_BACK + WALK_COUNT_SETTLE >= now)
+          return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void fault_reads(int f, ref ref_walk_read_t reads[$]);
+      reads.delete();
+      foreach (fault_lookups[id]) if (fault_lookups[id].fault == f) reads.push_back(fault_lookups[id]);
+      foreach (window_finds[i]) if (window_finds[i].fault == f) reads.push_back(window_finds[i]);
+    endfunction
+
+    // A read surely counted since the clear, and one that may be
+    static function bit read_sure(ref_walk_read_t read, longint cleared, longint now);
+      return read.sure && read.earliest > cleared + WALK_STATE_SETTLE &&
+          read.latest + WALK_COUNT_SETTLE <= now;
+    endfunction
+
+    static function bit read_maybe(ref_walk_read_t read, longint cleared, longint now);
+      return read.earliest <= now && read.latest + WALK_COUNT_SETTLE >= cleared;
+    endfunction
+
+    // A one-bit entry counts at its first read, which writes it back within eight core
+    // cycles, and again at each read before that write-back, at most twice in lookups
+    function void single_bounds(int f, longint cleared, longint now, inout longint low,
+                                inout longint high);
+      ref_walk_read_t reads[$];
+      longint first_latest;
+      longint first_earliest;
+      int lookups;
+      int windows;
+      fault_reads(f, reads);
+      first_latest = FOREVER;
+      first_earliest = FOREVER;
+      foreach (reads[i]) begin
+        if (reads[i].sure && reads[i].latest < first_latest) first_latest = reads[i].latest;
+        if (reads[i].earliest < first_earliest) first_earliest = reads[i].earliest;
+      end
+      lookups = 0;
+      windows = 0;
+      foreach (reads[i]) begin
+        if (reads[i].earliest > first_latest + WALK_WRITE_BACK || !read_maybe(reads[i], cleared, now)) continue;
+        if (reads[i].lookup) lookups++;
+        else windows++;
+      end
+      high += (lookups > 2 ? 2 : lookups) + windows;
+      if (first_latest + WALK_COUNT_SETTLE <= now && first_earliest > cleared + WALK_STATE_SETTLE) low++;
+    endfunction
+
+    // Walk table counts of ECC_CORRECTED or ECC_UNCORRECTABLE since a clear. open says that
+    // a hit in doubt may have read an entry in error, so no upper bound holds.
+    function void ecc_bounds(bit double_bit, longint cleared, longint now, output longint low,
+                             output longint high, output bit open);
+      ref_walk_read_t reads[$];
+      low = 0;
+      high = 0;
+      open = 1'b0;
+      foreach (fault_open[g]) if (fault_open[g]) open = 1'b1;
+      foreach (faults[f]) begin
+        if (faults[f].double_bit != double_bit) continue;
+        if (!double_bit) begin
+          single_bounds(f, cleared, now, low, high);
+          continue;
+        end
+        fault_reads(f, reads);
+        foreach (reads[i]) begin
+          if (read_sure(reads[i], cleared, now)) low++;
+          if (read_maybe(reads[i], cleared, now)) high++;
+        end
+      end
+      if (double_bit) told_bounds(-1, cleared, now, low, high);
+    endfunction
+
+    // Drops a test told of without an entry in error
+    function void told_bounds(int channel, longint cleared, longint now, inout longint low,
+                              inout longint high);
+      foreach (drops[id]) begin
+        if (!told.exists(id) || fault_lookups.exists(id)) continue;
+        if (channel >= 0 && drops[id].channel != channel) continue;
+        if (drops[id].key > cleared + WALK_STATE_SETTLE && drops[id].settled <= now) low++;
+        if (drops[id].settled + WALK_COUNT_SETTLE >= cleared) high++;
+      end
+    endfunction
+
+    // Walk drops of one channel since a clear
+    function void drop_bounds(int channel, longint cleared, longint now, output longint low,
+                              output longint high, output bit open);
+      low = 0;
+      high = 0;
+      open = fault_open[channel/GROUP_CHANNELS];
+      foreach (fault_lookups[id]) begin
+        if (fault_lookups[id].channel != channel || !faults[fault_lookups[id].fault].double_bit) continue;
+        if (read_sure(fault_lookups[id], cleared, now)) low++;
+        if (read_maybe(fault_lookups[id], cleared, now)) high++;
+      end
+      told_bounds(channel, cleared, now, low, high);
     endfunction
 
     function void report();
@@ -894,6 +1125,14 @@ package rbt_ref_model_pkg;
     longint                expired_since_clear;
     longint                events_since_clear;
     longint                truncated_since_clear;
+    // upsets beyond the walk entries the model follows, and hits that left the store unsent
+    bit                    ecc_open;
+    longint                loss_unsent           [NUM_CHANNELS] [$];
+    // reads of ECC_CORRECTED, ECC_UNCORRECTABLE and CHAN_LOSSES checked: all, to one value, and
+    // from below only
+    longint                bound_reads           [3];
+    longint                bound_exact           [3];
+    longint                bound_below           [3];
     longint                triggers_since_reset;
     longint                sticky_cause          [ STICKY_BITS];
     longint                sticky_learned        [ STICKY_BITS];
@@ -1422,6 +1661,7 @@ package rbt_ref_model_pkg;
       if (deferred[i].trigger.start < floor) floor = deferred[i].trigger.start;
       foreach (store[g])
       while (store[g].size() > 0 && store[g][0].key < floor) begin
+        loss_note_unsent(g);
         void'(store[g].pop_front());
         void'(store_walk[g].pop_front());
       end
@@ -1911,9 +2151,7 @@ package rbt_ref_model_pkg;
           sticky_read_value = rdata;
         end
         REG_COUNTER: check_counter(index, rdata);
-        REG_CHAN_LOSSES:
-        check_range($sformatf("CHAN_LOSSES[%0d] (walk drops)", index), rdata,
-                    walk.drops_since(index, counters_cleared_tick, tick), 64'hffff_ffff);
+        REG_CHAN_LOSSES: check_losses(index, rdata);
         default: ;
       endcase
     endfunction
@@ -1995,6 +2233,7 @@ package rbt_ref_model_pkg;
       longint high;
       longint pending_pulses;
       bit uncertain;
+      bit open;
 
       // A channel change under traffic leaves the filter counts open until the next clear,
       // also once its keys have aged out of the soft spans
@@ -2057,11 +2296,80 @@ package rbt_ref_model_pkg;
           if (walk.swap_bounds(counters_cleared_tick, tick, low, high))
             check_range("WALK_SWAPS", value, low, high);
         end
-        CNT_ECC_UNCORRECTABLE:
-        check_range("ECC_UNCORRECTABLE (walk drops)", value,
-                    walk.drops_since(-1, counters_cleared_tick, tick), 64'hffff_ffff);
+        CNT_ECC_CORRECTED, CNT_ECC_UNCORRECTABLE: begin
+          walk.ecc_bounds(index == CNT_ECC_UNCORRECTABLE, counters_cleared_tick, tick, low, high, open);
+          if (open || ecc_open) high = 64'hffff_ffff;
+          check_bounded(index == CNT_ECC_CORRECTED ? 0 : 1,
+                        index == CNT_ECC_CORRECTED ? "ECC_CORRECTED" : "ECC_UNCORRECTABLE", value, low, high);
+        end
         default: check_stream_counter(index, value);
       endcase
+    endfunction
+
+    // Walk drops of the channel, and up to every other hit of it that no event has shown,
+    // which may have been lost at a full queue or ring
+    function void check_losses(int channel, logic [31:0] value);
+      longint low;
+      longint high;
+      bit open;
+      walk.drop_bounds(channel, counters_cleared_tick, tick, low, high, open);
+      high += loss_unsent_since(channel, counters_cleared_tick - WALK_LOSS_REACH);
+      high += loss_soft(channel, counters_cleared_tick - WALK_LOSS_REACH);
+      if (open) high = 64'hffff_ffff;
+      check_bounded(2, $sformatf("CHAN_LOSSES[%0d]", channel), value, low, high);
+    endfunction
+
+    function void check_bounded(int which, string name, logic [31:0] value, longint low, longint high);
+      bound_reads[which]++;
+      if (low == high) bound_exact[which]++;
+      if (high >= 64'hffff_ffff) bound_below[which]++;
+      note($sformatf("%s read %0d, expected %0d to %0d", name, value, low, high));
+      check_range(name, value, low, high);
+    endfunction
+
+    // Edges in a span where the channel's decode is in doubt can make hits the model has not:
+    // each pulse there two at most, so two for each of the model's hits there, and two more
+    function longint loss_soft(int channel, longint from);
+      longint count;
+      longint low;
+      longint high;
+      int g;
+      g = channel / GROUP_CHANNELS;
+      count = 0;
+      for (int k = 0; k <= channels[channel].soft_high.size(); k++) begin
+        if (k < channels[channel].soft_high.size()) begin
+          if (channels[channel].soft_high[k] <= from) continue;
+          low = channels[channel].soft_low[k] - SOFT_MARGIN;
+          high = channels[channel].soft_high[k] + SOFT_MARGIN;
+        end else begin
+          if (!channels[channel].soft_open) continue;
+          low = channels[channel].soft_from - SOFT_MARGIN;
+          high = FOREVER;
+        end
+        count += 2;
+        foreach (loss_unsent[channel][i]) if (loss_unsent[channel][i] >= low && loss_unsent[channel][i] < high) count += 2;
+        foreach (store[g][i]) if (store[g][i].channel == channel && store[g][i].key >= low && store[g][i].key < high) count += 2;
+      end
+      return count;
+    endfunction
+
+    // Hits of a channel keyed from a tick on that no event has shown, not counting sure drops
+    function longint loss_unsent_since(int channel, longint from);
+      longint count;
+      int g;
+      g = channel / GROUP_CHANNELS;
+      while (loss_unsent[channel].size() > 0 && loss_unsent[channel][0] < from) void'(loss_unsent[channel].pop_front());
+      count = loss_unsent[channel].size();
+      for (int i = store[g].size() - 1; i >= 0 && store[g][i].key >= from; i--)
+        if (store[g][i].channel == channel && !store_walk[g][i].sent && !walk_dropped(g, i)) count++;
+      return count;
+    endfunction
+
+    // The oldest hit of a group leaves the store
+    function void loss_note_unsent(int g);
+      if (store_walk[g][0].sent || walk_dropped(g, 0) || store[g][0].key < counters_cleared_tick - WALK_LOSS_REACH)
+        return;
+      loss_unsent[store[g][0].channel].push_back(store[g][0].key);
     endfunction
 
     // Level history, also kept while the core is in reset
@@ -2497,6 +2805,7 @@ package rbt_ref_model_pkg;
       rbt_ref_trigger trigger;
       ref_hit_t expected[$];
       ref_walk_hit_t expected_walk[$];
+      int expected_place[$];
       bit matched[$];
       int index_of[longint];
       int pos_of[longint];
@@ -2597,6 +2906,7 @@ package rbt_ref_model_pkg;
           pos_of[fine_identity(relative, hit.fine, hit.channel)] = hit.pos;
           expected.push_back(hit);
           expected_walk.push_back(store_walk[g][i]);
+          expected_place.push_back(i);
           matched.push_back(1'b0);
         end
         walk_loss_check(g, number, trigger, header1, trailer);
@@ -2673,6 +2983,7 @@ package rbt_ref_model_pkg;
           continue;
         end
         matched[at] = 1'b1;
+        store_walk[hit.channel/GROUP_CHANNELS][expected_place[at]].sent = 1'b1;
         if (at > last_order) last_order = at;
         if (expected_walk[at].marked) walk.marked_checked++;
         if (hit.kind != expected[at].kind || hit.fine != expected[at].fine || hit.tot != expected[at].tot ||
@@ -3008,9 +3319,12 @@ package rbt_ref_model_pkg;
       ref_walk_hit_t result;
       ref_walk_hit_t previous;
       bit doubt;
+      bit config_sure;
       longint id;
       previous = store_walk[g][i];
       result = walk.compute(store[g][i], doubt);
+      config_sure = result.certain;
+      result.sent = previous.sent;
       if (doubt) result.certain = 1'b0;
       if (!result.certain && result.kind == KIND_PAIRED) begin
         channels[result.channel].add_soft(result.key - REF_WALK_REACH, result.key + 1);
@@ -3020,6 +3334,7 @@ package rbt_ref_model_pkg;
 
       // a sure drop is counted once, and undone when a later copy changes the hit's table
       id = rbt_ref_walk_state::told_key(result.channel, result.key);
+      walk.note_lookup(id, result, store[g][i].trail_key, config_sure, doubt);
       if (result.dropped && result.certain && !walk.drops.exists(id)) begin
         walk.drops[id] = '{channel: result.channel, key: result.key,
                            settled: store[g][i].trail_key + WALK_DROP_SETTLE,
@@ -3165,8 +3480,25 @@ package rbt_ref_model_pkg;
       s = channel % GROUP_CHANNELS;
       walk.broken_from[g][bank][s][segment] = tick;
       walk.broken_until[g][bank][s][segment] = FOREVER;
+      walk.upset(g, bank, s, segment, 1'b1, tick);
       walk_refresh(g, tick - WALK_BREAK_BEFORE - LATENCY_REACH);
       note($sformatf("walk: entry %0d of channel %0d bank %0d broken", segment, channel, bank));
+    endfunction
+
+    // A test made a one-bit error in a table entry now
+    function void walk_flip_entry(int channel, int bank, int segment);
+      int g;
+      g = channel / GROUP_CHANNELS;
+      walk.upset(g, bank, channel % GROUP_CHANNELS, segment, 1'b0, tick);
+      walk_refresh(g, tick - WALK_BREAK_BEFORE - LATENCY_REACH);
+      note($sformatf("walk: one-bit error in entry %0d of channel %0d bank %0d", segment, channel, bank));
+    endfunction
+
+    // A test upset a RAM other than one entry of a walk table, so ECC counts of its own add
+    // to those the model predicts
+    function void other_ram_upset(string path);
+      if (!ecc_open) note($sformatf("ECC counters bounded below from here: upset in %s", path));
+      ecc_open = 1'b1;
     endfunction
 
     function bit walk_predict(int channel, longint key, output ref_walk_hit_t hit);
@@ -3255,6 +3587,9 @@ package rbt_ref_model_pkg;
       end
       calib.report();
       walk.report();
+      $display("checker: counter reads checked: ECC_CORRECTED %0d (%0d to one value, %0d from below only), ECC_UNCORRECTABLE %0d (%0d, %0d), CHAN_LOSSES %0d (%0d, %0d)",
+               bound_reads[0], bound_exact[0], bound_below[0], bound_reads[1], bound_exact[1],
+               bound_below[1], bound_reads[2], bound_exact[2], bound_below[2]);
     endfunction
 
     // Restart the packed format counts

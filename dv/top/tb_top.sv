@@ -556,6 +556,9 @@ module tb_top;
   // flip one or two bits in one word or every word of a RAM
   task automatic upset_words(int unsigned target, int unsigned address, int unsigned bit_index,
                              bit double, bit all_words);
+    // only walk_upset_entry flips a single walk table word, and it tells the model
+    if (all_words || !path_has(ram_paths[target], "u_walk.u_table"))
+      u_checker.model.other_ram_upset(ram_paths[target]);
     upset_ram = 1;
     upset_status = 0;
     upset_target = target;
@@ -573,6 +576,7 @@ module tb_top;
   // flip one or two bits in one word or every word of a status FIFO
   task automatic upset_status_words(int unsigned target, int unsigned address,
                                     int unsigned bit_index, bit double, bit all_words);
+    u_checker.model.other_ram_upset(status_paths[target]);
     upset_ram = 0;
     upset_status = 1;
     upset_target = target;
@@ -1460,6 +1464,7 @@ module tb_top;
     check(target >= 0, $sformatf("walk table RAM of group %0d bank %0d found", g, bank));
     if (target < 0) return;
     if (double) u_checker.walk_break_entry(channel, bank, segment);
+    else u_checker.model.walk_flip_entry(channel, bank, segment);
     upset_words(target, ((channel % GROUP_CHANNELS) << 5) | segment, $urandom, double, 0);
   endtask
 
