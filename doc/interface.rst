@@ -601,20 +601,28 @@ at or after the window end plus 8 ticks. The loss mask bit of a group covers the
 Frames are matched in the same way, so they tile corrected time and every hit falls into
 exactly one frame.
 
-Protection. The tables are RAMs with SECDED. A single-bit error found by a lookup or by a
-``WALK_DATA`` read is corrected and counted (``ECC_CORRECTED``), and the corrected entry is
-written back to the bank it was read from within eight core cycles of that read, also when
-that bank has become inactive in the meantime. A write-back takes the bank's port for one
-core cycle ahead of the lookups, which hold the group's hit stream for that cycle, so no hit
-is lost or reordered. A lookup that reads the entry before its write-back corrects and counts
-it again, so an entry with one bit in error counts at most twice in lookups.
+Protection. The tables are RAMs with SECDED. Only a hit that carries the walk bit looks up
+its table entry, so an error in an entry that no such hit uses is found only by a
+``WALK_DATA`` read. A single-bit error found by a lookup or by a ``WALK_DATA`` read is
+corrected and counted (``ECC_CORRECTED``), and the corrected entry is written back to the
+bank it was read from within eight core cycles of that read, also when that bank has become
+inactive in the meantime. A write-back takes the bank's port for one core cycle ahead of the
+lookups, which hold the group's hit stream for that cycle, so no hit is lost or reordered.
+A lookup or ``WALK_DATA`` read that reads the entry before its write-back corrects and counts
+it again. How many reads fall before the write-back depends on the timing of the hit stream,
+which is not fixed, so only a bound is given: an entry with one bit in error that lookups
+find counts once or twice in lookups, and once more for each ``WALK_DATA`` read that finds it
+before it is written back. Every read after the write-back finds the entry correct and
+counts nothing.
 
 A double-bit error found by a lookup leaves the hit's true time unknown within 8 ticks. The
 hit is dropped and counted in ``ECC_UNCORRECTABLE`` and in its channel's ``CHAN_LOSSES``, and
 a loss mark takes its place at its raw key. The dropped hit does not count in ``CHAN_HITS``.
 Every window that could hold the hit covers that key's bucket in its loss mask span, so each
 of these events carries the group's loss mask bit. A ``WALK_DATA`` read that finds a
-double-bit error counts it and returns the data bits as stored. A ``WALK_DATA`` read counts an
+double-bit error counts it and returns the data bits as stored. Such an entry is never
+written back, so ``ECC_UNCORRECTABLE`` counts each hit that looks it up and each
+``WALK_DATA`` read of it, exactly, until the entry is written. A ``WALK_DATA`` read counts an
 error only where the channel's table in that bank is valid or loaded. The walk correction
 reports at most one corrected and one uncorrectable error per group per cycle and carries up
 to seven more. Bank selects, valid and loaded bits, swap requests, pending swaps and the state
@@ -968,7 +976,10 @@ The glitch, dead-time and repair counters take at most one count per channel per
 and carry up to seven more, so a sustained storm of more than one dropped pulse or repair per
 channel per core cycle is undercounted. A run of edges lost at a capture hand-off queue counts
 as one loss in ``QUEUE_LOSSES`` and ``CHAN_LOSSES``, or as the number of the channel's hits
-in the core cycle that reports it if that is more (see Resets). All other counters are exact.
+in the core cycle that reports it if that is more (see Resets). ``ECC_CORRECTED`` counts every
+read that finds a single-bit error before the entry is written back, so the count of one
+error in a calibration or walk table is bounded rather than fixed (see Protection under
+Calibration and Time-walk correction). All other counters are exact.
 
 Per-channel monitors. ``CHAN_HITS[c]`` holds the number of hits of channel ``c`` that entered
 the level-1 buffer stage during the last complete gate of ``RATE_GATE`` core cycles.

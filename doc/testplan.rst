@@ -140,7 +140,8 @@ Features
        double-bit drop, the hold of calibration
      - ``walk_swap``, ``walk_swap_pending``, ``walk_fold``, ``walk_fold_full``, ``walk_ecc``,
        ``walk_ecc_double``, ``walk_window_ecc``, ``walk_backpressure``, ``calib_hold``,
-       ``regs``; ``top_walk_dr11``, ``top_walk_dr12``, ``top_walk_ecc_single``
+       ``regs``; ``top_walk_dr11``, ``top_walk_dr12``, ``top_walk_ecc_single``,
+       ``top_counters_walk``
      - ``SwapTaken``, ``SwapPending``, ``SwapWaitsForStream``, ``WindowWriteRefused``,
        ``HitDropped``, ``WriteBackDone``, ``QueueBacksUp``, ``BeatInSkid``, ``LookupStalled``,
        ``LookupWaits``, ``CalibrationFolded``
@@ -190,7 +191,9 @@ Features
        ``PartialWrite``, ``RefusedWrite``, ``IrqRaised``
    * - Counters and per-channel rate and loss monitors
      - ``top_regs_counters``, ``top_regs_chan_hits`` (regress), ``top_regs_chan_losses``
-       (regress)
+       (regress), ``top_counters_walk`` (walk table errors against ``ECC_CORRECTED``,
+       ``ECC_UNCORRECTABLE``, ``CHAN_LOSSES`` and ``CHAN_HITS``, one lookup and one window
+       read at a time, through a clear and under rated traffic)
      - ``GateEnds``
    * - Triplicated control state and SECDED on RAMs and FIFOs
      - ``prim_tmr_reg``, ``prim_secded``, ``calib_window_tmr``; ``top_upset_tmr``,
@@ -220,6 +223,81 @@ Features
        after the coarse advance
      - ``top_reset_fast_edges``, ``top_reset_fast_edges_stream`` (regress)
      -
+
+Counter checks
+--------------
+
+The model checks every counter, ``CHAN_LOSSES`` and ``CHAN_HITS`` word that a test reads,
+against bounds it computes from the stimulus since the last clear. A count that the
+specification fixes is checked to one value once it has settled, and the bounds are wider
+only while increments may still be on their way, around a clear, or where the
+specification leaves the timing free. The checker's report gives, for the ECC counters,
+``CHAN_LOSSES`` and ``CHAN_HITS``, the number of reads checked, those fixed to one value and
+those bounded from below only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Check by the model
+     - Why not tighter
+   * - ``TRIGGERS``, ``MALFORMED``, ``NUMBER_JUMPS``, ``IGNORED_TRIGGERS``
+     - exact, from the messages taken
+     - increments of the last 8 core cycles may not show yet
+   * - ``RESYNC_ERRORS``
+     - exact, from the resync outcomes
+     - unchecked until the next clear once a resync outcome is left open
+   * - ``FRAMES``, ``SHORT_FRAMES``
+     - exact, from the frames the model cuts
+     - frame requests cross from the time base, so 32 core cycles of increments may not show
+   * - ``GLITCHES``, ``DEAD_TIME_DROPS``, ``UNPAIRED_TRAILING``, ``ORPHANS``
+     - exact, plus the pulses still undecided
+     - unchecked until the next clear after a channel change under traffic, whose decode the
+       model leaves open
+   * - ``DECODE_REPAIRS``
+     - exact, less the repairs that a reset may block
+     - none
+   * - ``CALIB_SWAPS``, ``CALIB_FOLDS``, ``WALK_SWAPS``
+     - exact, from the swaps and folds the models decide
+     - bounded where a fold or a pending swap is left open; ``CALIB_SWAPS`` and
+       ``WALK_SWAPS`` are unchecked while a group's swap is undecided
+   * - ``LOST_TRIGGERS``, ``DROPPED_EVENTS``, ``EXPIRED``, ``TRUNCATED``
+     - from below, by the events that have left
+     - the model decides these when the event leaves, and the design counts earlier
+   * - ``EVENTS``
+     - from the events that have left up to the triggers and frames since the reset
+     - as above
+   * - ``QUEUE_LOSSES``, ``RING_LOSSES``
+     - from above, by every hit that no event has shown, over all channels
+     - the model has no account of queue and ring occupancy, and the specification gives no
+       derandomizer queue depth
+   * - ``ECC_CORRECTED``
+     - walk tables: for each entry with one bit in error, one count for its first read and one
+       for each read that may come before its write-back, at most two in lookups; a read
+       after the write-back counts nothing
+     - the time of a lookup after its hit's trailing edge is not fixed, so two lookups less
+       than about 2,100 ticks apart give a bound of one to two; bounded from below only after
+       a test upsets any other RAM, whose reads the model does not follow
+   * - ``ECC_UNCORRECTABLE``
+     - walk tables: exact, one count for each hit that a double-bit entry drops and for each
+       window read of it
+     - a lookup within 2,048 ticks before the upset may or may not find it; bounded from below
+       only after a test upsets any other RAM
+   * - ``STATUS_ERRORS``, ``TMR_DISAGREE``, ``CALIB_SKIPS``
+     - unchecked by the model
+     - the scenarios that make status FIFO errors, upsets of triplicated registers and skipped
+       histogram edges check these against their own stimulus
+   * - ``CHAN_LOSSES[c]``
+     - from below by the channel's walk drops, from above by those and every hit of the
+       channel that no event has shown, two more for each hit near a change whose decode the
+       model leaves open
+     - as for ``QUEUE_LOSSES``; a channel without hits reads exactly its walk drops
+   * - ``CHAN_HITS[c]``
+     - 0 before the first whole gate after a core reset; for a gate of up to 65,536 core
+       cycles, from below by the hits sent in events that surely entered the level-1 stage in
+       the last whole gate, from above by those not surely dropped that may have entered in it
+     - the time at which a hit enters the level-1 stage is not fixed, and hits lost at a queue
+       or ring are not modeled; unchecked for a longer gate, whose hits the model does not keep
 
 Corner cases
 ------------

@@ -297,6 +297,10 @@ package rbt_ref_model_pkg;
   localparam longint WALK_WINDOW_WAIT = 32;
   // Ticks before a clear in which a hit can still be lost and counted after it
   localparam longint WALK_LOSS_REACH = 4096;
+  // Ticks by which a rate gate's restart and its update of CHAN_HITS are uncertain
+  localparam longint GATE_MARGIN = 64;
+  // Longest rate gate, in core cycles, whose hits the model keeps for CHAN_HITS
+  localparam longint GATE_FOLLOWED = 65_536;
 
   // A hit with its walk correction, as the model predicts it
   typedef struct {
@@ -337,6 +341,14 @@ package rbt_ref_model_pkg;
     longint cause_cycle;
     bit     marked;
   } ref_walk_drop_t;
+
+  // A hit that left the store, with the ticks at which it may have entered the level-1 stage
+  typedef struct {
+    longint earliest;
+    longint latest;
+    bit     sent;
+    bit     dropped;
+  } ref_gate_hit_t;
 
   // A table entry in error, from its upset until it is written
   typedef struct {
@@ -1128,11 +1140,15 @@ package rbt_ref_model_pkg;
     // upsets beyond the walk entries the model follows, and hits that left the store unsent
     bit                    ecc_open;
     longint                loss_unsent           [NUM_CHANNELS] [$];
-    // reads of ECC_CORRECTED, ECC_UNCORRECTABLE and CHAN_LOSSES checked: all, to one value, and
-    // from below only
-    longint                bound_reads           [3];
-    longint                bound_exact           [3];
-    longint                bound_below           [3];
+    // reads of ECC_CORRECTED, ECC_UNCORRECTABLE, CHAN_LOSSES and CHAN_HITS checked: all, to
+    // one value, and from below only
+    longint                bound_reads           [4];
+    longint                bound_exact           [4];
+    longint                bound_below           [4];
+    // start of the rate gate, and the hits of the last gates when the gate is short
+    longint                gate_start_tick;
+    bit                    gate_from_reset;
+    ref_gate_hit_t         gate_log              [NUM_CHANNELS] [$];
     longint                triggers_since_reset;
     longint                sticky_cause          [ STICKY_BITS];
     longint                sticky_learned        [ STICKY_BITS];
@@ -1661,7 +1677,7 @@ package rbt_ref_model_pkg;
       if (deferred[i].trigger.start < floor) floor = deferred[i].trigger.start;
       foreach (store[g])
       while (store[g].size() > 0 && store[g][0].key < floor) begin
-        loss_note_unsent(g);
+        counters_note_pruned(g);
         void'(store[g].pop_front());
         void'(store_walk[g].pop_front());
       end
@@ -1748,6 +1764,7 @@ package rbt_ref_model_pkg;
       core_in_reset = 1'b0;
       core_started  = 1'b1;
       core_release_cycle = cycle;
+      gate_restart(1'b1);
       if (tick + FLOOR_MARGIN > incomplete_floor) incomplete_floor = tick + FLOOR_MARGIN;
       if (tick + FLOOR_MARGIN > reset_floor) reset_floor = tick + FLOOR_MARGIN;
       foreach (channels[c]) begin
@@ -2115,6 +2132,7 @@ package rbt_ref_model_pkg;
         if (kind == REG_GLOBAL || kind == REG_CHAN_CFG || kind == REG_WALK_SHIFT || kind == REG_PACK)
           status_change_cycle = cycle;
         if (kind == REG_IRQ_MASK) mask_change_cycle = cycle;
+        if (kind == REG_RATE_GATE) gate_restart(1'b0);
         if (apply) begin
           apply_copy(1'b0);
           status_change_cycle = cycle;
@@ -2152,6 +2170,7 @@ package rbt_ref_model_pkg;
         end
         REG_COUNTER: check_counter(index, rdata);
         REG_CHAN_LOSSES: check_losses(index, rdata);
+        REG_CHAN_HITS: check_chan_hits(index, rdata);
         default: ;
       endcase
     endfunction
@@ -2296,6 +2315,13 @@ package rbt_ref_model_pkg;
           if (walk.swap_bounds(counters_cleared_tick, tick, low, high))
             check_range("WALK_SWAPS", value, low, high);
         end
+        CNT_QUEUE_LOSSES, CNT_RING_LOSSES: begin
+          high = 0;
+          for (int c = 0; c < NUM_CHANNELS; c++)
+            high += loss_unsent_since(c, counters_cleared_tick - WALK_LOSS_REACH) +
+                loss_soft(c, counters_cleared_tick - WALK_LOSS_REACH);
+          check_range(index == CNT_QUEUE_LOSSES ? "QUEUE_LOSSES" : "RING_LOSSES", value, 0, high);
+        end
         CNT_ECC_CORRECTED, CNT_ECC_UNCORRECTABLE: begin
           walk.ecc_bounds(index == CNT_ECC_UNCORRECTABLE, counters_cleared_tick, tick, low, high, open);
           if (open || ecc_open) high = 64'hffff_ffff;
@@ -2327,10 +2353,12 @@ package rbt_ref_model_pkg;
       check_range(name, value, low, high);
     endfunction
 
-    // Edges in a span where the channel's decode is in doubt can make hits the model has not:
-    // each pulse there two at most, so two for each of the model's hits there, and two more
+    // Edges in a span where the channel's decode is in doubt can make hits the model has not,
+    // at most two for each pulse there. The model's own hits near the span stand for those
+    // pulses, and any edge since the span's start for one more.
     function longint loss_soft(int channel, longint from);
       longint count;
+      longint hits;
       longint low;
       longint high;
       int g;
@@ -2346,9 +2374,10 @@ package rbt_ref_model_pkg;
           low = channels[channel].soft_from - SOFT_MARGIN;
           high = FOREVER;
         end
-        count += 2;
-        foreach (loss_unsent[channel][i]) if (loss_unsent[channel][i] >= low && loss_unsent[channel][i] < high) count += 2;
-        foreach (store[g][i]) if (store[g][i].channel == channel && store[g][i].key >= low && store[g][i].key < high) count += 2;
+        hits = 0;
+        foreach (loss_unsent[channel][i]) if (loss_unsent[channel][i] >= low && loss_unsent[channel][i] < high) hits++;
+        foreach (store[g][i]) if (store[g][i].channel == channel && store[g][i].key >= low && store[g][i].key < high) hits++;
+        if (hits > 0 || channels[channel].edge_tick >= low) count += 2 * hits + 2;
       end
       return count;
     endfunction
@@ -2365,11 +2394,94 @@ package rbt_ref_model_pkg;
       return count;
     endfunction
 
-    // The oldest hit of a group leaves the store
-    function void loss_note_unsent(int g);
-      if (store_walk[g][0].sent || walk_dropped(g, 0) || store[g][0].key < counters_cleared_tick - WALK_LOSS_REACH)
+    // The oldest hit of a group leaves the store: an unsent one may be a loss, and every one
+    // may count in CHAN_HITS
+    function void counters_note_pruned(int g);
+      ref_gate_hit_t hit;
+      int c;
+      c = store[g][0].channel;
+      if (!store_walk[g][0].sent && !walk_dropped(g, 0) && store[g][0].key >= counters_cleared_tick - WALK_LOSS_REACH)
+        loss_unsent[c].push_back(store[g][0].key);
+      if (regs.rate_gate > GATE_FOLLOWED) return;
+      gate_entry(g, 0, hit.earliest, hit.latest);
+      hit.sent = store_walk[g][0].sent;
+      hit.dropped = walk_dropped(g, 0);
+      gate_log[c].push_back(hit);
+      while (gate_log[c].size() > 0 && gate_log[c][0].latest < tick - 4 * GATE_FOLLOWED - LATENCY_REACH)
+        void'(gate_log[c].pop_front());
+    endfunction
+
+    // Ticks at which a stored hit may enter the level-1 stage: once its last edge is decoded,
+    // and before the lookup's latest time
+    function void gate_entry(int g, int i, output longint earliest, output longint latest);
+      case (store[g][i].kind)
+        KIND_PAIRED: earliest = store[g][i].trail_key;
+        KIND_ORPHAN: earliest = store[g][i].key;
+        default: earliest = store[g][i].key;
+      endcase
+      latest = earliest + WALK_DROP_SETTLE;
+      if (store[g][i].kind == KIND_ORPHAN) latest += ORPHAN_REACH;
+      earliest -= WALK_BREAK_AFTER;
+    endfunction
+
+    // A RATE_GATE write or the end of a core reset starts the gate again
+    function void gate_restart(bit from_reset);
+      gate_start_tick = tick;
+      gate_from_reset = from_reset;
+    endfunction
+
+    // Hits that entered the level-1 stage in the last whole gate: at least those sent in an
+    // event that surely entered in it, at most those not surely dropped that may have. Before
+    // the first whole gate after a core reset the word reads 0. Near a gate's end either gate
+    // may show.
+    function void check_chan_hits(int channel, logic [31:0] value);
+      longint length;
+      longint last_sure;
+      longint last_maybe;
+      longint low;
+      longint high;
+      longint gate_low;
+      longint gate_high;
+      int g;
+      length = 2 * longint'(regs.rate_gate);
+      if (length <= 0 || tick < gate_start_tick) return;
+      last_sure = (tick - GATE_MARGIN - gate_start_tick) / length - 1;
+      last_maybe = (tick + GATE_MARGIN - gate_start_tick) / length - 1;
+      if (last_maybe < 0) begin
+        if (gate_from_reset) check_bounded(3, $sformatf("CHAN_HITS[%0d] before the first gate", channel), value, 0, 0);
         return;
-      loss_unsent[store[g][0].channel].push_back(store[g][0].key);
+      end
+      if (last_sure < 0 || regs.rate_gate > GATE_FOLLOWED) return;
+      g = channel / GROUP_CHANNELS;
+      low = FOREVER;
+      high = 0;
+      for (longint k = last_sure; k <= last_maybe; k++) begin
+        longint start;
+        longint finish;
+        start = gate_start_tick + k * length;
+        finish = start + length;
+        gate_low = 0;
+        gate_high = loss_soft(channel, start - GATE_MARGIN - WALK_DROP_SETTLE - ORPHAN_REACH);
+        foreach (gate_log[channel][i])
+          gate_count(gate_log[channel][i], start, finish, gate_low, gate_high);
+        for (int i = 0; i < store[g].size(); i++) begin
+          ref_gate_hit_t hit;
+          if (store[g][i].channel != channel) continue;
+          gate_entry(g, i, hit.earliest, hit.latest);
+          hit.sent = store_walk[g][i].sent;
+          hit.dropped = walk_dropped(g, i);
+          gate_count(hit, start, finish, gate_low, gate_high);
+        end
+        if (gate_low < low) low = gate_low;
+        if (gate_high > high) high = gate_high;
+      end
+      check_bounded(3, $sformatf("CHAN_HITS[%0d]", channel), value, low, high);
+    endfunction
+
+    static function void gate_count(ref_gate_hit_t hit, longint start, longint finish,
+                                    inout longint low, inout longint high);
+      if (hit.sent && hit.earliest >= start + GATE_MARGIN && hit.latest < finish - GATE_MARGIN) low++;
+      if (!hit.dropped && hit.latest >= start - GATE_MARGIN && hit.earliest < finish + GATE_MARGIN) high++;
     endfunction
 
     // Level history, also kept while the core is in reset
@@ -3587,9 +3699,10 @@ package rbt_ref_model_pkg;
       end
       calib.report();
       walk.report();
-      $display("checker: counter reads checked: ECC_CORRECTED %0d (%0d to one value, %0d from below only), ECC_UNCORRECTABLE %0d (%0d, %0d), CHAN_LOSSES %0d (%0d, %0d)",
+      $display("checker: counter reads checked: ECC_CORRECTED %0d (%0d to one value, %0d from below only), ECC_UNCORRECTABLE %0d (%0d, %0d), CHAN_LOSSES %0d (%0d, %0d), CHAN_HITS %0d (%0d, %0d)",
                bound_reads[0], bound_exact[0], bound_below[0], bound_reads[1], bound_exact[1],
-               bound_below[1], bound_reads[2], bound_exact[2], bound_below[2]);
+               bound_below[1], bound_reads[2], bound_exact[2], bound_below[2], bound_reads[3],
+               bound_exact[3], bound_below[3]);
     endfunction
 
     // Restart the packed format counts

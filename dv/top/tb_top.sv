@@ -1482,6 +1482,7 @@ module tb_top;
   `include "scn_random.svh"
   `include "scn_walk.svh"
   `include "scn_walk_review.svh"
+  `include "scn_counters.svh"
   // The coverage build of this testbench runs no packed-format scenario, so they stay out of
   // it to keep its compile time down.
 `ifndef VERILATOR
@@ -1556,6 +1557,7 @@ module tb_top;
         if (!found) dispatch_random(scenario, found);
         if (!found) dispatch_walk(scenario, found);
         if (!found) dispatch_walk_review(scenario, found);
+        if (!found) dispatch_counters(scenario, found);
 `ifndef VERILATOR
         if (!found) dispatch_pack(scenario, found);
         if (!found) dispatch_pack_review(scenario, found);
