@@ -621,8 +621,8 @@ a loss mark takes its place at its raw key. The dropped hit does not count in ``
 Every window that could hold the hit covers that key's bucket in its loss mask span, so each
 of these events carries the group's loss mask bit. A ``WALK_DATA`` read that finds a
 double-bit error counts it and returns the data bits as stored. Such an entry is never
-written back, so ``ECC_UNCORRECTABLE`` counts each hit that looks it up and each
-``WALK_DATA`` read of it, exactly, until the entry is written. A ``WALK_DATA`` read counts an
+written back, so every hit that looks it up and every ``WALK_DATA`` read of it counts once
+in ``ECC_UNCORRECTABLE`` until the entry is written. A ``WALK_DATA`` read counts an
 error only where the channel's table in that bank is valid or loaded. The walk correction
 reports at most one corrected and one uncorrectable error per group per cycle and carries up
 to seven more. Bank selects, valid and loaded bits, swap requests, pending swaps and the state

@@ -268,7 +268,8 @@ those bounded from below only.
      - from the events that have left up to the triggers and frames since the reset
      - as above
    * - ``QUEUE_LOSSES``, ``RING_LOSSES``
-     - from above, by every hit that no event has shown, over all channels
+     - from above, by every hit that no event has shown and the largest count of each capture
+       hand-off loss, over all channels
      - the model has no account of queue and ring occupancy, and the specification gives no
        derandomizer queue depth
    * - ``ECC_CORRECTED``
@@ -288,9 +289,9 @@ those bounded from below only.
      - the scenarios that make status FIFO errors, upsets of triplicated registers and skipped
        histogram edges check these against their own stimulus
    * - ``CHAN_LOSSES[c]``
-     - from below by the channel's walk drops, from above by those and every hit of the
-       channel that no event has shown, two more for each hit near a change whose decode the
-       model leaves open
+     - from below by the channel's walk drops, from above by those, every hit of the channel
+       that no event has shown, the largest count of each capture hand-off loss, and two more
+       for each hit near a change whose decode the model leaves open
      - as for ``QUEUE_LOSSES``; a channel without hits reads exactly its walk drops
    * - ``CHAN_HITS[c]``
      - 0 before the first whole gate after a core reset; for a gate of up to 65,536 core

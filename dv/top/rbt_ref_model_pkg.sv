@@ -2319,7 +2319,7 @@ package rbt_ref_model_pkg;
           high = 0;
           for (int c = 0; c < NUM_CHANNELS; c++)
             high += loss_unsent_since(c, counters_cleared_tick - WALK_LOSS_REACH) +
-                loss_soft(c, counters_cleared_tick - WALK_LOSS_REACH);
+                loss_soft(c, counters_cleared_tick - WALK_LOSS_REACH) + handoff_count_high[c];
           check_range(index == CNT_QUEUE_LOSSES ? "QUEUE_LOSSES" : "RING_LOSSES", value, 0, high);
         end
         CNT_ECC_CORRECTED, CNT_ECC_UNCORRECTABLE: begin
@@ -2333,13 +2333,15 @@ package rbt_ref_model_pkg;
     endfunction
 
     // Walk drops of the channel, and up to every other hit of it that no event has shown,
-    // which may have been lost at a full queue or ring
+    // which may have been lost at a full queue or ring. A run of edges lost at a capture
+    // hand-off queue can count the channel's hits of a core cycle, sent ones too, so the
+    // largest count of every such run since the start is added.
     function void check_losses(int channel, logic [31:0] value);
       longint low;
       longint high;
       bit open;
       walk.drop_bounds(channel, counters_cleared_tick, tick, low, high, open);
-      high += loss_unsent_since(channel, counters_cleared_tick - WALK_LOSS_REACH);
+      high += loss_unsent_since(channel, counters_cleared_tick - WALK_LOSS_REACH) + handoff_count_high[channel];
       high += loss_soft(channel, counters_cleared_tick - WALK_LOSS_REACH);
       if (open) high = 64'hffff_ffff;
       check_bounded(2, $sformatf("CHAN_LOSSES[%0d]", channel), value, low, high);

@@ -209,6 +209,7 @@ module tb_top;
   int unsigned frag_words_hit;
   bit          upset_status;
   int unsigned upset_serial;
+  bit          upset_walk_told;
   bit          upset_ram;
   int unsigned upset_target;
   int unsigned upset_copy;
@@ -540,6 +541,13 @@ module tb_top;
     return 0;
   endfunction
 
+  // Tell the model of every upset but that of one walk table entry, which walk_upset_entry
+  // tells it itself, so the ECC counters are bounded from below only from then on
+  always @(upset_serial)
+    if (upset_serial != 0 && !upset_walk_told)
+      u_checker.model.other_ram_upset($sformatf("agent %0d of kind %0d%0d", upset_target, upset_ram,
+                                                upset_status));
+
   // flip one bit of one copy of a triplicated register
   task automatic upset_tmr(int unsigned target, int unsigned copy, int unsigned bit_index);
     upset_ram = 0;
@@ -556,9 +564,6 @@ module tb_top;
   // flip one or two bits in one word or every word of a RAM
   task automatic upset_words(int unsigned target, int unsigned address, int unsigned bit_index,
                              bit double, bit all_words);
-    // only walk_upset_entry flips a single walk table word, and it tells the model
-    if (all_words || !path_has(ram_paths[target], "u_walk.u_table"))
-      u_checker.model.other_ram_upset(ram_paths[target]);
     upset_ram = 1;
     upset_status = 0;
     upset_target = target;
@@ -576,7 +581,6 @@ module tb_top;
   // flip one or two bits in one word or every word of a status FIFO
   task automatic upset_status_words(int unsigned target, int unsigned address,
                                     int unsigned bit_index, bit double, bit all_words);
-    u_checker.model.other_ram_upset(status_paths[target]);
     upset_ram = 0;
     upset_status = 1;
     upset_target = target;
@@ -1465,7 +1469,9 @@ module tb_top;
     if (target < 0) return;
     if (double) u_checker.walk_break_entry(channel, bank, segment);
     else u_checker.model.walk_flip_entry(channel, bank, segment);
+    upset_walk_told = 1'b1;
     upset_words(target, ((channel % GROUP_CHANNELS) << 5) | segment, $urandom, double, 0);
+    upset_walk_told = 1'b0;
   endtask
 
   // scenario groups, each with its own dispatch task
