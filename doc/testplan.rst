@@ -278,12 +278,12 @@ those bounded from below only.
        after the write-back counts nothing
      - the time of a lookup after its hit's trailing edge is not fixed, so two lookups less
        than about 2,100 ticks apart give a bound of one to two; bounded from below only after
-       a test upsets any other RAM, whose reads the model does not follow
+       any other upset the testbench makes, whose reads the model does not follow
    * - ``ECC_UNCORRECTABLE``
      - walk tables: exact, one count for each hit that a double-bit entry drops and for each
        window read of it
      - a lookup within 2,048 ticks before the upset may or may not find it; bounded from below
-       only after a test upsets any other RAM
+       only after any other upset
    * - ``STATUS_ERRORS``, ``TMR_DISAGREE``, ``CALIB_SKIPS``
      - unchecked by the model
      - the scenarios that make status FIFO errors, upsets of triplicated registers and skipped

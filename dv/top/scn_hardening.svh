@@ -84,6 +84,7 @@
   // flip one or two bits in one word or every word of a fragment FIFO
   task automatic upset_frag_words(int unsigned target, int unsigned address,
                                   int unsigned bit_index, bit double, bit all_words);
+    u_checker.model.other_ram_upset(frag_paths[target]);
     upset_ram = 0;
     upset_status = 0;
     upset_target = (1 << 20) + target;

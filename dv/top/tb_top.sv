@@ -541,15 +541,9 @@ module tb_top;
     return 0;
   endfunction
 
-  // Tell the model of every upset but that of one walk table entry, which walk_upset_entry
-  // tells it itself, so the ECC counters are bounded from below only from then on
-  always @(upset_serial)
-    if (upset_serial != 0 && !upset_walk_told)
-      u_checker.model.other_ram_upset($sformatf("agent %0d of kind %0d%0d", upset_target, upset_ram,
-                                                upset_status));
-
   // flip one bit of one copy of a triplicated register
   task automatic upset_tmr(int unsigned target, int unsigned copy, int unsigned bit_index);
+    u_checker.model.other_ram_upset(tmr_paths[target]);
     upset_ram = 0;
     upset_status = 0;
     upset_target = target;
@@ -564,6 +558,8 @@ module tb_top;
   // flip one or two bits in one word or every word of a RAM
   task automatic upset_words(int unsigned target, int unsigned address, int unsigned bit_index,
                              bit double, bit all_words);
+    // every upset but one walk table entry's bounds the ECC counters from below only
+    if (!upset_walk_told) u_checker.model.other_ram_upset(ram_paths[target]);
     upset_ram = 1;
     upset_status = 0;
     upset_target = target;
@@ -581,6 +577,7 @@ module tb_top;
   // flip one or two bits in one word or every word of a status FIFO
   task automatic upset_status_words(int unsigned target, int unsigned address,
                                     int unsigned bit_index, bit double, bit all_words);
+    u_checker.model.other_ram_upset(status_paths[target]);
     upset_ram = 0;
     upset_status = 1;
     upset_target = target;
