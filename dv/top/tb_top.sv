@@ -209,6 +209,7 @@ module tb_top;
   int unsigned frag_words_hit;
   bit          upset_status;
   int unsigned upset_serial;
+  bit          upset_walk_told;
   bit          upset_ram;
   int unsigned upset_target;
   int unsigned upset_copy;
@@ -547,6 +548,7 @@ module tb_top;
 
   // flip one bit of one copy of a triplicated register
   task automatic upset_tmr(int unsigned target, int unsigned copy, int unsigned bit_index);
+    u_checker.model.other_ram_upset(tmr_paths[target]);
     upset_ram = 0;
     upset_status = 0;
     upset_target = target;
@@ -561,6 +563,8 @@ module tb_top;
   // flip one or two bits in one word or every word of a RAM
   task automatic upset_words(int unsigned target, int unsigned address, int unsigned bit_index,
                              bit double, bit all_words);
+    // every upset but one walk table entry's bounds the ECC counters from below only
+    if (!upset_walk_told) u_checker.model.other_ram_upset(ram_paths[target]);
     upset_ram = 1;
     upset_status = 0;
     upset_target = target;
@@ -578,6 +582,7 @@ module tb_top;
   // flip one or two bits in one word or every word of a status FIFO
   task automatic upset_status_words(int unsigned target, int unsigned address,
                                     int unsigned bit_index, bit double, bit all_words);
+    u_checker.model.other_ram_upset(status_paths[target]);
     upset_ram = 0;
     upset_status = 1;
     upset_target = target;
@@ -1465,7 +1470,10 @@ module tb_top;
     check(target >= 0, $sformatf("walk table RAM of group %0d bank %0d found", g, bank));
     if (target < 0) return;
     if (double) u_checker.walk_break_entry(channel, bank, segment);
+    else u_checker.model.walk_flip_entry(channel, bank, segment);
+    upset_walk_told = 1'b1;
     upset_words(target, ((channel % GROUP_CHANNELS) << 5) | segment, $urandom, double, 0);
+    upset_walk_told = 1'b0;
   endtask
 
   // scenario groups, each with its own dispatch task
@@ -1483,6 +1491,7 @@ module tb_top;
   `include "scn_walk.svh"
   `include "scn_walk_review.svh"
   `include "scn_review_more.svh"
+  `include "scn_counters.svh"
   // The coverage build of this testbench runs no packed-format scenario, so they stay out of
   // it to keep its compile time down.
 `ifndef VERILATOR
@@ -1559,6 +1568,7 @@ module tb_top;
         if (!found) dispatch_walk(scenario, found);
         if (!found) dispatch_walk_review(scenario, found);
         if (!found) dispatch_review_more(scenario, found);
+        if (!found) dispatch_counters(scenario, found);
 `ifndef VERILATOR
         if (!found) dispatch_pack(scenario, found);
         if (!found) dispatch_pack_review(scenario, found);
