@@ -111,6 +111,7 @@ module rbt_calib
   logic                              table_tmr_error;
   walk_select_t                      walk_select;
   logic                              walk_settled;
+  logic                              fine_tmr_error;
 
   window_t                           window_d;
   window_t                           window_q;
@@ -162,7 +163,8 @@ module rbt_calib
       .lookup_trail_fine_i(trail_fine),
       .walk_i             (walk_select),
       .walk_settled_i     (walk_settled),
-      .stream_o           (stream_o)
+      .stream_o           (stream_o),
+      .tmr_error_o        (fine_tmr_error)
   );
 
   logic unused_lookup;
@@ -375,7 +377,8 @@ module rbt_calib
       tmr_error_o  <= 1'b0;
     end else begin
       calib_done_o <= engine_done;
-      tmr_error_o  <= hist_tmr_error || engine_tmr_error || table_tmr_error || window_mismatch;
+      tmr_error_o  <= hist_tmr_error || engine_tmr_error || table_tmr_error || fine_tmr_error ||
+          window_mismatch;
     end
   end
 

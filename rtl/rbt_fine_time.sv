@@ -26,7 +26,8 @@ module rbt_fine_time
     // walk table selection of the hit, and the settled walk bank
     input  walk_select_t  walk_i,
     input  logic          walk_settled_i,
-    output group_stream_t stream_o
+    output group_stream_t stream_o,
+    output logic          tmr_error_o
 );
 
   localparam int unsigned STAGES = LOOKUP_LATENCY + 1;
@@ -40,7 +41,6 @@ module rbt_fine_time
     logic         loss_valid;
     raw_hit_t     hit;
     walk_select_t walk;
-    logic         walk_settled;
     coarse_t      watermark;
   } raw_beat_t;
 
@@ -52,6 +52,8 @@ module rbt_fine_time
   logic signed   [SIGNED_TOT_W-1:0] tot_wide;
   span_t                            mark_last;
   span_t                            mark_span;
+  logic          [        STAGES:0] settled;
+  logic          [        STAGES:1] settled_mismatch;
 
   // Request both edges' fine values. Without calibration's tables there is no walk selection.
   assign beat[0] = '{
@@ -59,7 +61,6 @@ module rbt_fine_time
           loss_valid: loss_valid_i,
           hit: hit_i,
           walk: CONSTANT_TABLE ? '0 : walk_i,
-          walk_settled: CONSTANT_TABLE ? 1'b0 : walk_settled_i,
           watermark: watermark_i
       };
   assign lookup_valid_o = hit_valid_i || loss_valid_i;
@@ -67,8 +68,7 @@ module rbt_fine_time
   assign lookup_lead_pos_o = hit_i.key.pos;
   assign lookup_trail_pos_o = hit_i.tot_pos;
 
-  // Delay the beat by the lookup latency, watermark included. A flush gives every stage the
-  // settled walk bank at once, because the hits behind the old one are gone.
+  // Delay the beat by the lookup latency, watermark included
   for (genvar s = 1; s < STAGES; s++) begin : g_delay
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -79,7 +79,6 @@ module rbt_fine_time
             loss_valid: 1'b0,
             hit: '0,
             walk: '0,
-            walk_settled: beat[0].walk_settled,
             watermark: beat[s-1].watermark
         };
       end else begin
@@ -87,6 +86,30 @@ module rbt_fine_time
       end
     end
   end
+
+  // Delay the settled walk bank in triplicated stages beside the beat. A single copy would let
+  // one upset end a pending walk swap early. A flush gives every stage the settled bank at
+  // once, because the hits behind the old one are gone.
+  assign settled[0] = CONSTANT_TABLE ? 1'b0 : walk_settled_i;
+
+  if (CONSTANT_TABLE) begin : g_no_settled
+    assign settled[STAGES:1] = '0;
+    assign settled_mismatch  = '0;
+  end else begin : g_settled
+    for (genvar s = 1; s <= STAGES; s++) begin : g_stage
+      rbt_tmr_reg #(
+          .WIDTH(1)
+      ) u_settled (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .d_i       (flush_i ? settled[0] : settled[s-1]),
+          .q_o       (settled[s]),
+          .mismatch_o(settled_mismatch[s])
+      );
+    end
+  end
+
+  assign tmr_error_o = |settled_mismatch;
 
   if (CONSTANT_TABLE) begin : g_constant_table
     // Uncalibrated fine value, the centre of the tap bin
@@ -133,16 +156,15 @@ module rbt_fine_time
   assign mark_span = mark_last - span_t'(beat[STAGES-1].hit.key.coarse);
 
   always_comb begin
-    stream_d              = '0;
-    stream_d.hit_valid    = beat[STAGES-1].hit_valid;
-    stream_d.loss_valid   = beat[STAGES-1].loss_valid;
-    stream_d.watermark    = beat[STAGES-1].watermark;
-    stream_d.hit.key      = beat[STAGES-1].hit.key;
-    stream_d.hit.slice    = beat[STAGES-1].hit.slice;
-    stream_d.hit.kind     = beat[STAGES-1].hit.kind;
-    stream_d.hit.fine     = lead_fine;
-    stream_d.walk         = beat[STAGES-1].walk;
-    stream_d.walk_settled = beat[STAGES-1].walk_settled;
+    stream_d            = '0;
+    stream_d.hit_valid  = beat[STAGES-1].hit_valid;
+    stream_d.loss_valid = beat[STAGES-1].loss_valid;
+    stream_d.watermark  = beat[STAGES-1].watermark;
+    stream_d.hit.key    = beat[STAGES-1].hit.key;
+    stream_d.hit.slice  = beat[STAGES-1].hit.slice;
+    stream_d.hit.kind   = beat[STAGES-1].hit.kind;
+    stream_d.hit.fine   = lead_fine;
+    stream_d.walk       = beat[STAGES-1].walk;
     if (beat[STAGES-1].hit_valid && beat[STAGES-1].hit.kind == KIND_PAIRED) begin
       stream_d.hit.tot = (tot_wide < 0) ? '0 : tot_wide[TOT_W-1:0];
     end
@@ -161,7 +183,7 @@ module rbt_fine_time
           hit: '0,
           loss_span: '0,
           walk: '0,
-          walk_settled: beat[0].walk_settled,
+          walk_settled: 1'b0,
           watermark: stream_d.watermark
       };
     end else begin
@@ -169,7 +191,10 @@ module rbt_fine_time
     end
   end
 
-  assign stream_o = stream_q;
+  always_comb begin
+    stream_o              = stream_q;
+    stream_o.walk_settled = settled[STAGES];
+  end
 
   `RBT_ASSERT_INIT(LatencyAtLeastOne, LOOKUP_LATENCY >= 1)
   `RBT_ASSERT(

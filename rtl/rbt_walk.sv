@@ -49,6 +49,13 @@ module rbt_walk
   typedef logic [ECC_CARRY_W-1:0] ecc_carry_t;
   typedef logic [ECC_CARRY_W:0] ecc_total_t;
 
+  // settled bank of the newest beat, and the queued beats at the head that still carry the
+  // other bank
+  typedef struct packed {
+    logic                    bank;
+    logic [QUEUE_FILL_W-1:0] older;
+  } settled_t;
+
   // beat while its entry is read
   typedef struct packed {
     group_stream_t beat;
@@ -86,13 +93,19 @@ module rbt_walk
   logic                              queue_pop;
   logic                              queue_tmr_error;
   coarse_t                           watermark_q;
-  logic                              settled_q;
+  settled_t                          settled_d;
+  settled_t                          settled_q;
+  logic                              settled_mismatch;
+  logic                              head_settled;
 
   coarse_t                           floor_distance;
   walk_corr_t                        limit;
 
   group_stream_t                     select_d;
   group_stream_t                     select_q;
+  logic                              select_settled_d;
+  logic                              select_settled;
+  logic                              select_settled_mismatch;
   read_stage_t                       read_d;
   read_stage_t                       read_q;
   entry_stage_t                      entry_q;
@@ -146,24 +159,48 @@ module rbt_walk
       .tmr_error_o(queue_tmr_error)
   );
 
-  // Keep the settled bank like the watermark. A flush settles the newest bank, because the
-  // beats still on their way from calibration may bring an older one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watermark_q <= '0;
-      settled_q   <= 1'b0;
     end else begin
       watermark_q <= stream_i.watermark;
-      settled_q   <= flush_i ? bank_i : stream_i.walk_settled;
     end
   end
+
+  // Keep the settled bank like the watermark, and count the queued beats that were pushed
+  // before it last changed. These carry the other bank, because a swap waits until every hit
+  // of the one before has been looked up. The queue holds no copy of the bank, so that one
+  // upset cannot end a pending swap early. A flush settles the newest bank, because the beats
+  // still on their way from calibration may bring an older one.
+  always_comb begin
+    settled_d.bank  = stream_i.walk_settled;
+    settled_d.older = settled_q.older - QUEUE_FILL_W'(queue_pop && settled_q.older != '0);
+    if (flush_i) begin
+      settled_d.bank  = bank_i;
+      settled_d.older = '0;
+    end else if (stream_i.walk_settled != settled_q.bank) begin
+      settled_d.older = queue_fill - QUEUE_FILL_W'(queue_pop);
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH($bits(settled_t))
+  ) u_settled (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (settled_d),
+      .q_o       (settled_q),
+      .mismatch_o(settled_mismatch)
+  );
+
+  assign head_settled = (settled_q.older != '0) ? !settled_q.bank : settled_q.bank;
 
   // Tables, with the bank the hit being looked up settles
   rbt_walk_table u_table (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .flush_i              (flush_i),
-      .settled_bank_i       (select_q.walk_settled),
+      .settled_bank_i       (select_settled),
       .lookup_valid_i       (lookup_valid),
       .lookup_bank_i        (select_q.walk.bank),
       .lookup_addr_i        ({select_q.hit.slice, segment}),
@@ -186,23 +223,37 @@ module rbt_walk
       .tmr_error_o          (table_tmr_error)
   );
 
-  // Take the queue head with the walk state calibration selected for it
+  // Take the queue head with the walk state calibration selected for it. Its settled bank is
+  // held apart in triplicated form.
   always_comb begin
     select_d = select_q;
+    select_settled_d = select_settled;
     if (flush_i) begin
       select_d = '0;
       select_d.watermark = stream_i.watermark;
-      select_d.walk_settled = bank_i;
+      select_settled_d = bank_i;
     end else if (!stall) begin
       select_d = '0;
       if (queue_empty) begin
         select_d.watermark = watermark_q;
-        select_d.walk_settled = settled_q;
+        select_settled_d   = settled_q.bank;
       end else begin
         select_d = head;
+        select_d.walk_settled = 1'b0;
+        select_settled_d = head_settled;
       end
     end
   end
+
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_select_settled (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (select_settled_d),
+      .q_o       (select_settled),
+      .mismatch_o(select_settled_mismatch)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,11 +441,12 @@ module rbt_walk
       ecc_uncorrectable_o   <= 1'b0;
       tmr_error_o           <= 1'b0;
     end else begin
-      corrected_carry_q     <= carry_of(corrected_total);
+      corrected_carry_q <= carry_of(corrected_total);
       uncorrectable_carry_q <= carry_of(uncorrectable_total);
-      ecc_corrected_o       <= corrected_total != '0;
-      ecc_uncorrectable_o   <= uncorrectable_total != '0;
-      tmr_error_o           <= queue_tmr_error || table_tmr_error;
+      ecc_corrected_o <= corrected_total != '0;
+      ecc_uncorrectable_o <= uncorrectable_total != '0;
+      tmr_error_o           <= queue_tmr_error || table_tmr_error || settled_mismatch ||
+          select_settled_mismatch;
     end
   end
 
@@ -412,8 +464,10 @@ module rbt_walk
   `RBT_ASSERT(StreamOneKind, !(stream_o.hit_valid && stream_o.loss_valid), clk_i, rst_ni)
   `RBT_ASSERT(
       BankSettledOrNewest,
-      select_q.walk.walk |-> select_q.walk.bank == select_q.walk_settled || select_q.walk.bank == bank_i,
+      select_q.walk.walk |-> select_q.walk.bank == select_settled || select_q.walk.bank == bank_i,
       clk_i, rst_ni)
+  `RBT_ASSERT(HeadSettledAsSent, !queue_empty |-> head_settled == head.walk_settled, clk_i, rst_ni)
+  `RBT_ASSERT(OlderBeatsQueued, settled_q.older <= queue_fill, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadyKnown, ready_o, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(StreamValidKnown, {stream_o.hit_valid, stream_o.loss_valid}, clk_i, rst_ni)
   `RBT_COVER(QueueBacksUp, !ready_o, clk_i, rst_ni)

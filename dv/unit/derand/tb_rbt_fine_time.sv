@@ -106,6 +106,8 @@ module tb_rbt_fine_time;
       .lookup_trail_pos_o (lookup_trail),
       .lookup_lead_fine_i (lookup_lead_fine),
       .lookup_trail_fine_i(lookup_trail_fine),
+      .walk_i             ('0),
+      .walk_settled_i     (1'b0),
       .stream_o           (lookup_stream)
   );
 

@@ -20,6 +20,8 @@ module tb_rbt_walk;
   // ticks after a begin-of-spill for which upstream keeps its clamp armed
   localparam int FLOOR_ARMED = 64;
   localparam int ANSWER_LIMIT = 16;
+  // bank bit of the unit's settled register, above its count of queued beats
+  localparam int SETTLED_BANK_BIT = 4;
 
   // one input beat, keyed in absolute ticks
   typedef struct {
@@ -116,6 +118,9 @@ module tb_rbt_walk;
   longint                    not_ready_cycles;
   longint                    writebacks_checked;
   longint                    out_wm_tick;
+  bit                        upsets_allowed;
+  longint                    upsets_done;
+  longint                    upsets_with_older;
 
   rbt_walk dut (
       .clk_i              (clk),
@@ -295,7 +300,7 @@ module tb_rbt_walk;
       if (ecc_corrected) corrected_seen++;
       if (ecc_uncorrectable) uncorrectable_seen++;
       if (swap_pulse) swaps_seen++;
-      check(!tmr_error, "voter mismatch without an upset");
+      check(!tmr_error || upsets_allowed, "voter mismatch without an upset");
       check($countones(loss_pulse) <= 1, "more than one loss pulse in a cycle");
       if (loss_pulse != '0) loss_seen++;
 
@@ -1065,6 +1070,107 @@ module tb_rbt_walk;
     check(swaps_seen == 9, $sformatf("%0d swaps counted, 9 expected", swaps_seen));
   endtask
 
+  // Flip one copy of the unit's settled bank registers: 0 the stream's, 1 the select stage's
+  task automatic upset_settled(int which, int copy_index, int bit_index);
+    upsets_done++;
+    if (which == 0) begin
+      if (dut.settled_q.older != '0) upsets_with_older++;
+      dut.u_settled.upset(copy_index, bit_index);
+    end else begin
+      dut.u_select_settled.upset(copy_index, 0);
+    end
+  endtask
+
+  // Hold one copy of a settled bank wrong while a window write to the old bank waits and a
+  // request is made, then flip random copies while the pending swap ends under traffic. The
+  // swap must stay pending, the write refused, and every hit as the model has it.
+  task automatic run_upset();
+    longint tick;
+    longint first;
+    int idle;
+    int flagged;
+    bit held_pending;
+    tick = 1000;
+    start_spill(tick);
+    track_pending = 1'b1;
+    idle = 1 - epochs[$].bank;
+    load_bank(idle, 16'($urandom()), 1'b0);
+    request_swap();
+    first = tick + 30;
+    copy(1'b1, first);
+    request_swap();
+    @(negedge clk);
+    check(state.swap_pending && swap_requested, "swap pending with a request before the upsets");
+    upsets_allowed = 1'b1;
+
+    // Each copy of both registers held wrong through a refused write
+    for (int which = 0; which < 2; which++) begin
+      for (int c = 0; c < 3; c++) begin
+        flagged = 0;
+        held_pending = 1'b1;
+        fork
+          write_entry(1 - idle, 3, 5, 9, 9, 1'b1);
+          repeat (ANSWER_LIMIT) begin
+            @(negedge clk);
+            held_pending &= state.swap_pending === 1'b1 && swap_ready === 1'b0 &&
+                dut.u_table.in_flight === 1'b1;
+            if (tmr_error === 1'b1) flagged++;
+            upset_settled(which, c, which == 0 ? SETTLED_BANK_BIT : 0);
+          end
+        join
+        check(held_pending, $sformatf("register %0d copy %0d upset ended the pending swap",
+                                      which, c));
+        check(flagged > 0, $sformatf("register %0d copy %0d upset not flagged", which, c));
+        wait_cycles(3);
+        @(negedge clk);
+        check(!tmr_error, $sformatf("register %0d copy %0d still flagged after the upsets",
+                                    which, c));
+      end
+    end
+    $display("upset: every copy of the settled bank held wrong, swap still pending");
+
+    // Random copies and bits while the hits keyed around the swap flow. Window reads of the
+    // old bank hold lookups, so that beats of both banks wait in the queue.
+    gap_percent = 0;
+    for (longint t = first - 6; t < first + 12; t++) begin
+      for (int h = 0; h < 3; h++) begin
+        stim.push_back(make_hit(t, $urandom_range(CHANNELS - 1), KIND_PAIRED,
+                                $urandom_range(511), random_tot(shadow_shift)));
+      end
+    end
+    fork
+      drain();
+      while (stim.size() > 0) begin
+        read_entry(1 - idle, $urandom_range(CHANNELS - 1), $urandom_range(SEGMENTS - 1));
+      end
+      repeat (400) begin
+        int which;
+        @(negedge clk);
+        which = $urandom_range(1);
+        if ($urandom_range(1) == 0 || dut.settled_q.older != '0) begin
+          upset_settled(which, $urandom_range(2),
+                        which == 0 ? $urandom_range(SETTLED_BANK_BIT) : 0);
+        end
+      end
+    join
+    drain();
+    pending_model = 1'b0;
+    wait_cycles(4);
+    upsets_allowed = 1'b0;
+    check(!state.swap_pending && swap_requested, "swap ended with the request kept");
+    $display("upset: %0d upsets, %0d of them with queued beats of the old bank", upsets_done,
+             upsets_with_older);
+    check(upsets_with_older > 0, "no upset while queued beats carried the old bank");
+
+    // The kept request swaps at the next begin-of-spill
+    tick = first + 40;
+    wm_tick = tick;
+    wait_cycles(10);
+    copy(1'b1, tick);
+    random_hits(tick, 60, 80);
+    drain();
+  endtask
+
   // Everything at once, from a start near the counter wrap
   task automatic run_random();
     longint tick;
@@ -1117,6 +1223,9 @@ module tb_rbt_walk;
     track_pending = 1'b0;
     pending_model = 1'b0;
     folds_modelled = 0;
+    upsets_allowed = 1'b0;
+    upsets_done = 0;
+    upsets_with_older = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "arith";
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 400_000;
     if (!$value$plusargs("SHIFT=%d", shadow_shift)) shadow_shift = 9;
@@ -1150,6 +1259,7 @@ module tb_rbt_walk;
       "swap_pending": run_swap_pending();
       "fold_full": run_fold_full();
       "window_ecc": run_window_ecc();
+      "upset": run_upset();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
