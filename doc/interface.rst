@@ -618,7 +618,13 @@ double-bit error counts it and returns the data bits as stored. A ``WALK_DATA`` 
 error only where the channel's table in that bank is valid or loaded. The walk correction
 reports at most one corrected and one uncorrectable error per group per cycle and carries up
 to seven more. Bank selects, valid and loaded bits, swap requests, pending swaps and the state
-of a ``WALK_DATA`` access are triplicated.
+of a ``WALK_DATA`` access are triplicated. A swap is pending while the settled bank differs
+from the active one. Calibration sends the settled bank with every beat of the hit stream,
+and it is held in triplicated registers at every stage up to the walk tables, so a single
+upset can neither end a pending swap early nor let a ``WALK_DATA`` write reach a bank that
+hits still read. The walk selection that each hit carries (its walk bit, bank, shift and
+begin-of-spill clamp) is held in one copy, as the hit's own fields are, so an upset of it
+changes the correction of that hit only and is not flagged (see Upsets).
 
 Resets. A core reset clears the swap requests, the pending swaps, the ``WALK_LOADED`` bits,
 the bank selects and the valid bits, and returns ``WALK_SHIFT`` and the walk bits of
@@ -1195,7 +1201,10 @@ fragment and status FIFOs and the readout FIFO carry SECDED. Two upsets of one t
 register between two clock edges are outside this protection. So are upsets of registers
 held in one copy: pipeline and data registers, the trigger FIFO's head registers and the
 request fields held outside its RAM, and the values of the counters. Such an upset can change
-a hit, a request or a count without a flag.
+a hit, a request or a count without a flag. The walk selection carried with a hit belongs to
+its data. An upset of it can give that hit a wrong correction or none, or read its entry from
+the other bank, but it cannot change another hit or a table, because the window's writes and
+the pending swap do not depend on it.
 
 Resets
 ------
