@@ -1203,8 +1203,7 @@ held in one copy: pipeline and data registers, the trigger FIFO's head registers
 request fields held outside its RAM, and the values of the counters. Such an upset can change
 a hit, a request or a count without a flag. The walk selection carried with a hit belongs to
 its data. An upset of it can give that hit a wrong correction or none, or read its entry from
-the other bank, but it cannot change another hit or a table, because the window's writes and
-the pending swap do not depend on it.
+the other bank, but it cannot change another hit, a pending swap or the contents of a table.
 
 Resets
 ------
