@@ -106,6 +106,7 @@ module rbt_walk
   logic                              select_settled_d;
   logic                              select_settled;
   logic                              select_settled_mismatch;
+  logic                              settled_tmr_error;
   read_stage_t                       read_d;
   read_stage_t                       read_q;
   entry_stage_t                      entry_q;
@@ -417,6 +418,8 @@ module rbt_walk
 
   assign stream_o = out_q;
 
+  assign settled_tmr_error = settled_mismatch || select_settled_mismatch;
+
   // Count up to two ECC events a cycle, one per cycle out, and carry the rest
   assign corrected_total = ecc_total_t'(corrected_carry_q) + ecc_total_t'(table_corrected);
   assign uncorrectable_total = ecc_total_t'(uncorrectable_carry_q) +
@@ -441,12 +444,11 @@ module rbt_walk
       ecc_uncorrectable_o   <= 1'b0;
       tmr_error_o           <= 1'b0;
     end else begin
-      corrected_carry_q <= carry_of(corrected_total);
+      corrected_carry_q     <= carry_of(corrected_total);
       uncorrectable_carry_q <= carry_of(uncorrectable_total);
-      ecc_corrected_o <= corrected_total != '0;
-      ecc_uncorrectable_o <= uncorrectable_total != '0;
-      tmr_error_o           <= queue_tmr_error || table_tmr_error || settled_mismatch ||
-          select_settled_mismatch;
+      ecc_corrected_o       <= corrected_total != '0;
+      ecc_uncorrectable_o   <= uncorrectable_total != '0;
+      tmr_error_o           <= queue_tmr_error || table_tmr_error || settled_tmr_error;
     end
   end
 
