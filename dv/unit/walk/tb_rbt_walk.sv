@@ -1098,33 +1098,40 @@ module tb_rbt_walk;
     request_swap();
     first = tick + 30;
     copy(1'b1, first);
-    request_swap();
     @(negedge clk);
-    check(state.swap_pending && swap_requested, "swap pending with a request before the upsets");
+    check(state.swap_pending && !swap_requested, "swap pending before the upsets");
     upsets_allowed = 1'b1;
 
-    // Each copy of both registers held wrong through a refused write
-    for (int which = 0; which < 2; which++) begin
-      for (int c = 0; c < 3; c++) begin
-        flagged = 0;
-        held_pending = 1'b1;
-        fork
-          write_entry(1 - idle, 3, 5, 9, 9, 1'b1);
-          repeat (ANSWER_LIMIT) begin
-            @(negedge clk);
-            held_pending &= state.swap_pending === 1'b1 && swap_ready === 1'b0 &&
-                dut.u_table.in_flight === 1'b1;
-            if (tmr_error === 1'b1) flagged++;
-            upset_settled(which, c, which == 0 ? SETTLED_BANK_BIT : 0);
-          end
-        join
-        check(held_pending, $sformatf("register %0d copy %0d upset ended the pending swap",
+    // Each copy of both registers held wrong through a refused write, first with no request,
+    // where only the pending swap refuses it, then with one, which must not become ready. The
+    // copy is flipped after each falling edge and read before the next rising one, which
+    // rewrites it.
+    for (int asked = 0; asked < 2; asked++) begin
+      if (asked == 1) request_swap();
+      for (int which = 0; which < 2; which++) begin
+        for (int c = 0; c < 3; c++) begin
+          flagged = 0;
+          held_pending = 1'b1;
+          fork
+            write_entry(1 - idle, 3, 5, 9, 9, 1'b1);
+            repeat (ANSWER_LIMIT) begin
+              @(negedge clk);
+              if (tmr_error === 1'b1) flagged++;
+              upset_settled(which, c, which == 0 ? SETTLED_BANK_BIT : 0);
+              #1;
+              held_pending &= state.swap_pending === 1'b1 && swap_ready === 1'b0 &&
+                  dut.u_table.in_flight === 1'b1;
+            end
+          join
+          check(held_pending, $sformatf(
+                "register %0d copy %0d upset ended the pending swap, request %0d", which, c,
+                asked));
+          check(flagged > 0, $sformatf("register %0d copy %0d upset not flagged", which, c));
+          wait_cycles(3);
+          @(negedge clk);
+          check(!tmr_error, $sformatf("register %0d copy %0d still flagged after the upsets",
                                       which, c));
-        check(flagged > 0, $sformatf("register %0d copy %0d upset not flagged", which, c));
-        wait_cycles(3);
-        @(negedge clk);
-        check(!tmr_error, $sformatf("register %0d copy %0d still flagged after the upsets",
-                                    which, c));
+        end
       end
     end
     $display("upset: every copy of the settled bank held wrong, swap still pending");
