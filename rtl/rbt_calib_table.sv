@@ -125,14 +125,14 @@ module rbt_calib_table
     logic   bank;
     slice_t slice;
     pos_t   bin;
-    fine_t  wdata;
+    code_t  wdata;
   } apb_pending_t;
 
   typedef struct packed {
     logic  valid;
     logic  bank;
     addr_t addr;
-    fine_t data;
+    code_t data;
   } writeback_t;
 
   // window read in flight and the answer to the access
@@ -214,10 +214,12 @@ module rbt_calib_table
   logic         [               1:0] ram_req;
   logic         [               1:0] ram_we;
   addr_t        [               1:0] ram_addr;
-  fine_t        [               1:0] ram_data;
+  code_t                             engine_code;
+  code_t                             apb_code;
   code_t        [               1:0] ram_wdata;
   code_t        [               1:0] ram_rdata;
   fine_t        [               1:0] decoded;
+  code_t        [               1:0] recoded;
   logic         [               1:0] decoded_corrected;
   logic         [               1:0] decoded_uncorrectable;
 
@@ -433,6 +435,21 @@ module rbt_calib_table
   assign walk_valid_o = newest_walk_valid;
   assign walk_swap_now_o = walk_swap_now;
 
+  // Encode the engine's and the window's write data on entry
+  rbt_secded_enc #(
+      .DATA_W(FINE_W)
+  ) u_engine_enc (
+      .data_i(engine_wr_center_i),
+      .code_o(engine_code)
+  );
+
+  rbt_secded_enc #(
+      .DATA_W(FINE_W)
+  ) u_apb_enc (
+      .data_i(apb_wdata_i),
+      .code_o(apb_code)
+  );
+
   // Grant the bank ports to lookups, the engine, write-backs and the window, in that order
   assign trail_read_due = lead_q.valid && lead_q.calibrated && lead_q.paired;
   assign apb_refused = apb_q.valid && apb_q.write &&
@@ -465,24 +482,26 @@ module rbt_calib_table
           if (writeback_go[i] && writeback_q[i].bank == 1'(b)) ram_addr[b] = writeback_q[i].addr;
         end
       end
-
-      if (engine_write[b]) begin
-        ram_data[b] = engine_wr_center_i;
-      end else if (apb_port[b]) begin
-        ram_data[b] = apb_q.wdata;
-      end else begin
-        ram_data[b] = writeback_q[0].data;
-        for (int i = WRITEBACKS - 1; i >= 0; i--) begin
-          if (writeback_go[i] && writeback_q[i].bank == 1'(b)) ram_data[b] = writeback_q[i].data;
-        end
-      end
     end
 
+    // Pick the write data by the writer the port takes when no lookup reads the bank. A write
+    // in a lookup's cycle can only be the engine's, and the data is not used without a write,
+    // so the lookup and the grants need not reach the data.
+    always_comb begin
+      ram_wdata[b] = apb_q.wdata;
+      for (int i = WRITEBACKS - 1; i >= 0; i--) begin
+        if (writeback_q[i].valid && writeback_q[i].bank == 1'(b))
+          ram_wdata[b] = writeback_q[i].data;
+      end
+      if (engine_write[b]) ram_wdata[b] = engine_code;
+    end
+
+    // Encode the corrected entry for its write-back
     rbt_secded_enc #(
         .DATA_W(FINE_W)
     ) u_enc (
-        .data_i(ram_data[b]),
-        .code_o(ram_wdata[b])
+        .data_i(decoded[b]),
+        .code_o(recoded[b])
     );
 
     rbt_ram_1p #(
@@ -506,6 +525,11 @@ module rbt_calib_table
         .uncorrectable_o(decoded_uncorrectable[b])
     );
 
+    `RBT_ASSERT(WriteDataOfGrant,
+                ram_we[b] |-> ram_wdata[b] == (engine_write[b] ? engine_code :
+                    apb_port[b] ? apb_q.wdata : writeback_q[writeback_go[1] &&
+                    writeback_q[1].bank == 1'(b)].data),
+                clk_i, rst_ni)
     `RBT_ASSERT(OnePortUser, $onehot0(
                 {lookup_read[b], engine_write[b], apb_port[b], writeback_port[b]}), clk_i, rst_ni)
     `RBT_ASSERT(LeadOrTrail, !(lead_read[b] && trail_read[b]), clk_i, rst_ni)
@@ -576,7 +600,7 @@ module rbt_calib_table
           bank: apb_bank_i,
           slice: apb_slice_i,
           bin: apb_bin_i,
-          wdata: apb_wdata_i
+          wdata: apb_code
       };
     end else if (apb_refused || apb_go) begin
       apb_d.valid = 1'b0;
@@ -633,14 +657,14 @@ module rbt_calib_table
           valid: 1'b1,
           bank: lead_q.bank,
           addr: {lead_q.slice, lead_q.lead_pos},
-          data: decoded[lead_q.bank]
+          data: recoded[lead_q.bank]
       };
     end else if (trail_corrected) begin
       lookup_candidate = '{
           valid: 1'b1,
           bank: trail_q.bank,
           addr: {trail_q.slice, trail_q.trail_pos},
-          data: decoded[trail_q.bank]
+          data: recoded[trail_q.bank]
       };
     end
     if (apb_corrected) begin
@@ -648,7 +672,7 @@ module rbt_calib_table
           valid: 1'b1,
           bank: window_q.bank,
           addr: window_q.addr,
-          data: decoded[window_q.bank]
+          data: recoded[window_q.bank]
       };
     end
   end
