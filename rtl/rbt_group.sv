@@ -232,6 +232,38 @@ module rbt_group
 
   assign flush = fast_in_reset_q || (tail_q != '0);
 
+  // Give each unit that flushes its own copy of the flush, loaded from the next block and
+  // tail. A shared flush voted from the block and tail fans out across the whole group and
+  // misses the clock in layout.
+  localparam int unsigned FLUSH_DERANDOMIZER = 0;
+  localparam int unsigned FLUSH_CALIB = 1;
+  localparam int unsigned FLUSH_WALK = 2;
+  localparam int unsigned FLUSH_HIT_COUNT = 3;
+  localparam int unsigned FLUSH_L1_BUFFER = 4;
+  localparam int unsigned FLUSH_MATCH_ENGINE = 5;
+  localparam int unsigned FLUSH_COPIES = 6;
+
+  logic                    flush_next;
+  logic [FLUSH_COPIES-1:0] flush_copy;
+  logic [FLUSH_COPIES-1:0] flush_mismatch;
+
+  assign flush_next = fast_in_reset_i || (tail_d != '0);
+
+  for (genvar u = 0; u < FLUSH_COPIES; u++) begin : g_flush
+    rbt_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b1)
+    ) u_flush (
+        .clk_i     (clk_core_i),
+        .rst_ni    (rst_core_ni),
+        .d_i       (flush_next),
+        .q_o       (flush_copy[u]),
+        .mismatch_o(flush_mismatch[u])
+    );
+
+    `RBT_ASSERT(FlushCopyEqual, flush_copy[u] == flush, clk_core_i, rst_core_ni)
+  end
+
   // Tell capture whether lanes loaded at the coming core edge will be taken, that is whether
   // the flush is over by then. Capture keeps its edges queued until it is. The flag is
   // registered from the next block and tail, because it crosses to the fast edge in the
@@ -256,7 +288,7 @@ module rbt_group
   rbt_derandomizer u_derandomizer (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (flush),
+      .flush_i            (flush_copy[FLUSH_DERANDOMIZER]),
       .lanes_i            (lanes),
       .cfg_i              (chan_cfg_q),
       .orphan_timeout_i   (orphan_timeout_q),
@@ -291,7 +323,7 @@ module rbt_group
   rbt_calib u_calib (
       .clk_i                    (clk_core_i),
       .rst_ni                   (rst_core_ni),
-      .flush_i                  (flush),
+      .flush_i                  (flush_copy[FLUSH_CALIB]),
       .fast_in_reset_i          (fast_in_reset_q),
       .chan_enable_i            (chan_enable),
       .hit_valid_i              (raw_hit_valid),
@@ -348,7 +380,7 @@ module rbt_group
   rbt_walk u_walk (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (flush),
+      .flush_i            (flush_copy[FLUSH_WALK]),
       .stream_i           (calib_stream),
       .ready_o            (walk_ready),
       .stream_o           (stream),
@@ -379,7 +411,8 @@ module rbt_group
       chan_hit_o <= '0;
     end else begin
       for (int s = 0; s < GROUP_CHANNELS; s++) begin
-        chan_hit_o[s] <= stream.hit_valid && !flush && stream.hit.hit.slice == slice_t'(s);
+        chan_hit_o[s] <= stream.hit_valid && !flush_copy[FLUSH_HIT_COUNT] &&
+            stream.hit.hit.slice == slice_t'(s);
       end
     end
   end
@@ -404,7 +437,7 @@ module rbt_group
   rbt_l1_buffer u_l1_buffer (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (flush),
+      .flush_i            (flush_copy[FLUSH_L1_BUFFER]),
       .now_i              (now_q),
       .latency_i          (latency_q),
       .stream_i           (stream),
@@ -443,7 +476,7 @@ module rbt_group
   ) u_match_engine (
       .clk_i                 (clk_core_i),
       .rst_ni                (rst_core_ni),
-      .flush_i               (flush),
+      .flush_i               (flush_copy[FLUSH_MATCH_ENGINE]),
       .req_valid_i           (req_valid_q),
       .req_i                 (req_q),
       .req_pop_o             (req_pop_o),
@@ -483,7 +516,7 @@ module rbt_group
   );
 
   assign tmr_error_o = inputs_tmr_error || capture_tmr_seen || tail_mismatch || taking_mismatch ||
-      derandomizer_tmr_error ||
+      (|flush_mismatch) || derandomizer_tmr_error ||
       calib_tmr_error || walk_tmr_error || l1_tmr_error || engine_tmr_error;
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
