@@ -125,14 +125,14 @@ module rbt_calib_table
     logic   bank;
     slice_t slice;
     pos_t   bin;
-    code_t  wdata;
+    fine_t  wdata;
   } apb_pending_t;
 
   typedef struct packed {
     logic  valid;
     logic  bank;
     addr_t addr;
-    code_t data;
+    fine_t data;
   } writeback_t;
 
   // window read in flight and the answer to the access
@@ -214,12 +214,12 @@ module rbt_calib_table
   logic         [               1:0] ram_req;
   logic         [               1:0] ram_we;
   addr_t        [               1:0] ram_addr;
+  fine_t        [               1:0] ram_data;
   code_t                             engine_code;
-  code_t                             apb_code;
+  code_t        [               1:0] ram_code;
   code_t        [               1:0] ram_wdata;
   code_t        [               1:0] ram_rdata;
   fine_t        [               1:0] decoded;
-  code_t        [               1:0] recoded;
   logic         [               1:0] decoded_corrected;
   logic         [               1:0] decoded_uncorrectable;
 
@@ -435,19 +435,12 @@ module rbt_calib_table
   assign walk_valid_o = newest_walk_valid;
   assign walk_swap_now_o = walk_swap_now;
 
-  // Encode the engine's and the window's write data on entry
+  // Encode the engine's write data on entry
   rbt_secded_enc #(
       .DATA_W(FINE_W)
   ) u_engine_enc (
       .data_i(engine_wr_center_i),
       .code_o(engine_code)
-  );
-
-  rbt_secded_enc #(
-      .DATA_W(FINE_W)
-  ) u_apb_enc (
-      .data_i(apb_wdata_i),
-      .code_o(apb_code)
   );
 
   // Grant the bank ports to lookups, the engine, write-backs and the window, in that order
@@ -486,23 +479,23 @@ module rbt_calib_table
 
     // Pick the write data by the writer the port takes when no lookup reads the bank. A write
     // in a lookup's cycle can only be the engine's, and the data is not used without a write,
-    // so the lookup and the grants need not reach the data.
+    // so the lookup and the grants need not reach the data. The window's and the held entries'
+    // data are encoded after their registers, away from the lookup.
     always_comb begin
-      ram_wdata[b] = apb_q.wdata;
+      ram_data[b] = apb_q.wdata;
       for (int i = WRITEBACKS - 1; i >= 0; i--) begin
-        if (writeback_q[i].valid && writeback_q[i].bank == 1'(b))
-          ram_wdata[b] = writeback_q[i].data;
+        if (writeback_q[i].valid && writeback_q[i].bank == 1'(b)) ram_data[b] = writeback_q[i].data;
       end
-      if (engine_write[b]) ram_wdata[b] = engine_code;
     end
 
-    // Encode the corrected entry for its write-back
     rbt_secded_enc #(
         .DATA_W(FINE_W)
     ) u_enc (
-        .data_i(decoded[b]),
-        .code_o(recoded[b])
+        .data_i(ram_data[b]),
+        .code_o(ram_code[b])
     );
+
+    assign ram_wdata[b] = engine_write[b] ? engine_code : ram_code[b];
 
     rbt_ram_1p #(
         .DEPTH(DEPTH),
@@ -526,9 +519,8 @@ module rbt_calib_table
     );
 
     `RBT_ASSERT(WriteDataOfGrant,
-                ram_we[b] |-> ram_wdata[b] == (engine_write[b] ? engine_code :
-                    apb_port[b] ? apb_q.wdata : writeback_q[writeback_go[1] &&
-                    writeback_q[1].bank == 1'(b)].data),
+                ram_we[b] && !engine_write[b] |-> ram_data[b] == (apb_port[b] ?
+                apb_q.wdata : writeback_q[writeback_go[1] && writeback_q[1].bank == 1'(b)].data),
                 clk_i, rst_ni)
     `RBT_ASSERT(OnePortUser, $onehot0(
                 {lookup_read[b], engine_write[b], apb_port[b], writeback_port[b]}), clk_i, rst_ni)
@@ -600,7 +592,7 @@ module rbt_calib_table
           bank: apb_bank_i,
           slice: apb_slice_i,
           bin: apb_bin_i,
-          wdata: apb_code
+          wdata: apb_wdata_i
       };
     end else if (apb_refused || apb_go) begin
       apb_d.valid = 1'b0;
@@ -657,14 +649,14 @@ module rbt_calib_table
           valid: 1'b1,
           bank: lead_q.bank,
           addr: {lead_q.slice, lead_q.lead_pos},
-          data: recoded[lead_q.bank]
+          data: decoded[lead_q.bank]
       };
     end else if (trail_corrected) begin
       lookup_candidate = '{
           valid: 1'b1,
           bank: trail_q.bank,
           addr: {trail_q.slice, trail_q.trail_pos},
-          data: recoded[trail_q.bank]
+          data: decoded[trail_q.bank]
       };
     end
     if (apb_corrected) begin
@@ -672,7 +664,7 @@ module rbt_calib_table
           valid: 1'b1,
           bank: window_q.bank,
           addr: window_q.addr,
-          data: recoded[window_q.bank]
+          data: decoded[window_q.bank]
       };
     end
   end
