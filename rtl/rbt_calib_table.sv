@@ -215,6 +215,8 @@ module rbt_calib_table
   logic         [               1:0] ram_we;
   addr_t        [               1:0] ram_addr;
   fine_t        [               1:0] ram_data;
+  code_t                             engine_code;
+  code_t        [               1:0] ram_code;
   code_t        [               1:0] ram_wdata;
   code_t        [               1:0] ram_rdata;
   fine_t        [               1:0] decoded;
@@ -433,6 +435,14 @@ module rbt_calib_table
   assign walk_valid_o = newest_walk_valid;
   assign walk_swap_now_o = walk_swap_now;
 
+  // Encode the engine's write data on entry
+  rbt_secded_enc #(
+      .DATA_W(FINE_W)
+  ) u_engine_enc (
+      .data_i(engine_wr_center_i),
+      .code_o(engine_code)
+  );
+
   // Grant the bank ports to lookups, the engine, write-backs and the window, in that order
   assign trail_read_due = lead_q.valid && lead_q.calibrated && lead_q.paired;
   assign apb_refused = apb_q.valid && apb_q.write &&
@@ -465,16 +475,16 @@ module rbt_calib_table
           if (writeback_go[i] && writeback_q[i].bank == 1'(b)) ram_addr[b] = writeback_q[i].addr;
         end
       end
+    end
 
-      if (engine_write[b]) begin
-        ram_data[b] = engine_wr_center_i;
-      end else if (apb_port[b]) begin
-        ram_data[b] = apb_q.wdata;
-      end else begin
-        ram_data[b] = writeback_q[0].data;
-        for (int i = WRITEBACKS - 1; i >= 0; i--) begin
-          if (writeback_go[i] && writeback_q[i].bank == 1'(b)) ram_data[b] = writeback_q[i].data;
-        end
+    // Pick the write data by the writer the port takes when no lookup reads the bank. A write
+    // in a lookup's cycle can only be the engine's, and the data is not used without a write,
+    // so the lookup and the grants need not reach the data. The window's and the held entries'
+    // data are encoded after their registers, away from the lookup.
+    always_comb begin
+      ram_data[b] = apb_q.wdata;
+      for (int i = WRITEBACKS - 1; i >= 0; i--) begin
+        if (writeback_q[i].valid && writeback_q[i].bank == 1'(b)) ram_data[b] = writeback_q[i].data;
       end
     end
 
@@ -482,8 +492,10 @@ module rbt_calib_table
         .DATA_W(FINE_W)
     ) u_enc (
         .data_i(ram_data[b]),
-        .code_o(ram_wdata[b])
+        .code_o(ram_code[b])
     );
+
+    assign ram_wdata[b] = engine_write[b] ? engine_code : ram_code[b];
 
     rbt_ram_1p #(
         .DEPTH(DEPTH),
@@ -506,6 +518,10 @@ module rbt_calib_table
         .uncorrectable_o(decoded_uncorrectable[b])
     );
 
+    `RBT_ASSERT(WriteDataOfGrant,
+                ram_we[b] && !engine_write[b] |-> ram_data[b] == (apb_port[b] ?
+                apb_q.wdata : writeback_q[writeback_go[1] && writeback_q[1].bank == 1'(b)].data),
+                clk_i, rst_ni)
     `RBT_ASSERT(OnePortUser, $onehot0(
                 {lookup_read[b], engine_write[b], apb_port[b], writeback_port[b]}), clk_i, rst_ni)
     `RBT_ASSERT(LeadOrTrail, !(lead_read[b] && trail_read[b]), clk_i, rst_ni)
