@@ -28,8 +28,8 @@ module rbt_capture_group
   localparam int unsigned QUEUE_FILL_W = $clog2(QUEUE_DEPTH) + 1;
   localparam int unsigned CARRY_W = 3;
 
-  // Edges keyed before the first advanced cycle reach the queues within this many ticks of it,
-  // the slices' decision reach included
+  // Snapshots keyed before the first advanced cycle reach the slices well within this many
+  // ticks of it
   localparam int unsigned FRESH_TICKS = 128;
 
   // A lane loaded at a core edge is sampled at the next one, where core now is three periods
@@ -76,12 +76,14 @@ module rbt_capture_group
 
   // Register now two periods ahead for the group, then once more in each channel, so that the
   // slices see the C of the current period off a flop of their own. Each copy is kept apart,
-  // because synthesis would otherwise merge the equal registers of all groups into one.
+  // because synthesis would otherwise merge the equal registers of all groups into one. The
+  // group copy leaves reset at 1, the C of the first advanced period, because the channel
+  // copies load it in the period before the advance.
   (* keep = "true", dont_touch = "true" *) coarse_t now_ahead_q;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin
-      now_ahead_q <= '0;
+      now_ahead_q <= coarse_t'(1);
     end else begin
       now_ahead_q <= now_fast_i + coarse_t'(2);
     end
@@ -102,10 +104,8 @@ module rbt_capture_group
       .mismatch_o(toggle_tmr_error)
   );
 
-  // Drop edges of snapshots taken before the count advanced after a fast reset. Such a
-  // snapshot arrives up to MAX_TAP_DELAY periods late with the tag of a period before the
-  // advance, so it is keyed at C = 0 or just below, where no edge of a later snapshot lies
-  // until the count wraps.
+  // Fresh-count flag for the slices' stale test, high from a fast reset until now passes
+  // FRESH_TICKS, so that the test stays off once the count wraps
   logic fresh_q;
   logic fresh_d;
   logic fresh_tmr_error;

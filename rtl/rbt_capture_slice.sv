@@ -91,6 +91,18 @@ module rbt_capture_slice
     s1_cycle_q <= tap_cycle_i;
   end
 
+  // Stale test. While fresh_i is high, now is below 16 in the periods that can still bring a
+  // snapshot keyed at C = 0 or before, and such a snapshot carries tag 0 or a tag at or above
+  // the low bits of now. A tag equal to them, a lag of 0 that never occurs in operation, is
+  // taken as 16 periods, so every snapshot brought in the period before the advance is stale
+  // as well. A stale snapshot is dropped before it can touch the channel state.
+  logic stale;
+  logic take;
+
+  assign stale = fresh_i && now_i[COARSE_W-1:TAP_CYCLE_W] == '0
+              && (s1_cycle_q == '0 || s1_cycle_q >= now_i[TAP_CYCLE_W-1:0]);
+  assign take = s1_valid_q && !stale;
+
   // Stage 2: end level, differing taps, partial counts and pair encoders
   logic                                  repair;
   logic                                  level_start;
@@ -176,8 +188,8 @@ module rbt_capture_slice
       s2_valid_q  <= 1'b0;
       s2_repair_q <= 1'b0;
     end else begin
-      s2_valid_q  <= s1_valid_q;
-      s2_repair_q <= s1_valid_q && repair;
+      s2_valid_q  <= take;
+      s2_repair_q <= take && repair;
     end
   end
 
@@ -569,8 +581,8 @@ module rbt_capture_slice
   end
 
   assign state_d = '{
-          level: s1_valid_q ? level_next : state_q.level,
-          doubt: s1_valid_q ? s1_snap_q[TAPS-1] ^ s1_snap_q[TAPS-2] : state_q.doubt,
+          level: take ? level_next : state_q.level,
+          doubt: take ? s1_snap_q[TAPS-1] ^ s1_snap_q[TAPS-2] : state_q.doubt,
           pulse: pulse_d,
           accepted: accept,
           armed: armed_d,
@@ -606,16 +618,9 @@ module rbt_capture_slice
 
   assign tmr_error_o = ta_mismatch || state_mismatch;
 
-  // Drop the edges keyed at C = 0 or just below while fresh_i is high. The flag is read a
-  // cycle before the queue takes the edges, which widens its window by one cycle.
-  logic [1:0] stale;
   logic [1:0] kept;
 
-  for (genvar l = 0; l < 2; l++) begin : gen_stale
-    assign stale[l] = fresh_i && (s7_edge_q[l].coarse == '0 || s7_edge_q[l].coarse[COARSE_W-1]);
-  end
-
-  assign kept = pass & ~stale;
+  assign kept = pass;
 
   // Output registers, slot 0 filled first
   logic  [1:0] s8_valid_q;
