@@ -1219,7 +1219,9 @@ stays low through them, while the core already takes timing messages from the fi
 after the reset ends. In that case you see the end of the reset by ``busy_o``, which falls two
 core cycles after it, and you hold timing messages until then. Likewise the fast domain takes snapshots again
 from the first fast cycle in which ``coarse_tag_o`` advances after a fast reset; ``C`` is 0 in
-the period before that advance. The core domain stops blocking the fast domain a few core
+the period before that advance. A snapshot brought during a fast reset or keyed before the
+first advance of the count is not taken and changes no state of its channel (edges, counts,
+tracked level, doubt bit or dead time). The core domain stops blocking the fast domain a few core
 cycles after that advance, at most 16. A begin-of-spill taken before then does not make time
 valid, and a trigger taken before then leaves flagged ``time_invalid``.
 
