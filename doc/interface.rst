@@ -833,16 +833,36 @@ after it.
 Registers
 ---------
 
-APB4, 32-bit data, byte addresses, every register 32 bits wide and word aligned. Transfers
-complete with ``pready_o`` high in the access phase, with no wait states except on
-``CALIB_DATA`` and ``WALK_DATA`` (see Calibration and Time-walk correction). ``pprot_i`` is
-ignored. A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, and the
+APB4, 32-bit data, byte addresses, every register 32 bits wide and word aligned. Every
+transfer has wait states (see APB access timing). ``pprot_i`` is ignored. A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, and the
 checks below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an
 unmapped address, on an address that is not word aligned, on a write to a read-only register,
 on a write of a value outside the range given below, and on a ``CTRL.APPLY`` while a spill is
 open, from the second core edge after its begin-of-spill (see Requests that meet). Reserved
 bits read as 0 and ignore writes. A read returns the register's value in the cycle of the
 setup phase.
+
+APB access timing
+~~~~~~~~~~~~~~~~~
+
+``prdata_o``, ``pslverr_o`` and ``pready_o`` are driven from flops. A direct access (any
+address other than ``CALIB_DATA`` and ``WALK_DATA``) has exactly one wait state, so its access
+phase lasts two core cycles. In the first cycle the address is decoded and the access is
+checked, and a write that is not refused takes effect at the core edge that ends that cycle.
+The access is taken at that edge, and every "taken at core edge ``n``" in Requests that meet
+counts from it. The response is loaded at the same edge and shown in the second cycle, at
+whose end the transfer completes. A read returns the value the register held in the cycle of
+the setup phase.
+
+The refusal of ``CTRL.APPLY`` is decided in the first access-phase cycle from the spill state
+at that cycle, so an APPLY is carried out or refused at the edge at which it is taken. The
+other errors are decided from the address, strobes and data of the setup phase.
+
+A ``CALIB_DATA`` or ``WALK_DATA`` access keeps the wait states that the group needs and has one
+more, in which its answer is shown from the same flops. ``pready_o`` is low outside the
+access phase and during a core reset, and ``pslverr_o`` is high only together with
+``pready_o``. The host must hold ``paddr_i``, ``pwrite_i``, ``pwdata_i`` and ``pstrb_i``
+stable through the wait states.
 
 Configuration has a shadow copy, which software writes, and an active copy, which the
 units use. The shadow is copied to the active copy at every begin-of-spill, or at once by
