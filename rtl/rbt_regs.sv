@@ -183,9 +183,9 @@ module rbt_regs
   logic monitor_tmr_error;
 
   // Status and APB state
-  logic ready_q;
+  logic ready_q, pready_d, pready_q, pslverr_q;
   logic gate_restart_q;
-  apb_data_t rdata_d, rdata_q;
+  apb_data_t rdata_d, rdata_q, prdata_q;
   logic [STICKY_BITS-1:0] sticky_d, sticky_q, sticky_set;
   logic shadow_pending_q;
   logic irq_q;
@@ -204,7 +204,7 @@ module rbt_regs
   logic status_mismatch;
 
   // Decoded access
-  logic access, direct_access, write_ok, sel_window, command_write;
+  logic taken, complete, write_ok, sel_window, command_write;
   logic aligned;
   logic sel_id, sel_version, sel_ctrl, sel_status, sel_sticky, sel_irq_mask, sel_rate_gate;
   logic sel_shadow, sel_active, sel_counter, sel_chan_cfg, sel_chan_active;
@@ -432,20 +432,23 @@ module rbt_regs
   assign early_error = !mapped || (pwrite_i && (read_only || range_error));
   assign error = early_error_q || (pwrite_i && apply_refused) ||
       (calib_answer_valid && calib_answer_error) || (walk_answer_valid && walk_answer_error);
-  assign access = psel_i && penable_i && pready_o;
+
+  // Take the access in its first access-phase cycle and complete it in the next, so the
+  // response leaves from flops
+  assign taken = psel_i && penable_i && ready_q && !pready_q;
+  assign complete = psel_i && penable_i && pready_q;
 
   // Qualify register writes without the window terms. Away from a window address both windows
   // are ready and hold no answer, so the write is the same, and the windows' state and the
   // groups' answers stay off the nets that fan out to every group. write_ok also rises in the
   // wait states of a window write, where no register decodes it.
   assign sel_window = paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA;
-  assign direct_access = psel_i && penable_i && ready_q;
-  assign write_ok = direct_access && pwrite_i && !early_error_q && !apply_refused;
+  assign write_ok = taken && pwrite_i && !early_error_q && !apply_refused;
 
   // Commands to the groups skip the early error as well. CTRL, CALIB_START and CALIB_ABORT are
   // writable and have no range check, so the early error is 0 for them, and its vote stays
   // inside the block.
-  assign command_write = direct_access && pwrite_i;
+  assign command_write = taken && pwrite_i;
   assign apply = command_write && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY] &&
       !apply_guard_q.spill_open && apply_guard_q.opening == '0;
   assign clear_counters = write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_CLEAR_COUNTERS];
@@ -598,7 +601,7 @@ module rbt_regs
       .pstrb_i,
       .write_i       (write_ok),
       .command_i     (command_write),
-      .complete_i    (access),
+      .complete_i    (complete),
       .now_i,
       .mapped_o      (calib_mapped),
       .read_only_o   (calib_read_only),
@@ -629,7 +632,7 @@ module rbt_regs
       .pwdata_i,
       .pstrb_i,
       .write_i           (write_ok),
-      .complete_i        (access),
+      .complete_i        (complete),
       .copy_i            (copy),
       .mapped_o          (walk_mapped),
       .read_only_o       (walk_read_only),
@@ -726,9 +729,8 @@ module rbt_regs
     sticky_d = sticky_d | sticky_set;
   end
 
-  // Fetch read data and check the access one cycle ahead, in the setup phase, so the access
-  // phase has no wait state and pslverr_o leaves from a flop. Only APB writes change what the
-  // check reads, so it still holds in the access phase; spill_open_i is taken late.
+  // Fetch read data and check the access in the setup phase. Only APB writes change what the
+  // check reads, so it still holds when the access is taken.
   always_comb begin
     status_reg_t status;
     status = '{
@@ -811,16 +813,30 @@ module rbt_regs
   assign shadow_pending_q = status_q.shadow_pending;
   assign calib_done_q = status_q.calib_done;
 
-  // Window answers come from their own flops, after the wait states
-  always_comb begin
-    prdata_o = rdata_q;
-    if (calib_answer_valid) prdata_o = calib_answer_rdata;
-    if (walk_answer_valid) prdata_o = walk_answer_rdata;
+  // Register the response at the edge that takes the access. The voted window and spill
+  // state reach the port only through these flops.
+  assign pready_d = taken && calib_ready && walk_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= pready_d;
+      pslverr_q <= pready_d && error;
+      if (pready_d) begin
+        prdata_q <= rdata_q;
+        if (calib_answer_valid) prdata_q <= calib_answer_rdata;
+        if (walk_answer_valid) prdata_q <= walk_answer_rdata;
+      end
+    end
   end
 
-  assign pready_o = ready_q && calib_ready && walk_ready;
+  assign prdata_o = prdata_q;
+  assign pready_o = pready_q;
+  assign pslverr_o = pslverr_q;
   assign core_ready_o = ready_q;
-  assign pslverr_o = access && error;
   assign global_cfg_o = active_q;
   assign chan_cfg_o = chan_active_q;
   assign run_cfg_o = run_active_q;
@@ -833,28 +849,24 @@ module rbt_regs
   `RBT_ASSERT(EnableAfterSetup, $rose(penable_i) |-> $past(psel_i) && psel_i, clk_i, rst_ni)
   `RBT_ASSERT(AddressStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i), clk_i,
               rst_ni)
-  `RBT_ASSERT(NoErrorOutsideAccess, pslverr_o |-> psel_i && penable_i && pready_o, clk_i, rst_ni)
+  `RBT_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i && $past(taken), clk_i, rst_ni)
+  `RBT_ASSERT(ErrorOnlyWithReady, pslverr_o |-> pready_o, clk_i, rst_ni)
+  `RBT_ASSERT(FirstAccessWaits, psel_i && !penable_i |=> !pready_o, clk_i, rst_ni)
   `RBT_ASSERT(ActiveHoldsInSpill, spill_open_i && !bos_i |=> $stable(active_q) && $stable
                                   (run_active_q) && $stable(pack_active_q) && $stable(walk_cfg_o),
               clk_i, rst_ni)
   `RBT_ASSERT(HeldInWait, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
                           (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
               clk_i, rst_ni)
-  `RBT_ASSERT(
-      WaitOnlyOnWindow,
-      !pready_o && ready_q |-> psel_i && (paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA),
-      clk_i, rst_ni)
+  `RBT_ASSERT(DirectOneWait, taken && !sel_window |=> pready_o, clk_i, rst_ni)
   `RBT_ASSERT(OneWindowAnswers, !(calib_answer_valid && walk_answer_valid), clk_i, rst_ni)
-  `RBT_ASSERT(DirectAccessAgrees, psel_i && penable_i && !sel_window |-> direct_access == access,
-              clk_i, rst_ni)
-  `RBT_ASSERT(DirectWriteAgrees,
-              psel_i && penable_i && !sel_window |-> write_ok == (access && pwrite_i && !error),
-              clk_i, rst_ni)
+  `RBT_ASSERT(DirectWriteAgrees, taken && !sel_window |-> write_ok == (pwrite_i && !error), clk_i,
+              rst_ni)
   `RBT_ASSERT(ApplyAgrees, apply == (write_ok && sel_ctrl && pstrb_i[0] && pwdata_i[CTRL_APPLY]),
               clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(ReadDataKnown, prdata_o, clk_i, rst_ni)
-  `RBT_COVER(ApplyRefused, access && apply_refused, clk_i, rst_ni)
-  `RBT_COVER(ApplyRefusedOpening, access && apply_refused && !apply_guard_q.spill_open, clk_i,
+  `RBT_COVER(ApplyRefused, taken && apply_refused, clk_i, rst_ni)
+  `RBT_COVER(ApplyRefusedOpening, taken && apply_refused && !apply_guard_q.spill_open, clk_i,
              rst_ni)
   `RBT_COVER(WriteMeetsCopy, write_ok && sel_shadow && bos_i, clk_i, rst_ni)
 

@@ -142,6 +142,7 @@ module tb_rbt_regs;
   int unsigned pulse_cycles;
   int unsigned copy_count;
   int unsigned last_waits;
+  bit held_in_reset;
 
   rbt_regs dut (
       .clk_i             (clk),
@@ -376,6 +377,29 @@ module tb_rbt_regs;
   end
 
   assign walk_swap_requested = w_requested;
+
+  // Check the response outside transfers: pready only in the access phase and never in reset,
+  // pslverr only with pready, and exactly one wait state before a direct access completes
+  initial begin
+    int unsigned access_cycles;
+    access_cycles = 0;
+    @(posedge clk);
+    forever begin
+      @(negedge clk);
+      if (pready !== 1'b0 && (!rst_n || !(psel && penable))) begin
+        fail($sformatf("pready %b outside the access phase (reset %b)", pready, !rst_n));
+      end
+      if (pslverr !== 1'b0 && pready !== 1'b1) fail("pslverr without pready");
+      if (psel && penable && rst_n) access_cycles++;
+      else access_cycles = 0;
+      if (pready === 1'b1 && access_cycles != 2 && paddr != 12'h0A8 && paddr != 12'h0BC &&
+          !held_in_reset) begin
+        fail($sformatf("access to 0x%03h completed in access-phase cycle %0d, expected 2", paddr,
+                       access_cycles));
+      end
+      if (pready === 1'b1) access_cycles = 0;
+    end
+  end
 
   // Clock and watchdog
   initial begin
@@ -1031,7 +1055,7 @@ module tb_rbt_regs;
     answers = g_answers;
     walk_answers = w_answers;
     write_check(addr, data, strb, expect_err);
-    take_edge = cycle;
+    take_edge = cycle - 1;
     #1;
     // A swap request leaves one edge after the write is taken
     if (addr == 12'h0B0) begin
@@ -1230,8 +1254,10 @@ module tb_rbt_regs;
     fill_windows();
     model_reset();
 
-    // Hold a transfer while in reset: pready stays low and nothing is written
+    // Hold a transfer while in reset: pready stays low and nothing is written. The write is
+    // taken at the second edge after the reset ends and completes at the third.
     $display("tb_rbt_regs: transfer during reset");
+    held_in_reset = 1'b1;
     cycles(2);
     psel   = 1'b1;
     pwrite = 1'b1;
@@ -1244,15 +1270,20 @@ module tb_rbt_regs;
       @(negedge clk);
       if (pready !== 1'b0) fail("pready high during reset");
     end
-    rst_n = 1'b1;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    last_waits = 0;
     forever begin
       @(negedge clk);
       if (pready) break;
+      last_waits++;
     end
+    if (last_waits != 2) fail($sformatf("held write completed after %0d wait states", last_waits));
     if (pslverr) fail("pslverr on the held write");
     cycles(1);
     psel = 1'b0;
     penable = 1'b0;
+    held_in_reset = 1'b0;
     void'(model_write(12'h014, 32'h0000_0155, 4'hF));
     read_check(12'h014, 32'h0000_0155, 1'b0);
 
@@ -1747,10 +1778,11 @@ module tb_rbt_regs;
       for (int t = 0; t < 60; t++) begin
         if ($urandom_range(0, 1)) begin
           data_read();
-          if (limit < ANSWER_BOUND && last_waits > limit + 1) begin
+          if (limit < ANSWER_BOUND && last_waits > limit + 2) begin
             fail($sformatf(
                  "window read took %0d wait states for a %0d-cycle group", last_waits, limit));
           end
+          if (last_waits < 2) fail($sformatf("window read took %0d wait states", last_waits));
         end else begin
           write(12'h0A8, $urandom, $urandom_range(0, 1) ? 4'hF : 4'($urandom));
         end
@@ -1889,10 +1921,11 @@ module tb_rbt_regs;
     write(12'h008, 32'h2);
     check_all();
 
-    // APPLY 1 to 4 edges after a begin-of-spill copy: the first joins the copy, later ones are
-    // refused before the spill state arrives. A shadow write meeting the copy stays pending.
+    // APPLY taken 0 to 4 edges after a begin-of-spill copy: the first joins the copy, and later
+    // ones are refused, also before the spill state arrives. A shadow write meeting the copy
+    // stays pending.
     $display("tb_rbt_regs: APPLY right after a begin-of-spill");
-    for (int k = 1; k <= 4; k++) begin
+    for (int k = 0; k <= 4; k++) begin
       for (int change = 0; change < 3; change++) begin
         logic [11:0] meet_addr;
         logic [31:0] meet_data;
@@ -1904,7 +1937,7 @@ module tb_rbt_regs;
         cycles(4);
         write(12'h040, change == 1 ? 32'd1 : 32'd0);
         write(12'h044, 32'd200);
-        expect_err = k >= 2;
+        expect_err = k >= 1;
 
         // Copy at the begin-of-spill, then the shadow write that meets it
         model_copy();
@@ -1929,18 +1962,18 @@ module tb_rbt_regs;
               if (err !== 1'b0) fail("shadow write meeting the copy refused");
               if (k == 4) cycles(1);
             end else begin
-              cycles(k);
+              cycles(k + 1);
             end
             apb(1'b1, 12'h008, 32'h1, 4'hF, rdata, apply_err);
           end
         join
         #1;
         if (apply_err !== expect_err) begin
-          fail($sformatf("APPLY %0d edges after a begin-of-spill (change %0d): pslverr %b, expected %b",
+          fail($sformatf("APPLY %0d edges after a begin-of-spill copy (change %0d): pslverr %b, expected %b",
                          k, change, apply_err, expect_err));
         end
         if (copy_count != 1) begin
-          fail($sformatf("APPLY %0d edges after a begin-of-spill: %0d copies", k, copy_count));
+          fail($sformatf("APPLY %0d edges after a begin-of-spill copy: %0d copies", k, copy_count));
         end
         check_outputs();
         check_addr(12'h00C);
@@ -2179,10 +2212,11 @@ module tb_rbt_regs;
       for (int t = 0; t < 60; t++) begin
         if ($urandom_range(0, 1)) begin
           walk_data_read();
-          if (limit < ANSWER_BOUND && last_waits > limit + 1) begin
+          if (limit < ANSWER_BOUND && last_waits > limit + 2) begin
             fail($sformatf(
                  "walk window read took %0d wait states for a %0d-cycle group", last_waits, limit));
           end
+          if (last_waits < 2) fail($sformatf("walk window read took %0d wait states", last_waits));
         end else begin
           write(12'h0BC, $urandom, $urandom_range(0, 1) ? 4'hF : 4'($urandom));
         end
