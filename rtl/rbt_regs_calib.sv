@@ -8,7 +8,6 @@ module rbt_regs_calib
     input  logic                             rst_ni,
     // APB4 transfer as the register block sees it
     input  logic                             psel_i,
-    input  logic                             penable_i,
     input  logic                             pwrite_i,
     input  apb_addr_t                        paddr_i,
     input  apb_data_t                        pwdata_i,
@@ -117,7 +116,7 @@ module rbt_regs_calib
   logic transfer_mismatch;
   calib_answer_t answer;
   logic [NUM_GROUPS-1:0] answer_done;
-  logic setup, refused, step;
+  logic issue, refused, step;
   fine_t table_merged;
 
   // Decode the address
@@ -207,8 +206,9 @@ module rbt_regs_calib
   end
 
   // Window access: issue in the setup phase, wait for the group, answer from flops. A write
-  // with a partial strobe over the entry reads it first and writes the merged value.
-  assign setup = psel_i && !penable_i && sel_data && transfer_q.state == DATA_IDLE;
+  // with a partial strobe over the entry reads it first and writes the merged value. An access
+  // whose setup phase fell in a core reset issues in its first cycle after the reset.
+  assign issue = psel_i && sel_data && transfer_q.state == DATA_IDLE;
   assign refused = pwrite_i && pointer_q.histogram;
   assign answer = calib_answer_i[transfer_q.group];
   assign table_merged = {
@@ -220,11 +220,11 @@ module rbt_regs_calib
     transfer_d.access.valid = 1'b0;
     case (transfer_q.state)
       DATA_IDLE: begin
-        if (setup && refused) begin
+        if (issue && refused) begin
           transfer_d.state = DATA_DONE;
           transfer_d.answer_rdata = '0;
           transfer_d.answer_error = 1'b1;
-        end else if (setup) begin
+        end else if (issue) begin
           transfer_d.state = DATA_WAIT;
           transfer_d.merge = pwrite_i && pstrb_i[1:0] != 2'b11;
           transfer_d.waited = '0;

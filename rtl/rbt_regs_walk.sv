@@ -8,7 +8,6 @@ module rbt_regs_walk
     input  logic                            rst_ni,
     // APB4 transfer as the register block sees it
     input  logic                            psel_i,
-    input  logic                            penable_i,
     input  logic                            pwrite_i,
     input  apb_addr_t                       paddr_i,
     input  apb_data_t                       pwdata_i,
@@ -136,7 +135,7 @@ module rbt_regs_walk
   logic transfer_mismatch;
   walk_answer_t answer;
   logic [NUM_GROUPS-1:0] answer_done;
-  logic setup, step;
+  logic issue, step;
   walk_entry_t entry_merged;
 
   // Losses
@@ -261,8 +260,9 @@ module rbt_regs_walk
   end
 
   // Window access: issue in the setup phase, wait for the group, answer from flops. A write
-  // with a partial strobe over the entry reads it first and writes the merged value.
-  assign setup = psel_i && !penable_i && sel_data && transfer_q.state == DATA_IDLE;
+  // with a partial strobe over the entry reads it first and writes the merged value. An access
+  // whose setup phase fell in a core reset issues in its first cycle after the reset.
+  assign issue = psel_i && sel_data && transfer_q.state == DATA_IDLE;
   assign answer = walk_answer_i[transfer_q.group];
   assign entry_merged = {
     pstrb_i[2] ? pwdata_i[21:16] : answer.rdata[21:16],
@@ -275,7 +275,7 @@ module rbt_regs_walk
     transfer_d.access.valid = 1'b0;
     case (transfer_q.state)
       DATA_IDLE: begin
-        if (setup) begin
+        if (issue) begin
           transfer_d.state = DATA_WAIT;
           transfer_d.merge = pwrite_i && pstrb_i[2:0] != 3'b111;
           transfer_d.waited = '0;

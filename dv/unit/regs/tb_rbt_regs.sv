@@ -2300,6 +2300,52 @@ module tb_rbt_regs;
     check_all();
     write(12'h008, 32'h2);
 
+    // A window read whose access phase spans a core reset asks its group once the reset ends
+    $display("tb_rbt_regs: window reads held through a core reset");
+    for (int w = 0; w < 2; w++) begin
+      logic [31:0] expected;
+      int unsigned start;
+      held_in_reset = 1'b1;
+      #1 rst_n = 1'b0;
+      model_reset();
+      expected = w ? 32'(m_walk_table[0][0][0][0]) : 32'(m_table[0][0][0][0]);
+      start = w ? w_answers : g_answers;
+      psel = 1'b1;
+      pwrite = 1'b0;
+      paddr = w ? 12'h0BC : 12'h0A8;
+      pwdata = $urandom;
+      pstrb = 4'b0000;
+      cycles(1);
+      penable = 1'b1;
+      cycles(3);
+      @(posedge clk);
+      #1 rst_n = 1'b1;
+      last_waits = 0;
+      forever begin
+        @(negedge clk);
+        if (pready) break;
+        last_waits++;
+        if (last_waits > 64) break;
+      end
+      if (pready !== 1'b1) begin
+        fail($sformatf("window read held through a reset: no pready (window %0d)", w));
+      end else if (pslverr !== 1'b0 || prdata !== expected) begin
+        fail($sformatf("window read held through a reset: 0x%08h pslverr %b, expected 0x%08h",
+                       prdata, pslverr, expected));
+      end
+      if ((w ? w_answers : g_answers) != start + 1) begin
+        fail($sformatf("window read held through a reset asked %0d times",
+                       (w ? w_answers : g_answers) - start));
+      end
+      cycles(1);
+      psel = 1'b0;
+      penable = 1'b0;
+      held_in_reset = 1'b0;
+      if (w) walk_step();
+      else pointer_step();
+      check_addr(w ? 12'h0B8 : 12'h0A4);
+    end
+
     // A core reset returns everything to reset values
     $display("tb_rbt_regs: core reset");
     core_reset(5);
