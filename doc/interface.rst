@@ -465,19 +465,19 @@ edge with a double-bit table error can cause, is sent as 0.
 
 APB window. ``CALIB_ADDR`` selects a histogram bin or a table entry: bin, channel, bank and
 whether the histogram (1) or the table (0) is meant; the bank field is ignored for the
-histogram. Every access to ``CALIB_DATA`` reads or writes the selected word and then
-increments ``CALIB_ADDR`` by one over bin and channel together (bin 31 of channel ``c`` is
-followed by bin 0 of channel ``c + 1``, channel 127 by channel 0; bank and histogram are
-kept). A ``CALIB_DATA`` access inserts wait states until the group has answered, at most 16
-core cycles. If no answer comes within 32 core cycles, which can happen only after an upset,
-the access ends with ``pslverr``, and ``CALIB_ADDR`` is then incremented after a read but
-not after a write. A read returns the table entry in bits 8:0, or the bin count in bits 20:0. A
-write of a table entry into the inactive bank stores bits 8:0. A write of entry 31 of a
+histogram. Every access to ``CALIB_DATA`` reads or writes the selected word and then increments
+``CALIB_ADDR`` by one over bin and channel together (bin 31 of channel ``c`` is followed by bin
+0 of channel ``c + 1``, channel 127 by channel 0; bank and histogram are kept). A
+``CALIB_DATA`` access has wait states until the group has answered and one more (see APB access
+timing), at most 17. If no answer comes within 32 core cycles, which can happen only after an
+upset, the access ends with ``pslverr``, and ``CALIB_ADDR`` is then incremented after a read
+but not after a write. A read returns the table entry in bits 8:0, or the bin count in bits
+20:0. A write of a table entry into the inactive bank stores bits 8:0. A write of entry 31 of a
 channel also sets the channel's ``CALIB_DONE`` bit, so software loads a channel by writing its
-32 entries in order. The write raises ``pslverr`` and changes nothing, ``CALIB_ADDR``
-included, when it targets a histogram, the active bank, or a group whose swap has not yet
-taken effect for every hit (between a begin-of-spill that swaps and the moment the group's
-hit stream passes ``T``).
+32 entries in order. The write raises ``pslverr`` and changes nothing, ``CALIB_ADDR`` included,
+when it targets a histogram, the active bank, or a group whose swap has not yet taken effect
+for every hit (between a begin-of-spill that swaps and the moment the group's hit stream passes
+``T``).
 
 Protection. Histograms and tables are RAMs with SECDED. A single-bit error is corrected and
 counted (``ECC_CORRECTED``), and a corrected table entry is written back. The write-back of
@@ -580,16 +580,17 @@ rewritten while hits still read it. Load the tables before you request the swap,
 
 APB window. ``WALK_ADDR`` selects a table entry by segment, channel and bank. Every
 ``WALK_DATA`` access reads or writes the selected entry and then increments ``WALK_ADDR`` by
-one over segment and channel together (segment 31 of channel ``c`` is followed by segment 0
-of channel ``c + 1``, channel 127 by channel 0, and the bank is kept). The access inserts wait
-states until the group has answered, at most 16 core cycles. If no answer comes within 32 core
-cycles, which can happen only after an upset, the access ends with ``pslverr``, and
-``WALK_ADDR`` is then incremented after a read but not after a write. A read returns the
-offset in bits 11:0 and the slope, in two's complement, in bits 21:12. A write of the inactive
-bank stores bits 21:0, and a write of entry 31 also sets the channel's ``WALK_LOADED`` bit, so
-you load a channel by writing its 32 entries in order. The write raises ``pslverr`` and
-changes nothing, ``WALK_ADDR`` included, when it targets the active bank, a group whose swap
-is requested or pending, or an entry whose write-back still waits (see Protection).
+one over segment and channel together (segment 31 of channel ``c`` is followed by segment 0 of
+channel ``c + 1``, channel 127 by channel 0, and the bank is kept). The access has wait states
+until the group has answered and one more (see APB access timing), at most 17. If no answer
+comes within 32 core cycles, which can happen only after an upset, the access ends with
+``pslverr``, and ``WALK_ADDR`` is then incremented after a read but not after a write. A read
+returns the offset in bits 11:0 and the slope, in two's complement, in bits 21:12. A write of
+the inactive bank stores bits 21:0, and a write of entry 31 also sets the channel's
+``WALK_LOADED`` bit, so you load a channel by writing its 32 entries in order. The write raises
+``pslverr`` and changes nothing, ``WALK_ADDR`` included, when it targets the active bank, a
+group whose swap is requested or pending, or an entry whose write-back still waits (see
+Protection).
 
 Matching on corrected time. The ring keeps the raw key and the correction of each hit, in
 raw-key order, and the bucket index, age-out, loss marks, the watermark and the histograms all
@@ -834,13 +835,13 @@ Registers
 ---------
 
 APB4, 32-bit data, byte addresses, every register 32 bits wide and word aligned. Every
-transfer has wait states (see APB access timing). ``pprot_i`` is ignored. A write honours ``pstrb_i``: a byte lane whose strobe is low keeps its value, and the
-checks below apply to the merged value. ``pslverr_o`` is raised, and nothing changes, on an
-unmapped address, on an address that is not word aligned, on a write to a read-only register,
-on a write of a value outside the range given below, and on a ``CTRL.APPLY`` while a spill is
-open, from the second core edge after its begin-of-spill (see Requests that meet). Reserved
-bits read as 0 and ignore writes. A read returns the register's value in the cycle of the
-setup phase.
+transfer has wait states (see APB access timing). ``pprot_i`` is ignored. A write honours
+``pstrb_i``: a byte lane whose strobe is low keeps its value, and the checks below apply to
+the merged value. ``pslverr_o`` is raised, and nothing changes, on an unmapped address, on an
+address that is not word aligned, on a write to a read-only register, on a write of a value
+outside the range given below, and on a ``CTRL.APPLY`` while a spill is open, from the second
+core edge after its begin-of-spill (see Requests that meet). Reserved bits read as 0 and
+ignore writes.
 
 APB access timing
 ~~~~~~~~~~~~~~~~~
@@ -1066,7 +1067,7 @@ Requests that meet
   ``WALK_SWAP`` write to a group whose request is set changes nothing.
 * Walk lookups, write-backs and a ``WALK_DATA`` access of the same bank: the write-backs go
   first, then the lookups, and the access holds new lookups for one core cycle. No hit is lost
-  or reordered, and the access is answered within 16 core cycles.
+  or reordered, and the access has at most 17 wait states.
 * The write-back of a corrected walk entry and a ``WALK_DATA`` write of the same entry: the
   write is refused while the write-back waits, and you can repeat it. This can happen to an
   entry that one of the last lookups before a swap found in error, in the first cycles after
@@ -1227,15 +1228,15 @@ reset. No port accepts a transfer while the logic behind it is in reset: ``pread
 ``m_axis_tvalid_o`` are low during a core reset, ``timing_valid_i`` is ignored during a core
 reset, and ``tap_valid_i`` is ignored during a fast reset.
 
-``pready_o`` is high whenever the core domain is out of reset, except in the wait states of a
-``CALIB_DATA`` or ``WALK_DATA`` access, so it shows when a core reset ends: the core domain
-takes APB transfers and timing messages from the first core edge at which ``pready_o`` is
-high. From then on a timing message is taken at every core edge, also while a ``CALIB_DATA``
-or ``WALK_DATA`` access holds ``pready_o`` low. A ``CALIB_DATA`` or ``WALK_DATA`` access that
-is already presented when the core reset ends starts its wait states at once, so ``pready_o``
-stays low through them, while the core already takes timing messages from the first edge
-after the reset ends. In that case you see the end of the reset by ``busy_o``, which falls two
-core cycles after it, and you hold timing messages until then. Likewise the fast domain takes snapshots again
+A core reset ends at a core edge. The core domain takes APB transfers and timing messages
+from the next core edge on, and ``busy_o`` falls at the edge after that, two core cycles after
+the reset ends. Because ``pready_o`` is low outside the access phase, it does not show the end
+of a reset. You see it by ``busy_o`` instead, and you hold timing messages until then. From
+then on a timing message is taken at every core edge, also in the wait states of an APB
+access. An APB access that is presented during a core reset waits with ``pready_o`` low. A
+direct access is then taken at the first core edge after the reset ends and completes at the
+next, and a ``CALIB_DATA`` or ``WALK_DATA`` access asks its group at the edge at which the
+reset ends and has its usual wait states. Likewise the fast domain takes snapshots again
 from the first fast cycle in which ``coarse_tag_o`` advances after a fast reset; ``C`` is 0 in
 the period before that advance. The core domain stops blocking the fast domain a few core
 cycles after that advance, at most 16. A begin-of-spill taken before then does not make time
@@ -1246,7 +1247,7 @@ is emptied: pending requests, hits and events are dropped, and an event in progr
 AXI4-Stream is cut off without ``tlast``. A sink must discard a partial event when the next
 word is header word 0. Capture keeps decoding, so tracked levels stay correct, but it
 delivers nothing until the reset ends. The first APB access and the first timing message
-after the reset ends (``pready_o`` high) are taken normally. The mode returns to triggered,
+that the core domain takes after the reset are handled normally. The mode returns to triggered,
 and calibration and walk correction state are cleared as their sections describe.
 
 Fast-domain reset alone. The coarse counter and the tracked levels restart at zero, and
