@@ -1018,6 +1018,12 @@ Requests that meet
   carried out.
 * A trigger and a begin-of-spill never meet, because a message has one kind. A trigger on
   the core cycle right after a begin-of-spill uses the new active configuration.
+* ``CTRL.APPLY`` taken at core edge ``n``, the edge that ends the first cycle of its access
+  phase, and a trigger: the APPLY is carried out at edge ``n``, so a trigger taken at edge
+  ``n`` or later gets the new active configuration (latency, window, hit limit, ``PACK`` and
+  ``PACK_TOT_BITS``), and one taken at edge ``n - 1`` or earlier gets the old one. The
+  completion of the access one edge later makes no difference. A refused APPLY changes
+  nothing, so every trigger keeps the configuration in force.
 * A change of ``PACK`` or ``PACK_TOT_BITS`` at a begin-of-spill with events pending: each event
   is packed with the settings of its own request, which header word 1 shows, so events made
   before the copy leave with the old settings and later ones with the new, in order, however

@@ -43,11 +43,15 @@ module rbt_checker
   // Core cycles after reset assertion by which the ports must be quiet
   localparam int ResetQuietCycles = 4;
 
-  // Core cycles a calibration window access may wait for its group
-  localparam int CalibWaitLimit = 16;
+  // Wait states of a direct access, and the most a window access may have with and without
+  // an error
+  localparam int DirectWaits = 1;
+  localparam int WindowWaitLimit = 16 + DirectWaits;
+  localparam int WindowErrorLimit = 32 + DirectWaits;
 
   rbt_ref_model model;
-  int           apb_waits;
+  int           apb_edges;
+  bit           apb_late;
   logic         core_level_q;
   int           core_reset_cycles;
   bit           reported;
@@ -74,6 +78,8 @@ module rbt_checker
   end
 
   task automatic core_cycle();
+    bit access;
+    bit completes;
     if (!model.core_edge(rst_core_ni, pready_o,
                          psel_i === 1'b1 && (paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA),
                          busy_o)) begin
@@ -89,34 +95,67 @@ module rbt_checker
       if (model.core_in_reset && core_reset_cycles > ResetQuietCycles && busy_o !== 1'b1)
         model.fail("busy_o low during core reset");
       model.track_levels(busy_o, irq_o);
+      apb_edges = 0;
+      apb_late  = 1'b0;
       return;
     end
     core_reset_cycles = 0;
+    access = 1'b0;
+    completes = 1'b0;
+    if ($isunknown({psel_i, penable_i})) model.fail("psel_i or penable_i unknown");
+    else access = psel_i && penable_i;
+    if (access) begin
+      apb_edges++;
+      completes = pready_o === 1'b1;
+      check_response();
+    end else begin
+      if (pready_o !== 1'b0) model.fail($sformatf("pready_o %b outside the access phase", pready_o));
+      apb_edges = 0;
+      apb_late  = 1'b0;
+    end
+
+    // an access completing now was taken at an earlier edge and goes first
+    if (completes && apb_edges > 1)
+      model.apb_complete(pwrite_i, paddr_i, pwdata_i, pstrb_i, prdata_o, pslverr_o);
 
     // frames that end at this edge go ahead of a begin-of-spill taken at it
     model.frames_due();
 
-    // stream first, then a copy due from the last edge's begin-of-spill, then the message,
-    // then APB, so a write taken at the copy's edge follows the copy
+    // Stream first, then a copy due from the last edge's begin-of-spill, then a CTRL write
+    // taken at this edge, then the message, so a shadow write taken at the copy's edge
+    // follows the copy and a trigger taken at the edge of an APPLY gets the new settings
     model.stream(m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o, m_axis_tlast_o);
     model.copy_if_due();
+    if (access && apb_edges == 1) model.apb_take(pwrite_i, paddr_i, pwdata_i, pstrb_i);
     if ($isunknown(timing_valid_i)) model.fail("timing_valid_i unknown");
     else if (timing_valid_i) model.timing(timing_msg_i);
-    if ($isunknown({psel_i, penable_i})) model.fail("psel_i or penable_i unknown");
-    else if (psel_i && penable_i) begin
-      // only the calibration and walk windows insert wait states, up to 16 cycles
-      if (pready_o !== 1'b1) begin
-        apb_waits++;
-        if ((paddr_i != ADDR_CALIB_DATA && paddr_i != ADDR_WALK_DATA) || apb_waits > CalibWaitLimit)
-          model.fail($sformatf("APB access at 0x%03h without pready_o (%0d wait states)", paddr_i,
-                               apb_waits));
-      end else begin
-        apb_waits = 0;
-        model.apb(pwrite_i, paddr_i, pwdata_i, pstrb_i, prdata_o, pslverr_o);
-      end
-    end
+    if (completes && apb_edges == 1)
+      model.apb_complete(pwrite_i, paddr_i, pwdata_i, pstrb_i, prdata_o, pslverr_o);
+    if (completes) apb_edges = 0;
+    model.apb_mark();
     model.levels(busy_o, irq_o);
   endtask
+
+  // Registered response: one wait state for a direct access, the group's own and one more for
+  // a CALIB_DATA or WALK_DATA access, and pslverr_o only together with pready_o
+  function automatic void check_response();
+    bit window;
+    int waits;
+    window = paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA;
+    waits  = apb_edges - 1;
+    if (pready_o !== 1'b1) begin
+      if (pslverr_o === 1'b1)
+        model.fail($sformatf("pslverr_o high without pready_o at 0x%03h", paddr_i));
+      if (!apb_late && (window ? waits >= WindowErrorLimit : waits >= DirectWaits)) begin
+        apb_late = 1'b1;
+        model.fail($sformatf("APB access at 0x%03h without pready_o after %0d wait states",
+                             paddr_i, waits + 1));
+      end
+    end else if ((waits < DirectWaits && model.cycle - model.core_release_cycle > 2) || (window && pslverr_o !== 1'b1 && waits > WindowWaitLimit)) begin
+      model.fail($sformatf("APB access at 0x%03h completed after %0d wait states", paddr_i,
+                           waits));
+    end
+  endfunction
 
   // Results for the harness
   function automatic int errors();

@@ -23,16 +23,26 @@ module rbt_drv_apb
     input  logic      pslverr_i
 );
 
+  // Wait states of a direct access, and the bounds of a CALIB_DATA or WALK_DATA access: the
+  // group answers within 16 core cycles, or ends the access with pslverr after 32, and the
+  // registered response adds one
+  localparam int unsigned DirectWaits = 1;
+  localparam int unsigned WindowWaitLimit = 16 + DirectWaits;
+  localparam int unsigned WindowErrorLimit = 32 + DirectWaits;
   localparam int unsigned WaitLimit = 100_000;
 
   longint unsigned transfers;
   longint unsigned errors;
+  longint unsigned timing_errors;
+  int unsigned     wait_states;
   int unsigned     last_waits;
   bit              busy;
 
   initial begin
     transfers = 0;
     errors = 0;
+    timing_errors = 0;
+    wait_states = 0;
     last_waits = 0;
     busy = 0;
     psel_o = 1'b0;
@@ -44,8 +54,30 @@ module rbt_drv_apb
     pprot_o = '0;
   end
 
-  // one transfer: setup at the next edge, access until pready; with hold_setup the setup
-  // phase is repeated until an edge at which pready_o shows the core out of reset
+  function automatic bit window_address(apb_addr_t addr);
+    return addr == ADDR_CALIB_DATA || addr == ADDR_WALK_DATA;
+  endfunction
+
+  function automatic void timing_error(string what);
+    timing_errors++;
+    $error("APB: %s", what);
+  endfunction
+
+  // Compare the wait states of a completed access with the registered response's
+  function automatic void check_waits(apb_addr_t addr, bit error, int unsigned waited);
+    if (!window_address(addr)) begin
+      if (waited != DirectWaits)
+        timing_error($sformatf("access to 0x%03h completed after %0d wait states, expected %0d",
+                               addr, waited, DirectWaits));
+    end else if (waited < DirectWaits || waited > (error ? WindowErrorLimit : WindowWaitLimit)) begin
+      timing_error($sformatf("window access to 0x%03h completed after %0d wait states, expected %0d to %0d",
+                             addr, waited, DirectWaits, error ? WindowErrorLimit : WindowWaitLimit));
+    end
+  endfunction
+
+  // One transfer: setup at the next edge, then the access phase until pready_i. With
+  // hold_setup the access is presented while the core may still be in reset, so its wait
+  // states include the rest of the reset and are not compared.
   task automatic transfer(input bit write, input apb_addr_t addr, input apb_data_t data,
                           input logic [3:0] strb, output apb_data_t rdata, output bit error,
                           input bit hold_setup = 0);
@@ -61,17 +93,25 @@ module rbt_drv_apb
     pstrb_o <= write ? strb : 4'b0000;
     pprot_o <= 3'($urandom);
     @(posedge clk_core_i);
-    while (hold_setup && !pready_i) @(posedge clk_core_i);
+    if (pready_i === 1'b1 && !hold_setup) timing_error($sformatf("pready_o high in the setup phase of 0x%03h", addr));
     penable_o <= 1'b1;
+
+    // access phase; pslverr_i counts only together with pready_i
     waited = 0;
-    do begin
+    forever begin
       @(posedge clk_core_i);
+      if (pready_i === 1'b1) break;
+      if (pslverr_i === 1'b1) timing_error($sformatf("pslverr_o high without pready_o at 0x%03h", addr));
       waited++;
       if (waited > WaitLimit) $fatal(1, "APB: no pready at 0x%03h", addr);
-    end while (!pready_i);
+    end
     rdata = prdata_i;
     error = pslverr_i;
-    last_waits = waited - 1;
+    wait_states = waited;
+    if (!hold_setup) check_waits(addr, error, waited);
+
+    // last_waits keeps the wait states a window access adds to the registered response
+    last_waits = waited > DirectWaits ? waited - DirectWaits : 0;
     psel_o <= 1'b0;
     penable_o <= 1'b0;
     transfers++;
@@ -89,7 +129,7 @@ module rbt_drv_apb
     transfer(1'b0, addr, '0, 4'b0000, data, error);
   endtask
 
-  // read whose setup phase waits at the end of a core reset
+  // read presented while the core is still in reset
   task automatic read_at_release(input apb_addr_t addr, output apb_data_t data,
                                  output bit error);
     transfer(1'b0, addr, '0, 4'b0000, data, error, 1'b1);

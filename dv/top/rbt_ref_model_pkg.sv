@@ -866,6 +866,20 @@ package rbt_ref_model_pkg;
     bit                    message_boundary;
     longint                boundary_cycle = -100;
 
+    // spill boundaries as the APPLY guard sees them, and the CTRL write taken at its edge
+    longint                boundary_cycles       [           $];
+    bit                    boundary_opens        [           $];
+    bit                    ctrl_taken;
+    bit                    ctrl_deferred;
+    bit                    ctrl_error;
+
+    // state of the last core edge, where an APB access completing now was taken
+    longint                apb_cycle = -FOREVER;
+    longint                apb_tick;
+    rbt_ref_regs           apb_regs_prior;
+    bit             [ 1:0] apb_busy_history;
+    bit             [ 1:0] apb_irq_history;
+
     // output stream state
     bit                    presented;
     realtime               presented_time;
@@ -1437,7 +1451,7 @@ package rbt_ref_model_pkg;
     // a CALIB_DATA or WALK_DATA access is presented, whose wait states can hold pready_o low.
     function bit core_edge(logic reset_n, logic ready, bit window_waiting = 1'b0,
                            logic busy = 1'b1);
-      bit window_release;
+      int release_lag;
       cycle++;
       core_tick = tick;
       if (framer.reset_edge()) stream_fast_reset();
@@ -1452,24 +1466,22 @@ package rbt_ref_model_pkg;
         return 1'b0;
       end
 
-      // the core takes transfers from the first edge with pready_o high after the pin rose
+      // The end of a core reset shows only on the outputs: busy_o falls two cycles after it,
+      // and the registered pready_o rises one cycle after an access presented at it is taken
       if (core_in_reset) begin
         if (core_pin_cycle == FOREVER) core_pin_cycle = cycle;
-        // A window access presented at the release keeps pready_o low in its wait states, so
-        // the end of the reset is taken from busy_o, which falls two cycles after it
-        window_release = ready !== 1'b1 && window_waiting && busy === 1'b0 && cycle - core_pin_cycle > 2;
-        if (ready !== 1'b1 && !window_release) begin
+        if (ready === 1'b1) release_lag = 1;
+        else if (busy === 1'b0 && cycle - core_pin_cycle > 2) release_lag = 2;
+        else begin
           if (cycle - core_pin_cycle > 32) begin
-            fail("pready_o still low 32 core cycles after the core reset pin rose");
+            fail("core reset not ended 32 core cycles after its pin rose");
             core_pin_cycle = cycle;
           end
           return 1'b0;
         end
         core_reset_end();
-        if (window_release) begin
-          core_release_cycle = cycle - 2;
-          note("core reset end taken from busy_o under a window access");
-        end
+        core_release_cycle = cycle - release_lag;
+        if (window_waiting && release_lag == 2) note("core reset end taken from busy_o under a window access");
       end
       if (!core_started) return 1'b0;
       if (time_state == TIME_EITHER && cycle >= time_invalid_at) begin
@@ -1695,6 +1707,7 @@ package rbt_ref_model_pkg;
         boundary_cycle      = cycle;
         spill_cycle         = cycle;
         bos_cycle           = cycle;
+        mark_boundary(1'b1);
         number_first        = 1'b1;
         no_spill            = 1'b0;
         if (fast_in_reset || time_invalid_at != FOREVER || cycle < fast_release_cycle + CROSS_CYCLES) begin
@@ -1733,6 +1746,7 @@ package rbt_ref_model_pkg;
         status_change_cycle = cycle;
         message_boundary    = 1'b1;
         boundary_cycle      = cycle;
+        mark_boundary(1'b0);
         note("end-of-spill");
         return;
       end
@@ -1802,7 +1816,130 @@ package rbt_ref_model_pkg;
     // ------------------------------------------------------------------
     // APB
 
-    // One completed access phase
+    function void mark_boundary(bit opens);
+      boundary_cycles.push_back(cycle);
+      boundary_opens.push_back(opens);
+      while (boundary_cycles.size() > 8) begin
+        void'(boundary_cycles.pop_front());
+        void'(boundary_opens.pop_front());
+      end
+    endfunction
+
+    // Refusal of an APPLY taken at this edge. A begin-of-spill taken at edge b closes the guard
+    // from edge b + 2, an end-of-spill taken at e opens it from e + 4. Two boundaries within
+    // four edges of each other are not covered by the specification, so an APPLY up to four
+    // edges after the later one may go either way.
+    function bit apply_refused(output bit either);
+      int latest;
+      bit refused;
+      either = 1'b0;
+      latest = -1;
+      foreach (boundary_cycles[i]) begin
+        if (boundary_cycles[i] < core_release_cycle) continue;
+        if (i > 0 && boundary_cycles[i-1] >= core_release_cycle &&
+            boundary_cycles[i] - boundary_cycles[i-1] <= 4 && cycle - boundary_cycles[i] <= 4)
+          either = 1'b1;
+        if (boundary_opens[i] && boundary_cycles[i] + 2 <= cycle) latest = i;
+      end
+      if (latest < 0) return 1'b0;
+      refused = 1'b1;
+      for (int i = latest + 1; i < boundary_cycles.size(); i++)
+        if (!boundary_opens[i] && boundary_cycles[i] + 4 <= cycle) refused = 1'b0;
+      return refused;
+    endfunction
+
+    // First edge of an access phase, ahead of the timing message of the same edge. A CTRL
+    // write is carried out here, so a trigger taken at the edge of an APPLY gets the new
+    // settings; every other access is compared and applied when it completes.
+    function void apb_take(logic write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strobe);
+      logic [31:0] merged;
+      bit either;
+      int index;
+
+      ctrl_taken = 1'b0;
+      ctrl_deferred = 1'b0;
+      if (write !== 1'b1 || $isunknown(addr) || rbt_ref_regs::classify(addr, index) != REG_CTRL)
+        return;
+      if ($isunknown({wdata, strobe})) return;
+      merged = rbt_ref_regs::merge('0, wdata, strobe);
+      ctrl_taken = 1'b1;
+      ctrl_error = merged[CTRL_APPLY] && apply_refused(either);
+      if (merged[CTRL_APPLY] && either) begin
+        ctrl_deferred = 1'b1;
+        return;
+      end
+      if (ctrl_error) return;
+      if (merged[CTRL_APPLY]) begin
+        apply_copy(1'b0);
+        status_change_cycle = cycle;
+        note("APPLY");
+      end
+      if (merged[CTRL_CLEAR_COUNTERS]) clear_tallies();
+    endfunction
+
+    // Keep the state of this edge for an access that completes at the next one
+    function void apb_mark();
+      apb_cycle        = cycle;
+      apb_tick         = tick;
+      apb_regs_prior   = regs_prior;
+      apb_busy_history = busy_history;
+      apb_irq_history  = irq_history;
+    endfunction
+
+    // Completed access. Its response was loaded at the edge before, so the access is compared
+    // and applied in the state of that edge, ahead of everything taken at this one.
+    function void apb_complete(logic write, logic [11:0] addr, logic [31:0] wdata,
+                               logic [3:0] strobe, logic [31:0] rdata, logic slverr);
+      longint      now_cycle;
+      longint      now_tick;
+      rbt_ref_regs now_prior;
+      bit [1:0]    now_busy;
+      bit [1:0]    now_irq;
+      bit          shifted;
+
+      if (ctrl_taken && !ctrl_deferred) begin
+        ctrl_taken = 1'b0;
+        if ($isunknown(slverr)) fail($sformatf("pslverr unknown at 0x%03h", addr));
+        else if (slverr != ctrl_error)
+          fail($sformatf("APB write 0x%03h data 0x%08h strobe %b: pslverr expected %0d, seen %0d",
+                         addr, wdata, strobe, ctrl_error, slverr));
+        return;
+      end
+      ctrl_taken = 1'b0;
+      ctrl_deferred = 1'b0;
+
+      shifted = apb_cycle == cycle - 1;
+      if (shifted) begin
+        now_cycle    = cycle;
+        now_tick     = tick;
+        now_prior    = regs_prior;
+        now_busy     = busy_history;
+        now_irq      = irq_history;
+        cycle        = apb_cycle;
+        tick         = apb_tick;
+        regs_prior   = apb_regs_prior;
+        busy_history = apb_busy_history;
+        irq_history  = apb_irq_history;
+      end
+      apb(write, addr, wdata, strobe, rdata, slverr);
+      if (!shifted) return;
+      cycle        = now_cycle;
+      tick         = now_tick;
+      regs_prior   = now_prior;
+      busy_history = now_busy;
+      irq_history  = now_irq;
+
+      // irq_o at the edge before follows the STICKY value this read shows
+      if (sticky_read) begin
+        if (apb_cycle - mask_change_cycle > 4 &&
+            irq_history[0] != |(sticky_read_value[STICKY_BITS-1:0] & regs.irq_mask[STICKY_BITS-1:0]))
+          fail($sformatf("irq_o %0d after STICKY read 0x%04h with IRQ_MASK 0x%04h", irq_history[0],
+                         sticky_read_value, regs.irq_mask));
+        sticky_read = 1'b0;
+      end
+    endfunction
+
+    // One access, in the state of the edge at which it was taken
     function void apb(logic write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strobe,
                       logic [31:0] rdata, logic slverr);
       bit expected_error;
@@ -1850,9 +1987,9 @@ package rbt_ref_model_pkg;
         expected_error =
             regs.write(addr, wdata, strobe, apply, clear_counters, sticky_clear, either);
 
-        // APPLY within four edges of a spill boundary may go either way
-        if (kind == REG_CTRL && (message_boundary || cycle <= boundary_cycle + 4) &&
-            (wdata[CTRL_APPLY] && strobe[0])) begin
+        // An APPLY the guard leaves open, or whose first access edge came before the core
+        // reset ended, follows the design
+        if (kind == REG_CTRL && (wdata[CTRL_APPLY] && strobe[0])) begin
           expected_error = slverr;
           apply = !slverr;
           if (!slverr) clear_counters = wdata[CTRL_CLEAR_COUNTERS] && strobe[0];

@@ -1482,6 +1482,7 @@ module tb_top;
 `ifndef VERILATOR
   `include "scn_pack.svh"
   `include "scn_pack_review.svh"
+  `include "scn_apply.svh"
 `endif
 
   //--------------------------------------------------------------------------------------
@@ -1554,6 +1555,7 @@ module tb_top;
 `ifndef VERILATOR
         if (!found) dispatch_pack(scenario, found);
         if (!found) dispatch_pack_review(scenario, found);
+        if (!found) dispatch_apply(scenario, found);
 `endif
         if (!found) $fatal(1, "unknown scenario %s", scenario);
       end
