@@ -188,6 +188,19 @@ Features
      - ``ApbError``, ``ApbBackToBack``, ``ApplyRefused``, ``ApplyRefusedOpening``,
        ``WriteMeetsCopy``,
        ``PartialWrite``, ``RefusedWrite``, ``IrqRaised``
+   * - APB access timing: one wait state on a direct access, the group's wait states and one
+       more on ``CALIB_DATA`` and ``WALK_DATA``, ``pslverr`` only with ``pready``, ``pready``
+       low outside the access phase
+     - ``regs``; every top-level scenario, whose APB host and checker compare the wait states
+       of every access
+     -
+   * - ``CTRL.APPLY`` at the edge of a trigger: a trigger taken from three edges before to three
+       edges after the APPLY gets the old or the new window, hit limit and ``PACK``, and an
+       APPLY taken around a begin-of-spill and an end-of-spill is carried out or refused at
+       the edges the specification gives
+     - ``top_apply_edge_window``, ``top_apply_edge_hit_limit``, ``top_apply_edge_pack``,
+       ``top_apply_boundary``
+     -
    * - Counters and per-channel rate and loss monitors
      - ``top_regs_counters``, ``top_regs_chan_hits`` (regress), ``top_regs_chan_losses``
        (regress)
