@@ -863,8 +863,6 @@ package rbt_ref_model_pkg;
     int unsigned           number_expected;
     longint                copy_cycle;
     longint                status_change_cycle;
-    bit                    message_boundary;
-    longint                boundary_cycle = -100;
 
     // spill boundaries as the APPLY guard sees them, and the CTRL write taken at its edge
     longint                boundary_cycles       [           $];
@@ -1457,7 +1455,6 @@ package rbt_ref_model_pkg;
       if (framer.reset_edge()) stream_fast_reset();
       previous_core_time = core_time;
       core_time = $realtime;
-      message_boundary = 1'b0;
       regs_prior  = regs_recent;
       regs_recent = new regs;
       if (reset_n !== 1'b1) begin
@@ -1703,8 +1700,6 @@ package rbt_ref_model_pkg;
         copy_due            = 1'b1;
         regs.spill_open     = 1'b1;
         status_change_cycle = cycle;
-        message_boundary    = 1'b1;
-        boundary_cycle      = cycle;
         spill_cycle         = cycle;
         bos_cycle           = cycle;
         mark_boundary(1'b1);
@@ -1744,8 +1739,6 @@ package rbt_ref_model_pkg;
         stream_end_spill(resync_before);
         regs.spill_open     = 1'b0;
         status_change_cycle = cycle;
-        message_boundary    = 1'b1;
-        boundary_cycle      = cycle;
         mark_boundary(1'b0);
         note("end-of-spill");
         return;
