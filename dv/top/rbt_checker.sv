@@ -151,7 +151,8 @@ module rbt_checker
         model.fail($sformatf("APB access at 0x%03h without pready_o after %0d wait states",
                              paddr_i, waits + 1));
       end
-    end else if ((waits < DirectWaits && model.cycle - model.core_release_cycle > 2) || (window && pslverr_o !== 1'b1 && waits > WindowWaitLimit)) begin
+    end else if ((waits < DirectWaits && model.cycle - model.core_release_cycle > 2) ||
+                 (window && pslverr_o !== 1'b1 && waits > WindowWaitLimit)) begin
       model.fail($sformatf("APB access at 0x%03h completed after %0d wait states", paddr_i,
                            waits));
     end

@@ -65,22 +65,25 @@ module rbt_drv_apb
 
   // Compare the wait states of a completed access with the registered response's
   function automatic void check_waits(apb_addr_t addr, bit error, int unsigned waited);
+    int unsigned limit;
     if (!window_address(addr)) begin
       if (waited != DirectWaits)
         timing_error($sformatf("access to 0x%03h completed after %0d wait states, expected %0d",
                                addr, waited, DirectWaits));
-    end else if (waited < DirectWaits || waited > (error ? WindowErrorLimit : WindowWaitLimit)) begin
-      timing_error($sformatf("window access to 0x%03h completed after %0d wait states, expected %0d to %0d",
-                             addr, waited, DirectWaits, error ? WindowErrorLimit : WindowWaitLimit));
+    end else begin
+      limit = error ? WindowErrorLimit : WindowWaitLimit;
+      if (waited < DirectWaits || waited > limit)
+        timing_error($sformatf("window access to 0x%03h completed after %0d wait states, expected %0d to %0d",
+                               addr, waited, DirectWaits, limit));
     end
   endfunction
 
   // One transfer: setup at the next edge, then the access phase until pready_i. With
-  // hold_setup the access is presented while the core may still be in reset, so its wait
+  // at_release the access is presented while the core may still be in reset, so its wait
   // states include the rest of the reset and are not compared.
   task automatic transfer(input bit write, input apb_addr_t addr, input apb_data_t data,
                           input logic [3:0] strb, output apb_data_t rdata, output bit error,
-                          input bit hold_setup = 0);
+                          input bit at_release = 0);
     int unsigned waited;
     while (busy) @(posedge clk_core_i);
     busy = 1;
@@ -93,7 +96,8 @@ module rbt_drv_apb
     pstrb_o <= write ? strb : 4'b0000;
     pprot_o <= 3'($urandom);
     @(posedge clk_core_i);
-    if (pready_i === 1'b1 && !hold_setup) timing_error($sformatf("pready_o high in the setup phase of 0x%03h", addr));
+    if (pready_i === 1'b1 && !at_release)
+      timing_error($sformatf("pready_o high in the setup phase of 0x%03h", addr));
     penable_o <= 1'b1;
 
     // access phase; pslverr_i counts only together with pready_i
@@ -101,14 +105,15 @@ module rbt_drv_apb
     forever begin
       @(posedge clk_core_i);
       if (pready_i === 1'b1) break;
-      if (pslverr_i === 1'b1) timing_error($sformatf("pslverr_o high without pready_o at 0x%03h", addr));
+      if (pslverr_i === 1'b1)
+        timing_error($sformatf("pslverr_o high without pready_o at 0x%03h", addr));
       waited++;
       if (waited > WaitLimit) $fatal(1, "APB: no pready at 0x%03h", addr);
     end
     rdata = prdata_i;
     error = pslverr_i;
     wait_states = waited;
-    if (!hold_setup) check_waits(addr, error, waited);
+    if (!at_release) check_waits(addr, error, waited);
 
     // last_waits keeps the wait states a window access adds to the registered response
     last_waits = waited > DirectWaits ? waited - DirectWaits : 0;
