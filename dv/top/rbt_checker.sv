@@ -49,12 +49,14 @@ module rbt_checker
   localparam int WindowWaitLimit = 16 + DirectWaits;
   localparam int WindowErrorLimit = 32 + DirectWaits;
 
-  rbt_ref_model model;
-  int           apb_edges;
-  bit           apb_late;
-  logic         core_level_q;
-  int           core_reset_cycles;
-  bit           reported;
+  rbt_ref_model      model;
+  logic [DATA_W-1:0] release_messages [$];
+  bit                release_valid    [$];
+  int                apb_edges;
+  bit                apb_late;
+  logic              core_level_q;
+  int                core_reset_cycles;
+  bit                reported;
 
   initial model = new();
 
@@ -80,6 +82,9 @@ module rbt_checker
   task automatic core_cycle();
     bit access;
     bit completes;
+    bit releasing;
+    int lag;
+    releasing = model.core_in_reset && rst_core_ni === 1'b1;
     if (!model.core_edge(rst_core_ni, pready_o,
                          psel_i === 1'b1 && (paddr_i == ADDR_CALIB_DATA || paddr_i == ADDR_WALK_DATA),
                          busy_o)) begin
@@ -88,7 +93,7 @@ module rbt_checker
         if (core_reset_cycles > ResetQuietCycles && (m_axis_tvalid_o !== 1'b0 || pready_o !== 1'b0))
           model.fail("m_axis_tvalid_o or pready_o high during core reset");
       end else if (model.core_in_reset && m_axis_tvalid_o !== 1'b0) begin
-        model.fail("m_axis_tvalid_o high before pready_o after a core reset");
+        model.fail("m_axis_tvalid_o high before the end of a core reset showed");
       end
 
       // busy_o throttles the trigger system while the core is in reset
@@ -97,9 +102,34 @@ module rbt_checker
       model.track_levels(busy_o, irq_o);
       apb_edges = 0;
       apb_late  = 1'b0;
+
+      // keep the messages of the last two edges, which the core may have taken already
+      if (rst_core_ni === 1'b1 && model.core_in_reset) begin
+        release_valid.push_back(timing_valid_i === 1'b1);
+        release_messages.push_back(timing_msg_i);
+        if (release_valid.size() > 2) begin
+          void'(release_valid.pop_front());
+          void'(release_messages.pop_front());
+        end
+      end else begin
+        release_valid.delete();
+        release_messages.delete();
+      end
       return;
     end
     core_reset_cycles = 0;
+
+    // messages taken since the end of a core reset that showed only now
+    if (releasing) begin
+      lag = int'(model.cycle - model.core_release_cycle);
+      for (int back = lag; back >= 1; back--) begin
+        if (release_valid.size() >= back && release_valid[release_valid.size()-back])
+          model.release_message(release_messages[release_messages.size()-back], back);
+      end
+      release_valid.delete();
+      release_messages.delete();
+    end
+
     access = 1'b0;
     completes = 1'b0;
     if ($isunknown({psel_i, penable_i})) model.fail("psel_i or penable_i unknown");

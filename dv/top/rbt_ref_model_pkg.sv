@@ -1560,6 +1560,20 @@ package rbt_ref_model_pkg;
       note("core reset released");
     endfunction
 
+    // Timing message taken at an edge between the end of a core reset and the later edge at
+    // which the outputs showed that end
+    function void release_message(logic [63:0] message, int edges_back);
+      longint now_cycle;
+      longint now_tick;
+      now_cycle = cycle;
+      now_tick  = tick;
+      cycle -= edges_back;
+      tick  -= 2 * edges_back;
+      timing(message);
+      cycle = now_cycle;
+      tick  = now_tick;
+    endfunction
+
     // Copy at the edge after a begin-of-spill, ahead of the writes taken at that edge
     function void copy_if_due();
       if (!copy_due) return;
