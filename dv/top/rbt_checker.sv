@@ -332,6 +332,11 @@ module rbt_checker
     return model.walk.drops_total[channel];
   endfunction
 
+  // Delivered events that the model has not compared yet
+  function automatic int events_undecided();
+    return model.deferred.size();
+  endfunction
+
   // Packed hit format counts since the start or the last pack_clear()
   function automatic longint pack_events();
     return model.pack_event_count;

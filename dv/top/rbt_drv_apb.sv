@@ -36,6 +36,8 @@ module rbt_drv_apb
   longint unsigned timing_errors;
   int unsigned     wait_states;
   int unsigned     last_waits;
+  int unsigned     worst_window_waits;
+  realtime         last_done;
   bit              busy;
 
   initial begin
@@ -44,6 +46,8 @@ module rbt_drv_apb
     timing_errors = 0;
     wait_states = 0;
     last_waits = 0;
+    worst_window_waits = 0;
+    last_done = 0;
     busy = 0;
     psel_o = 1'b0;
     penable_o = 1'b0;
@@ -113,7 +117,10 @@ module rbt_drv_apb
     rdata = prdata_i;
     error = pslverr_i;
     wait_states = waited;
+    last_done = $realtime;
     if (!at_release) check_waits(addr, error, waited);
+    if (!at_release && !error && window_address(addr) && waited > worst_window_waits)
+      worst_window_waits = waited;
 
     // last_waits keeps the wait states a window access adds to the registered response
     last_waits = waited > DirectWaits ? waited - DirectWaits : 0;
@@ -153,5 +160,11 @@ module rbt_drv_apb
     read(addr, data, error);
     if (error) $error("APB: read of 0x%03h refused", addr);
   endtask
+
+  final begin
+    if (worst_window_waits > 0)
+      $display("APB: %0d transfers, at most %0d wait states in a window access that ended without pslverr",
+               transfers, worst_window_waits);
+  end
 
 endmodule

@@ -173,23 +173,36 @@ module rbt_drv_timing
     timing_msg_o = '0;
   end
 
-  // core domain seen out of reset since its last reset
-  bit core_up;
+  // core domain seen out of reset since its last reset, and edges since its pin rose
+  bit     core_up;
+  longint released_edges;
+
+  // message on the bus that hold_until_ready keeps for the core
+  bit     held;
 
   // record the message the core samples at this edge, then drive the next one
   always @(posedge clk_core_i) begin
     timing_msg_t message;
     longint      spill_ticks;
     bit          taken;
-    bit          repeat_message;
     cycle++;
 
-    // the core takes a message from the first edge at which pready_o shows it out of reset,
-    // and from then on also in the wait states of a window access
-    taken = rst_core_ni && (ready_i || core_up);
-    core_up = rst_core_ni && (ready_i || core_up);
-    repeat_message = timing_valid_o && hold_until_ready && !taken;
-    if (timing_valid_o && !repeat_message) begin
+    // The core takes messages from the edge after a core reset ends, and busy_o falls one
+    // edge later, so the end shows three edges after the pin rose at the earliest. Hold every
+    // message from the pin's rise until busy_o shows the end, because the core can take one
+    // driven in between at an edge that the testbench cannot tell.
+    if (rst_core_ni !== 1'b1) begin
+      core_up = 0;
+      released_edges = 0;
+    end else if (!core_up) begin
+      released_edges++;
+      core_up = busy_i === 1'b0 && released_edges > 2;
+    end
+    taken = core_up;
+    if (timing_valid_o && hold_until_ready && !taken) begin
+      held = 1;
+    end else if (timing_valid_o) begin
+      held = 0;
       hold_until_ready = 0;
       messages_taken += taken ? 1 : 0;
       if (kind_driven == MSG_BOS) bos_sampled = $realtime;
@@ -213,9 +226,9 @@ module rbt_drv_timing
     end
 
     // drive; spill time of the sampling edge is two ticks a core cycle
-    if (repeat_message) begin
-      timing_valid_o <= 1'b1;
-    end else if (queue.size() > 0) begin
+    if (held) begin
+      timing_valid_o <= core_up || rst_core_ni !== 1'b1;
+    end else if (queue.size() > 0 && (core_up || rst_core_ni !== 1'b1)) begin
       if (queue[0].kind == MSG_BOS) bos_cycle = cycle + 1;
       spill_ticks = 2 * (cycle + 1 - bos_cycle);
       message.kind = queue[0].kind;

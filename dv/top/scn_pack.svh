@@ -10,6 +10,7 @@
   localparam int PackShapeFull = 4;
   localparam int PackWalkChannels = 2 * GROUP_CHANNELS;
   localparam int PackLimitHits = 24;
+  localparam int PackDecideCycles = 4096;
   localparam int PackShown = 8;
   localparam int PackProbeLatency = 1300;
   localparam int PackProbeWindow = 200;
@@ -377,6 +378,18 @@
     string line;
     real sent;
     real unpacked;
+    int waited;
+
+    // Wait until the model has compared every event delivered so far, because it decides an
+    // event only once every pulse keyed in its window is decided.
+    waited = 0;
+    while (u_checker.events_undecided() > 0 && waited < PackDecideCycles) begin
+      wait_core(1);
+      waited++;
+    end
+    if (waited > 0)
+      $display("  %s: the model decided the last events %0d core cycles after the check began",
+               label, waited);
     tally = pack_tally(0, pack_events.size());
     sent = tally.events > 0 ? real'(tally.words) / tally.events : 0.0;
     unpacked = tally.events > 0 ? real'(tally.unpacked_words) / tally.events : 0.0;

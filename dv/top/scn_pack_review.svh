@@ -863,24 +863,21 @@
         // read PACK in the first cycle
         0: begin
           pack_review_reset_alone(phases[k], 0, ADDR_PACK, '0, value, error, number, in_packed);
-          check(!error && u_apb.last_waits == 0 && value == 0,
-                $sformatf("PACK reads %0d in the first cycle after core reset 1 (%0d wait states)",
-                          value, u_apb.last_waits));
+          check(!error && release_access_timed("PACK read") && value == 0,
+                $sformatf("PACK reads %0d in the first cycle after core reset 1", value));
         end
         // write PACK in the first cycle, so the next begin-of-spill packs with it
         1: begin
           pack_review_reset_alone(phases[k], 1, ADDR_PACK, 32'd1, value, error, number, in_packed);
-          check(!error && u_apb.last_waits == 0,
-                $sformatf("PACK write taken in the first cycle after core reset 2 (%0d wait states)",
-                          u_apb.last_waits));
+          check(!error && release_access_timed("PACK write"),
+                "PACK write taken in the first cycle after core reset 2");
         end
         // read PACK_TOT_BITS in the first cycle
         default: begin
           pack_review_reset_alone(phases[k], 0, ADDR_PACK_TOT_BITS, '0, value, error, number,
                                   in_packed);
-          check(!error && u_apb.last_waits == 0 && value == 12,
-                $sformatf("PACK_TOT_BITS reads %0d in the first cycle after core reset 3 (%0d wait states)",
-                          value, u_apb.last_waits));
+          check(!error && release_access_timed("PACK_TOT_BITS read") && value == 12,
+                $sformatf("PACK_TOT_BITS reads %0d in the first cycle after core reset 3", value));
         end
       endcase
       pack_review_expect(int'(u_timing.spill), 1'b0, 12);

@@ -1213,7 +1213,8 @@
     events_at_reset = u_sink.events.size();
     wait_core(4);
     while (u_apb.busy) wait_core(1);
-    check(!first_read_error && u_apb.last_waits == 0,
+    wait_core(4);
+    check(!first_read_error && release_access_timed("WINDOW write"),
           "WINDOW write in the first cycle after the core reset taken");
     spec_regs.reset();
     regs_mirror(ADDR_WINDOW, 32'd1234);

@@ -555,9 +555,9 @@
       wait_frame_phase(250);
       stream_reset_alone(0, k == 0 ? 5.0 : 1300.0, k == 1, value, error, number);
       wait_core(4);
-      check(!error && u_apb.last_waits == 0 && value == 0,
-            $sformatf("active MODE %0d read in the first cycle after core reset %0d (%0d wait states)",
-                      value, k + 1, u_apb.last_waits));
+      check(!error && release_access_timed("active MODE read") && value == 0,
+            $sformatf("active MODE %0d read in the first cycle after core reset %0d", value,
+                      k + 1));
       u_apb.read_ok(ADDR_STATUS, value);
       check(!value[5], $sformatf("STATUS 0x%08h: triggered after core reset", value));
       u_apb.read_ok(ADDR_FRAME_LENGTH + ACTIVE_OFFSET, value);

@@ -257,6 +257,26 @@ module tb_top;
     return u_checker.errors();
   endfunction
 
+  // first core edge after the last core release at which busy_o shows the end of the reset
+  realtime release_busy_low;
+  bit      busy_high_q;
+  always @(posedge clk_core_i) begin
+    if (busy_o === 1'b0 && busy_high_q && release_busy_low < last_core_release)
+      release_busy_low = $realtime;
+    busy_high_q = busy_o === 1'b1;
+  end
+
+  // An access presented during a core reset is taken at the first edge after the reset ends
+  // and completes at the next, so busy_o shows the end one edge after it completes.
+  function automatic bit release_access_timed(string what);
+    real lag;
+    lag = (release_busy_low - u_apb.last_done) / CorePeriod;
+    $display("[%0.0f ns] %s after the core reset: %0d wait states, busy_o low %0.1f core cycles after it completed",
+             $realtime / 1000.0, what, u_apb.wait_states, lag);
+    return u_apb.last_done > last_core_release && release_busy_low > last_core_release &&
+        lag > 0.5 && lag < 1.5;
+  endfunction
+
   // record a scenario check
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -1100,9 +1120,8 @@ module tb_top;
     for (int k = 0; k < 2; k++) begin
       reset_alone(0, k == 0 ? 5.0 : 1300.0, value, error, number);
       wait_core(4);
-      check(!error && u_apb.last_waits == 0,
-            $sformatf("STATUS read in the first cycle after core reset %0d (%0d wait states)",
-                      k + 1, u_apb.last_waits));
+      check(!error && release_access_timed("STATUS read"),
+            $sformatf("STATUS read in the first cycle after core reset %0d", k + 1));
       u_apb.read_ok(ADDR_ID, value);
       check(value == ID_VALUE, "ID after core reset");
       u_apb.read_ok(ADDR_LATENCY + ACTIVE_OFFSET, value);
