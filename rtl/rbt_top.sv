@@ -75,10 +75,9 @@ module rbt_top
 
   assign timing_msg = timing_msg_t'(timing_msg_i);
 
-  // Take timing messages from the first edge at which pready_o is high, as APB transfers,
-  // so both core-side ports leave reset together. The wait states of a CALIB_DATA or
-  // WALK_DATA access also hold pready_o low, so the gate takes the register block's reset
-  // state instead.
+  // Take timing messages from the first edge at which the register block takes APB
+  // transfers after a core reset, so both core-side ports leave reset together. pready_o is
+  // low outside the access phase, so the gate takes the register block's reset state.
   logic core_ready;
   logic timing_valid;
 
