@@ -160,10 +160,10 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 
 ## Regression
 
-`make regress` runs all 292 tests of `dv/lists/` at full length, outside CI. It is run and
+`make regress` runs all 303 tests of `dv/lists/` at full length, outside CI. It is run and
 must pass, apart from the listed known issues, before every release and at the end of each
-feature. Its last run, on the final RTL and testbench with the packed hit format, passed 289
-tests and failed the three listed known issues (`top_calib_target`,
+feature. Its last full run, on the RTL and testbench with the packed hit format and before the
+timing rework under Release, passed 289 of the 292 tests it then held and failed the three listed known issues (`top_calib_target`,
 `top_review_calib_ecc`, `top_stream_spill_run_dense`), in 2,202 s on 4 jobs (beside a CI
 run) and 196 minutes of processor time. The tests that left CI, or run shorter there, are
 below with their seconds, those of the packed tests from that run, the walk tests from the
@@ -192,7 +192,7 @@ run before it and the others from the run before walk correction on 4 jobs, and
 | figure | target | measured | make target |
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
-| window close to first event word at that load, worst and mean | 1 µs | 417.9 ns worst, 82.6 ns mean (331.1 ns and 81.7 ns before walk correction, see below) | `make test` (`top_target_rated`) |
+| window close to first event word at that load, worst and mean | 1 µs | 340.8 ns worst, 79.9 ns mean (417.9 ns and 82.6 ns before the timing rework under Release, 331.1 ns and 81.7 ns before walk correction, see below) | `make test` (`top_target_rated`) |
 | the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 286.1 ns worst, 77.3 ns mean | `make regress` (`top_target_rated_longest`) |
 | peak level-1 ring fill at that load | 2,048 hits per ring | 906 hits (lowest group peak 872) | `make regress` (`top_target_rated_longest`) |
 | all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,853 to 1,965 of 2,048 | `make test` (`top_rings_full`) |
@@ -213,17 +213,17 @@ run before it and the others from the run before walk correction on 4 jobs, and
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make regress` (`top_calib_rated`) |
 | two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make regress` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
-| worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | +19.6 ps; clk_fast missed by 18.9 ps (see Known issues) | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | -287.1 ps and -471.9 ps, both missed (two attempts with walk correction, a third run with the packed format); the tool's estimate of a layout misses by 1,349 ps (see Known issues) | `make synth` |
-| size of the whole design | | 2,278,941 cells, 384,500 of them registers, 397,163 µm²; 103,923 triplicated register bits, none merged | `make synth` |
-| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 13 of 13 units; worst setup +122.0 ps (`rbt_trigger_unit`, WC), hold +5.0 ps (`rbt_capture_group`, BC), recovery +574.7 ps (`rbt_capture_group`, WC), removal +17.3 ps (`rbt_time_base`, BC) | `make pnr` |
+| worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | clk_fast +157.3 ps, clk_core +158.5 ps; the tool's estimate of a layout meets the clock with 24 ps to spare | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast +3.1 ps; clk_core -335.9 ps, missed, and the tool's estimate of a layout misses by 877 ps, both in each group's calibration table (see Known issues) | `make synth` |
+| size of the whole design | | 2,177,904 cells, 393,030 of them registers, 390,660 µm²; 109,707 triplicated register bits, none merged | `make synth` |
+| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 13 of 13 units; worst setup +122.0 ps (`rbt_trigger_unit`, WC), hold +5.3 ps (`rbt_capture_group`, BC), recovery +604.7 ps (`rbt_capture_group`, WC), removal +21.0 ps (`rbt_throttle`, WC) | `make pnr` |
 | routed unit netlists proved equal to their RTL | every unit | 13 of 13 routed netlists of the layout table | `make equiv` |
-| triplicated copies kept in the routed unit netlists | all | 29,844 of 29,844 in 13 units | `make gate-check` |
-| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 885 of 885 in the three new layouts, 930 of 930 in the six of walk correction and 1,509 of 1,509 in the run before over 12 units, every kind of triplicated register, and no flag without an upset; 33 of 33 in the FIFO and a lone register | `make gate-check` |
-| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 225.1 ns; control outputs known at 35,027 of 35,027 core edges | `make netlist-test` |
-| deliberate test bugs killed by their tests | every row, at most two waived | 66 of 70 killed, 2 proved equivalent by a SymbiYosys miter (M67, M69, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (694 of 699, Verilator's line points folded per source location) and 98.8% of branches (1,101 of 1,114) in the last CI run, every file at 90% or more (lowest `rbt_fine_time.sv` with 92.3% of lines and `rbt_monitor.sv` with 92.9% of branches; `rbt_packer.sv` 100% of both, `rbt_event_builder.sv` 100% of lines and 98.4% of branches), 104 of 104 cover points | `make coverage` |
-| proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 883 s of processor time in the last CI run | `make formal` |
+| triplicated copies kept in the routed unit netlists | all | 29,064 of 29,064 in 13 units | `make gate-check` |
+| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,545 upsets over the nine routed units of the timing rework and the event builder and readout as synthesized netlists, every one corrected; 1,542 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
+| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed on the RTL before the timing rework, 0 lost, 0 duplicated, worst latency 225.1 ns; control outputs known at 35,027 of 35,027 core edges; not run on the current RTL | `make netlist-test` |
+| deliberate test bugs killed by their tests | every row, at most two waived | 67 of 71 killed, 2 proved equivalent by a SymbiYosys miter (M67, M69, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
+| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (685 of 690, Verilator's line points folded per source location) and 99.0% of branches (1,083 of 1,094) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 100 of 101 cover points, `CountCarried` missed (Known issues) | `make coverage` |
+| proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 1,172 s of wall time in the last CI run, beside the other stages | `make formal` |
 
 In `top_target_rated` the first-word worst case falls on the last of four triggers that
 arrive within 80 ns, whose first word waits while the three events ahead of it leave at one
@@ -231,7 +231,9 @@ word per core cycle. It rose from 331.1 to 417.9 ns (first recorded as 327.9 and
 because the testbench changes made with walk correction changed the hits drawn at the test's
 seed, and given the same hits the RTL before walk correction gives the same 417.9 ns worst
 and 82.6 ns mean. `make test` (`top_target_rated`) measured both figures, the earlier one on
-the RTL and testbench from before walk correction.
+the RTL and testbench from before walk correction. The timing rework under Release changed
+the testbench's timing driver and the RTL's cycles, and the same test then gave 340.8 ns worst
+and 79.9 ns mean in `.ci/run`. That change was not traced to its events.
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
@@ -264,35 +266,33 @@ report is missing or unreadable. `PNR_UNITS` chooses a subset, `PNR_JOBS` (2) th
 run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
 `build/pnr/<unit>/results/asap7/<unit>/base/`.
 
-The table comes from `make pnr` runs on the final RTL, with slack in ps. The three units that
-the packed hit format changed (the event builder with its packer, the trigger unit, whose
-requests and FIFO word grew by the six packing bits, and the registers) were laid out again
-on it. The other ten come from runs whose RTL has not changed since, the six that time-walk
-correction changed or added among them. The trigger FIFO's 190-bit word now takes five
-32 × 46 macros instead of four (design-review finding PR-2). Calibration and the walk table
-changed after their layout only in a port default and in comments, and their netlists,
-synthesized again from the final files, are identical. The last column is the verdict of
-`make equiv` on that routed netlist, proved against the final RTL. The gate check figures
-under Results join the run over the three new layouts with the two runs before it over the
-other units. An earlier run, before walk correction and the last two rounds of fixes, also
-passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`: 243,637 cells, setup
-+55.8 ps at WC, hold +8.9 ps at BC, no DRC); the group was not laid out again.
+The table comes from `make pnr` runs, with slack in ps. The nine units that the timing rework
+under Release changed, or whose package types it changed (time base, capture group,
+derandomizer, calibration, walk unit, level-1 buffer, matching engine, trigger unit and
+registers), were laid out again on the current RTL, and each routed netlist was proved equal
+to the current RTL with `make equiv UNIT=... NETLIST=...`. The reset control, event builder,
+readout and throttle come from earlier runs whose RTL has not changed since. The trigger
+FIFO's 190-bit word takes five 32 × 46 macros (design-review finding PR-2). The gate check
+figures under Results come from one run over the nine new layouts. An earlier run, before
+walk correction, also passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`:
+243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC, no DRC); the group was not laid out
+again.
 
 | unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | reset pins timed | DRC | unrouted | copies kept | equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `rbt_reset_ctrl` | 78 | 13.5 | 903.5 | 52.8 | - | - | 1001.4 | 14.5 | - | - | 0/26 | 0 | 0 | 0/0 | yes |
-| `rbt_time_base` | 7,916 | 1,108.3 | 456.0 | 23.4 | 970.9 | 23.4 | 879.1 | 17.3 | 1038.3 | 17.3 | 1260/1260 | 0 | 0 | 1005/1005 | yes |
-| `rbt_capture_group` | 79,792 | 11,423.3 | 495.5 | 29.7 | 574.7 | 131.3 | 816.5 | 5.0 | 851.8 | 56.6 | 3960/3960 | 0 | 0 | 1878/1878 | yes |
+| `rbt_time_base` | 8,774 | 1,224.0 | 313.5 | 27.8 | 820.2 | 37.9 | 455.3 | 18.3 | 959.1 | 22.6 | 1388/1388 | 0 | 0 | 1005/1005 | yes |
+| `rbt_capture_group` | 80,053 | 11,294.5 | 460.7 | 29.6 | 604.7 | 116.0 | 817.0 | 5.3 | 868.7 | 49.4 | 3972/3972 | 0 | 0 | 1890/1890 | yes |
 | `rbt_derandomizer` | 76,123 | 9,547.6 | 1189.2 | 39.4 | 1565.1 | 68.8 | 1732.1 | 23.1 | 1912.9 | 39.4 | 3520/3520 | 0 | 0 | 654/654 | yes |
-| `rbt_calib` | 49,430 | 7,813.4 | 713.2 | 38.1 | 1051.3 | 107.6 | 1103.5 | 9.1 | 1655.8 | 72.9 | 5198/5198 | 0 | 0 | 4830/4830 | yes |
-| `rbt_walk` | 26,722 | 5,168.7 | 686.8 | 48.9 | 1893.6 | 72.5 | 1492.7 | 17.9 | 2068.6 | 53.0 | 2655/2655 | 0 | 0 | 1983/1983 | yes |
+| `rbt_calib` | 55,084 | 8,595.5 | 462.0 | 36.1 | 1652.6 | 132.4 | 1040.4 | 8.3 | 1941.4 | 74.6 | 5932/5932 | 0 | 0 | 5472/5472 | yes |
+| `rbt_walk` | 12,383 | 3,185.0 | 935.0 | 29.6 | 1813.5 | 97.7 | 1106.2 | 18.5 | 2023.5 | 67.6 | 1225/1225 | 0 | 0 | 549/549 | yes |
 | `rbt_l1_buffer` | 16,883 | 9,429.4 | 531.4 | 43.3 | 1796.9 | 129.4 | 910.5 | 16.1 | 2021.8 | 77.0 | 967/967 | 0 | 0 | 402/402 | yes |
-| `rbt_match_engine` | 27,103 | 3,774.5 | 338.6 | 36.9 | 1890.2 | 85.9 | 800.9 | 8.9 | 2062.3 | 54.6 | 841/841 | 0 | 0 | 822/822 | yes |
+| `rbt_match_engine` | 27,033 | 3,766.8 | 370.0 | 36.2 | 1839.0 | 116.5 | 815.5 | 9.9 | 2055.0 | 65.9 | 841/841 | 0 | 0 | 822/822 | yes |
 | `rbt_trigger_unit` | 50,141 | 7,004.8 | 122.0 | 52.7 | 1490.4 | 75.8 | 709.2 | 10.5 | 1884.3 | 50.3 | 4951/4951 | 0 | 0 | 2817/2817 | yes |
 | `rbt_event_builder` | 8,687 | 1,134.4 | 423.0 | 19.9 | 2017.7 | 31.7 | 856.4 | 9.3 | 2128.4 | 34.2 | 583/583 | 0 | 0 | 348/348 | yes |
 | `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 101/101 | 0 | 0 | 84/84 | yes |
 | `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 0 | 0 | 9/9 | yes |
-| `rbt_regs` | 181,537 | 25,631.0 | 437.9 | 65.2 | 849.7 | 174.5 | 843.6 | 25.5 | 1580.5 | 90.3 | 30857/30857 | 0 | 0 | 15012/15012 | yes |
+| `rbt_regs` | 182,764 | 25,719.9 | 284.9 | 66.7 | 644.8 | 240.5 | 773.4 | 24.4 | 1484.5 | 107.1 | 30891/30891 | 0 | 0 | 15012/15012 | yes |
 
 ## Release
 
@@ -314,7 +314,15 @@ reference model, the proofs of `make formal`, and the layout, equivalence proof,
 and upset check of every unit.
 
 Time-walk correction and the packed hit format have been added since release 1.0 (Features,
-doc/interface.rst), and the `VERSION` register still reads 1.0. The spread figures under Results measure it through the
+doc/interface.rst), and the `VERSION` register still reads 1.0. Since then the timing has also been reworked:
+`prdata_o`, `pslverr_o` and `pready_o` come from flops with one wait state on a direct access
+(doc/interface.rst, APB access timing), every signal from the shared units into a group is
+registered at the group's boundary, the capture group votes its fresh-count flag per set of
+four channels and drops stale snapshots at its first stage, and the walk table selection
+travels with each hit from calibration. For this work the CI suite (`.ci/run`, 30 minutes
+on 8 cores beside a synthesis run) passed apart from the coverage miss above, the nine
+changed units were laid out and proved equal to their RTL, and `make regress` and
+`make netlist-test` were not run. The spread figures under Results measure it through the
 design against the pulse model's true times. The model draws pulse amplitudes from a
 Landau-like spectrum (most probable 4, cut to 1.5 to 40 times the threshold) with a 4 ns
 linear rise and a 6 ns exponential fall, so the leading edge walks from 2.67 ns to 0.10 ns
@@ -360,26 +368,30 @@ Failing tests and missed targets:
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
   about 1,640 hits and none is lost.
-- `make synth` misses both clocks on the final RTL: clk_core by 471.9 ps and clk_fast by
-  287.1 ps in the synthesis tool's own timing, and its estimate of a layout of the whole
-  design misses by 1,349 ps on the path from the register block's voted APPLY guard through
-  `pslverr_o` to the port. Walk correction grew the design from 2.04 to 2.29 million cells,
-  and two attempts with it missed: the first by 4,599 ps in the estimate on the walk window's
-  transfer state, which then gated every register write and reached all eight groups, the
-  second by 776.9 and 330.1 ps (estimate 1,912 ps) on the register block's voted early access
-  error, which reached every group through `calib_start_o`. The packed format's run, with
-  `CTRL`, `CALIB_START` and `CALIB_ABORT` qualified without that error (always 0 for them),
-  moved the worst clk_core path into one group's walk table control and the estimate's to
-  `pslverr_o`. Once the estimate misses, the tool stops working on paths in reach, so both
-  slacks are mostly knock-on: each unit meets both corners in layout, the registers with
-  437.9 ps at WC. Before walk correction, `make synth` missed clk_fast by 33.3 ps and its
-  estimate met both clocks with 8.3 ps. The whole design was not laid out. `make synth` fails
-  on a negative worst slack, so it fails on the final RTL.
-- One group synthesized alone (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`) misses
-  clk_fast by 18.9 ps, from the capture group's voted fresh-count flag to the hand-off
-  queues of its 16 channels, and meets clk_core with 19.6 ps, on the RTL before walk
-  correction; it was not run again. The capture group meets both clocks in layout with
-  495.5 ps of setup slack at WC.
+- `make synth` of the whole design meets clk_fast with 3.1 ps and misses clk_core by
+  335.9 ps in the synthesis tool's own timing, and its estimate of a layout misses by 877 ps.
+  Both paths end at a group's calibration table write-back register: the tool's from the
+  table's voted control through the change selection for the hit's key, the lookup's claim
+  of the RAM and the write-back grant, the estimate's from the group's boundary copy of the
+  fast-reset flag. The APB response from flops, the boundary registers of every group, the
+  fresh-count flag per set of channels and the pipelined walk select moved the misses from
+  471.9 ps (clk_core) and 287.1 ps (clk_fast), estimate 1,349 ps, to 150.7 ps on clk_core
+  with clk_fast met, estimate 1,372 ps. One more attempt, a flush per unit of the group and
+  the SECDED encoder taken off the lookup path, gave these figures. One group synthesized
+  alone meets both clocks (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`, clk_fast
+  +157.3 ps, clk_core +158.5 ps, estimate met with 24 ps), and every unit meets both corners
+  in layout. The change selection wants a stage of its own ahead of the lookup. `make synth`
+  fails on a negative worst slack, so it fails on the current RTL.
+- `make gate-check` fails on the register block: 3 of 792 configuration upsets are corrected
+  but the harness's probe of `TMR_DISAGREE` does not see them flagged. The probe and the
+  harness's random APB traffic date from the response without wait states and were not
+  rewritten for the registered response.
+- The capture unit tests no longer reach the cover point `CountCarried` (more than one
+  glitch count carried into a core cycle), so `make coverage` lists it as a known miss.
+- `top_reset_fast_edges` fires the design's `LanesInOrder` assertion in a pair slice about
+  35 ns after a fast reset whose pin falls 5 ps before a core edge. The checker and the
+  scenario's own checks pass. The case appeared when the testbench's timing driver changed
+  the hits drawn at the test's seed, and its cause in the RTL was not traced.
 
 Limits and weaknesses, each stated in doc/interface.rst where it shows at the ports:
 
@@ -429,12 +441,11 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   event under Results are measured with that spectrum.
 - The trigger FIFO holds its 190-bit entries in five 32 × 46 macros, one of them for the six
   packing bits (design-review finding PR-2).
-- The reference model gives a trigger taken at the core edge that carries out a
-  `CTRL.APPLY` the settings from before the APPLY, and the design gives it the new ones, for
-  the window and hit limit as for `PACK` and `PACK_TOT_BITS`. No test meets that edge. A
-  lost run that spans an APPLY outside a spill keeps its first trigger's packing bits, which
-  `trigger_unit` tests and no top-level test reaches. The model would pair a trigger dropped
-  at a full run queue with an unreadable request right after it; no test builds that case.
+- A lost run that spans an APPLY outside a spill keeps its first trigger's packing bits. The
+  checker accepts, for a lost event, either its own trigger's bits or those of the run before
+  it, because it cannot tell in general where a run closes, so only `top_review_more_lost_apply`
+  checks the rule strictly. The model would pair a trigger dropped at a full run queue with an
+  unreadable request right after it, and no test builds that case.
 - The packer's proof (`rbt_packer_fv`) assumes that the event builder drives it as it does
   (settings loaded while idle, hits only with ready and before the flush, times inside the
   window), starts from reset, and merges the three copies of its triplicated state, so upsets
@@ -442,8 +453,10 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   only.
 - A hit corrected for walk leaves its group in raw-key order, which can differ from the order
   of corrected times by less than 8 ticks (doc/interface.rst, Time-walk correction).
-- For walk correction the reference model checks `ECC_UNCORRECTABLE` and `CHAN_LOSSES` as
-  lower bounds and does not predict `ECC_CORRECTED` or `CHAN_HITS`. After a swapping
+- The reference model checks each counter exactly, within a bound that doc/interface.rst
+  states, or from one side only, as doc/testplan.rst (Counter checks) lists. The trigger and
+  event loss counters are checked from below, `QUEUE_LOSSES` and `RING_LOSSES` from above,
+  and ECC counts of calibration tables, rings and FIFOs are not followed. After a swapping
   begin-of-spill it leaves the pending bit of `WALK_STATUS` unchecked until calibration's
   longest copy wait has passed, and a begin-of-spill that meets a swap that may still be
   pending leaves that group's hits and status unchecked until it settles. It predicts a
