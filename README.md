@@ -319,8 +319,9 @@ doc/interface.rst), and the `VERSION` register still reads 1.0. Since then the t
 (doc/interface.rst, APB access timing), every signal from the shared units into a group is
 registered at the group's boundary, the capture group votes its fresh-count flag per set of
 four channels and drops stale snapshots at its first stage, and the walk table selection
-travels with each hit from calibration. For this work the CI suite (`.ci/run`, 30 minutes
-on 8 cores beside a synthesis run) passed apart from the coverage miss above, the nine
+travels with each hit from calibration. For this work the CI suite (`.ci/run`, 1,327 s on 8 cores
+from a clean clone with an empty HOME, 110 minutes of processor time) passed, with the
+coverage miss above listed, the nine
 changed units were laid out and proved equal to their RTL, and `make regress` and
 `make netlist-test` were not run. The spread figures under Results measure it through the
 design against the pulse model's true times. The model draws pulse amplitudes from a
