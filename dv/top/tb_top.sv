@@ -1511,6 +1511,8 @@ module tb_top;
   `include "scn_walk_review.svh"
   `include "scn_review_more.svh"
   `include "scn_counters.svh"
+  `include "scn_config_edges.svh"
+  `include "scn_trigger_stall.svh"
   // The coverage build of this testbench runs no packed-format scenario, so they stay out of
   // it to keep its compile time down.
 `ifndef VERILATOR
@@ -1589,6 +1591,8 @@ module tb_top;
         if (!found) dispatch_walk_review(scenario, found);
         if (!found) dispatch_review_more(scenario, found);
         if (!found) dispatch_counters(scenario, found);
+        if (!found) dispatch_config_edges(scenario, found);
+        if (!found) dispatch_trigger_stall(scenario, found);
 `ifndef VERILATOR
         if (!found) dispatch_pack(scenario, found);
         if (!found) dispatch_pack_review(scenario, found);
