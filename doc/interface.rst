@@ -153,6 +153,11 @@ pulses, in this order.
   pulse that starts 128 ticks or more after ``t_a`` in elapsed time, also when the coarse
   count has rolled over since.
 
+A change of enable, mode, dead time or glitch width applies to edges keyed after ``T``, the
+trigger time of the begin-of-spill that copies it or the ``C`` at which ``CTRL.APPLY`` is
+taken. An edge keyed at ``T`` or up to 32 ticks before it may take the old or the new value
+of each field.
+
 Edge modes and hits
 -------------------
 
@@ -174,8 +179,8 @@ PAIRED      a rising edge at coarse ``t_l`` waits for the channel's next falling
 OFF         no hits.
 =========== ============================================================================
 
-A pulse's hit follows the mode in force when its rising edge was paired or orphaned, so a
-mode change never splits a pulse. The orphan timeout is 1 to 1,023 ticks. Fine time without calibration is
+A pulse's hit follows the enable and mode in force at its rising edge, so a change never
+splits a pulse. The orphan timeout is 1 to 1,023 ticks. Fine time without calibration is
 ``position * 16 + 8``, and with calibration it comes from the correction table (see
 Calibration). ToT is ``(t_t * 512 + fine_t) - (t_l * 512 + fine_l)`` in fine units.
 
@@ -344,9 +349,7 @@ length, in three cases:
 
 A begin-of-spill taken while the core still holds the fast domain in reset does not make
 time valid. In streaming mode it opens the spill's frames all the same, and each leaves with
-the ``time_invalid`` flag and no hits. Frame 0 starts at the begin-of-spill's tick when the
-fast domain resumes less than 64 ticks after it, and otherwise at the tick at which it
-resumes.
+the ``time_invalid`` flag and no hits. Where these frames start and end is free.
 
 The mode, like the rest of the configuration, changes at begin-of-spill, or by
 ``CTRL.APPLY`` while no spill is open, in which case the first frame starts at the next
@@ -357,9 +360,10 @@ first frame, because requests of both kinds share the trigger FIFO in arrival or
 
 ``MODE`` and ``FRAME_LENGTH`` never change inside a spill, because ``CTRL.APPLY`` is refused
 from the second core edge after a begin-of-spill (see Requests that meet). Frame 0 of a
-streaming spill therefore starts at its begin-of-spill, every frame of the spill has the
-length that the begin-of-spill made active unless it is cut short as above, and a triggered
-spill sends no frame.
+streaming spill therefore starts at its begin-of-spill, and every frame of the spill has the
+length that the begin-of-spill made active, except for frames cut short and the frames of a
+spill opened while the fast domain is held in reset, as above. A triggered spill sends no
+frame.
 
 In streaming mode a trigger message produces no event. It is counted in ``TRIGGERS`` and
 ``IGNORED_TRIGGERS`` and still takes part in the event-number and resync checks. A frame
@@ -473,8 +477,10 @@ histogram. Every access to ``CALIB_DATA`` reads or writes the selected word and 
 timing), at most 17. If no answer comes within 32 core cycles, which can happen only after an
 upset, the access ends with ``pslverr``, and ``CALIB_ADDR`` is then incremented after a read
 but not after a write. A read returns the table entry in bits 8:0, or the bin count in bits
-20:0. A write of a table entry into the inactive bank stores bits 8:0. A write of entry 31 of a
-channel also sets the channel's ``CALIB_DONE`` bit, so software loads a channel by writing its
+20:0. A bin that has counted no edge since its channel's last ``CALIB_START``, or since a
+core reset, reads 0 and counts no error. An entry of a table that is neither valid nor
+complete may read any value. A write of a table entry into the inactive bank stores bits
+8:0. A write of entry 31 of a channel also sets the channel's ``CALIB_DONE`` bit, so software loads a channel by writing its
 32 entries in order. The write raises ``pslverr`` and changes nothing, ``CALIB_ADDR`` included,
 when it targets a histogram, the active bank, or a group whose swap has not yet taken effect
 for every hit (between a begin-of-spill that swaps and the moment the group's hit stream passes
@@ -729,10 +735,11 @@ of the loss mask is set when a hit of group ``g`` keyed in ``[start, end + 8)`` 
 ``end`` the window end, and it can also be set by a loss elsewhere in the buckets that this
 range touches. The 8 ticks cover hits keyed after
 the window end whose corrected time lies inside it (see Time-walk correction). The hits of a
-group whose loss bit is clear are complete. A channel's derandomizer queue takes one write per
-core cycle, a hit or a loss mark. While a loss mark waits for that write, a hit of the channel
-is lost as well, also when the queue has room, so a channel with a hit in every core cycle
-loses its hits until a cycle without one. Each such hit counts as a queue loss.
+group whose loss bit is clear are complete. Each channel's derandomizer queue holds 8 entries,
+hits and loss marks together, and takes one write per core cycle, a hit or a loss mark.
+While a loss mark waits for that write, a hit of the channel is lost as well, also when the
+queue has room, so a channel with a hit in every core cycle loses its hits until a cycle
+without one. Each such hit counts as a queue loss.
 
 Data flags in detail:
 
@@ -844,8 +851,11 @@ requests expire, each flagged. No data is corrupted by a stall.
 ``busy_o`` is asserted when the trigger FIFO's fill, any fragment FIFO's fill or the readout
 FIFO's fill rises above its high threshold, and released when every fill is at or below its
 low threshold (registers ``BUSY_TRIGGER``, ``BUSY_FRAGMENT``, ``BUSY_READOUT``). It follows the
-fills within three core cycles. It is also high during a core reset and for two cycles
-after it.
+fills within three core cycles. When a trigger brings the trigger FIFO's fill above its high
+threshold, ``busy_o`` rises by the fifth core edge after the edge that takes the trigger. The
+readout FIFO's fill counts the words written into it that the sink has not yet taken, the
+word shown on ``m_axis_tdata_o`` included. ``busy_o`` is also high during a core reset and
+for two cycles after it.
 
 Registers
 ---------
@@ -857,7 +867,7 @@ the merged value. ``pslverr_o`` is raised, and nothing changes, on an unmapped a
 address that is not word aligned, on a write to a read-only register, on a write of a value
 outside the range given below, and on a ``CTRL.APPLY`` while a spill is open, from the second
 core edge after its begin-of-spill (see Requests that meet). Reserved bits read as 0 and
-ignore writes.
+ignore writes. A range applies to its field, and the check ignores reserved bits as well.
 
 APB access timing
 ~~~~~~~~~~~~~~~~~
@@ -954,8 +964,8 @@ are shadow configuration like ``LATENCY``. ``CALIB_HITS`` takes effect at the ne
 valid table, and bit ``g`` of ``WALK_STATUS``'s 31:24 field likewise for its walk tables.
 ``CTRL.CLEAR_COUNTERS`` clears the counters and ``CHAN_LOSSES``. A write of ``RATE_GATE``
 restarts the gate. ``shadow_pending`` is set by any write of shadow configuration and cleared when the shadow is
-copied to the active set. ``time_valid`` is low after a fast-domain reset until the next
-begin-of-spill.
+copied to the active set. ``time_valid`` is low after a reset of either domain until the
+next begin-of-spill.
 
 Counters (index ``n``; counters are cleared by ``CTRL.CLEAR_COUNTERS``):
 
@@ -999,7 +1009,9 @@ Sticky bits (``STICKY`` and ``IRQ_MASK``): 0 ``malformed``, 1 ``number_jump``,
 of the same name (``hit_lost`` by queue and ring losses and walk table drops,
 ``time_invalid`` by a fast-domain reset, ``calib_done`` when a channel's centers are
 written). ``irq_o`` is high while any sticky bit is set whose mask bit is set, one core cycle
-after the sticky bit. ``time_invalid`` cannot be cleared while the fast domain is in reset.
+after the sticky bit. A fast-domain reset sets ``time_invalid`` in every core cycle outside
+a core reset in which the core blocks the fast domain (see Resets). A clear in such a cycle
+has no effect, and a power-up that releases both resets together leaves the bit set.
 
 The glitch, dead-time and repair counters take at most one count per channel per core cycle
 and carry up to seven more, so a sustained storm of more than one dropped pulse or repair per
@@ -1275,9 +1287,14 @@ Core-domain reset alone. Configuration returns to its reset values, and every qu
 is emptied: pending requests, hits and events are dropped, and an event in progress on
 AXI4-Stream is cut off without ``tlast``. A sink must discard a partial event when the next
 word is header word 0. Capture keeps decoding, so tracked levels stay correct, but it
-delivers nothing until the reset ends. The first APB access and the first timing message
-that the core domain takes after the reset are handled normally. The mode returns to triggered,
-and calibration and walk correction state are cleared as their sections describe.
+delivers nothing until the reset ends. A pulse that spans a core reset gives no hit after
+the reset, and whether its falling edge counts in ``UNPAIRED_TRAILING`` is free. The first
+APB access and the first timing message that the core domain takes after the reset are
+handled normally. The mode returns to triggered, and calibration and walk correction state
+are cleared as their sections describe. Time is invalid from a core reset until the next
+begin-of-spill, so ``STATUS.time_valid`` reads 0 and triggers leave with the ``time_invalid``
+and ``no_spill`` flags and no hits. The reset does not set the sticky bit ``time_invalid``,
+and spill time is free until that begin-of-spill.
 
 Fast-domain reset alone. The coarse counter and the tracked levels restart at zero, and
 ``coarse_tag_o`` shows 0 during the reset. The core marks time as invalid and sets the

@@ -301,11 +301,12 @@ sw/rbt_regs.h) name it. Every feature of the specification is built and runs in 
 test against one reference model, and constrained-random runs (`top_random_*`) draw every
 configuration register and channel field within the register map's ranges. In the last `.ci/run`, on the final RTL and testbench, every stage passed.
 `make pnr` passes every unit at both corners with reset recovery and removal timed, every
-routed netlist is proved equal to its RTL, the routed netlists keep every triplicated copy
-and correct and flag every upset forced into one, and the netlist test passes from X on the
-final RTL. `make synth` misses both clocks on the final RTL, clk_core by 471.9 ps, and its
-estimate of a layout misses too, on the register block's path to `pslverr_o`, and one
-group synthesized alone missed clk_fast by 18.9 ps before walk correction (Known issues). No hang is known, and no hit is lost or
+routed netlist is proved equal to its RTL, and the routed netlists keep every triplicated copy
+and correct every upset forced into one. In the register block the gate check's probe does
+not see 3 of them flagged. The netlist test passed on the RTL before the timing
+rework and was not run on the current RTL. `make synth` meets clk_fast and misses clk_core
+by 335.9 ps, and its estimate of a layout misses by 877 ps, both in each group's calibration
+table, while one group synthesized alone meets both clocks (Known issues). No hang is known, and no hit is lost or
 changed unflagged within the protection that doc/interface.rst (Errors, Upsets) states.
 
 Release 1.0 contains every unit of the specification, in triggered and streaming mode, with
@@ -357,8 +358,9 @@ Failing tests and missed targets:
   while every active table word holds a one-bit error and 320 window reads go to those
   entries. For several microseconds the lookups and their write-backs then need more core
   cycles than there are, and 50 hits are lost at full derandomizer queues. Each loss is
-  counted in `QUEUE_LOSSES` and flagged. The specification gives no queue depth for an
-  overrun of this size. The same errors and window reads at the rated 2 MHz per channel
+  counted in `QUEUE_LOSSES` and flagged. The specification's derandomizer queue of 8 entries
+  per channel (doc/interface.rst, Loss mask) does not absorb an overrun of this size. The
+  same errors and window reads at the rated 2 MHz per channel
   (`top_review_calib_ecc_rated`) lose no hit, and every entry's error is counted and written
   back within 200 µs.
 - `top_stream_spill_run_dense` runs group 0 at 8 MHz per channel, four times the rated
