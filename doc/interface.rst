@@ -1329,8 +1329,8 @@ starts at the earliest of the first such hit, the open leading edge and the last
 edge, and it ends 32 ticks (the capture bound) after the last delivered edge's tick, since
 every lost edge was queued behind that edge. Every event whose loss mask span (see Loss mask)
 touches a bucket of the span gets the loss mask bit of the group, and ``QUEUE_LOSSES`` and ``CHAN_LOSSES`` count the
-loss. In paired mode a falling edge that follows the loss before any rising edge is dropped
-without counting in ``UNPAIRED_TRAILING``.
+loss. A falling edge that follows the loss before any rising edge is taken in the mode in
+force at the loss, so in paired mode it is dropped without counting in ``UNPAIRED_TRAILING``.
 
 The core sees a fast-domain reset at the second or third core edge after ``rst_fast_ni``
 falls, depending on where the pin edge lies between the clock edges. A begin-of-spill or

@@ -31,6 +31,13 @@ module rbt_pair_slice
 
   localparam int unsigned LANES = 2;
 
+  // What the falling edge of the last pulse does once no leading edge is open
+  typedef enum logic [1:0] {
+    FALL_IGNORE   = 2'd0,
+    FALL_TRAILING = 2'd1,
+    FALL_UNPAIRED = 2'd2
+  } fall_e;
+
   edge_lane_t [LANES-1:0] lanes_q;
   logic                   open_valid_d;
   logic                   open_valid_q;
@@ -40,8 +47,8 @@ module rbt_pair_slice
   logic                   orphan_q;
   logic                   unpaired_d;
   logic                   unpaired_q;
-  logic                   resync_d;
-  logic                   resync_q;
+  fall_e                  fall_d;
+  fall_e                  fall_q;
   logic                   loss_valid;
   key_t                   loss_key;
   coarse_t                loss_last;
@@ -106,7 +113,7 @@ module rbt_pair_slice
     open_key_d   = open_key_q;
     orphan_d     = 1'b0;
     unpaired_d   = 1'b0;
-    resync_d     = resync_q;
+    fall_d       = fall_q;
     loss_valid   = 1'b0;
     loss_key     = '0;
     loss_last    = '0;
@@ -128,10 +135,13 @@ module rbt_pair_slice
       span     = lanes_q[lane].edge_data.coarse - open_key_d.coarse;
       if (lanes_q[lane].valid) begin
         if (lanes_q[lane].edge_data.rising) begin
-          resync_d = 1'b0;
+          // Take the pulse's enable and mode here, so that its falling edge follows them
+          fall_d = FALL_IGNORE;
           if (enabled && cfg_i.mode == MODE_LEADING) begin
             emit = 1'b1;
             hit  = make_hit(edge_key, KIND_LEADING, '0, '0);
+          end else if (enabled && cfg_i.mode == MODE_TRAILING) begin
+            fall_d = FALL_TRAILING;
           end else if (enabled && cfg_i.mode == MODE_PAIRED) begin
             // A channel switched off and on again inside the timeout can show two
             // leading edges in a row, so the older one leaves as an orphan.
@@ -142,6 +152,7 @@ module rbt_pair_slice
             end
             open_valid_d = 1'b1;
             open_key_d   = edge_key;
+            fall_d       = FALL_UNPAIRED;
           end
         end else if (open_valid_d) begin
           // close the open edge whatever the mode is now
@@ -155,11 +166,16 @@ module rbt_pair_slice
             unpaired_d = 1'b1;
           end
           open_valid_d = 1'b0;
-        end else if (enabled && cfg_i.mode == MODE_TRAILING) begin
-          emit = 1'b1;
-          hit  = make_hit(edge_key, KIND_TRAILING, '0, '0);
-        end else if (enabled && cfg_i.mode == MODE_PAIRED && !resync_d) begin
-          unpaired_d = 1'b1;
+          fall_d       = FALL_IGNORE;
+        end else begin
+          // end a pulse whose leading edge was taken in TRAILING mode or left as an orphan
+          if (fall_d == FALL_TRAILING) begin
+            emit = 1'b1;
+            hit  = make_hit(edge_key, KIND_TRAILING, '0, '0);
+          end else if (fall_d == FALL_UNPAIRED) begin
+            unpaired_d = 1'b1;
+          end
+          fall_d = FALL_IGNORE;
         end
       end
       if (emit) begin
@@ -168,9 +184,10 @@ module rbt_pair_slice
       end
 
       // Edges after this one were lost in capture, keyed before this edge's time plus the
-      // capture bound. The open edge may have lost its end, so it leaves with the loss, and a
-      // falling edge before the next rising one is no error. The loss starts at the first hit
-      // of the cycle, which the derandomizer puts into it.
+      // capture bound. The open edge may have lost its end, so it leaves with the loss. A
+      // falling edge before the next rising one ends a pulse whose leading edge was lost, so
+      // it is taken in the mode in force at the loss and is no error in PAIRED mode. The loss
+      // starts at the first hit of the cycle, which the derandomizer puts into it.
       if (lanes_q[lane].valid && lanes_q[lane].loss_after) begin
         if (!loss_valid) begin
           loss_key = hit_count != '0 ? hits[0].key : open_valid_d ? open_key_d : edge_key;
@@ -178,7 +195,7 @@ module rbt_pair_slice
         loss_valid   = 1'b1;
         loss_last    = lanes_q[lane].edge_data.coarse + coarse_t'(CAPTURE_BOUND);
         open_valid_d = 1'b0;
-        resync_d     = 1'b1;
+        fall_d       = enabled && cfg_i.mode == MODE_TRAILING ? FALL_TRAILING : FALL_IGNORE;
       end
     end
   end
@@ -201,21 +218,21 @@ module rbt_pair_slice
       expired      <= 1'b0;
       orphan_q     <= 1'b0;
       unpaired_q   <= 1'b0;
-      resync_q     <= 1'b0;
+      fall_q       <= FALL_IGNORE;
     end else if (flush_i) begin
       open_valid_q <= 1'b0;
       open_key_q   <= '0;
       expired      <= 1'b0;
       orphan_q     <= 1'b0;
       unpaired_q   <= 1'b0;
-      resync_q     <= 1'b0;
+      fall_q       <= FALL_IGNORE;
     end else begin
       open_valid_q <= open_valid_d;
       open_key_q   <= open_key_d;
       expired      <= expired_d;
       orphan_q     <= orphan_d;
       unpaired_q   <= unpaired_d;
-      resync_q     <= resync_d;
+      fall_q       <= fall_d;
     end
   end
 
@@ -246,6 +263,14 @@ module rbt_pair_slice
                                  (open_key_q), clk_i, rst_ni)
   `RBT_ASSERT(OutputsKnown, !$isunknown({hit_valid_o, extra_valid_o, orphan_o, unpaired_trailing_o}
                                            ), clk_i, rst_ni)
+  // An open leading edge was taken in PAIRED mode, so its falling edge counts if it expires
+  `RBT_ASSERT(OpenEdgeFromPaired, open_valid_q |-> fall_q == FALL_UNPAIRED, clk_i, rst_ni)
+  `RBT_ASSERT(FallStateValid, fall_q inside {FALL_IGNORE, FALL_TRAILING, FALL_UNPAIRED}, clk_i,
+              rst_ni)
+  `RBT_COVER(
+      TrailingAfterModeChange,
+      hit_valid_o && hit_o.kind == KIND_TRAILING && !(cfg_i.enable && cfg_i.mode == MODE_TRAILING),
+      clk_i, rst_ni)
   `RBT_COVER(LossFromCapture, loss_valid_o, clk_i, rst_ni)
   `RBT_COVER(TwoHitsOneCycle, extra_valid_o, clk_i, rst_ni)
   `RBT_COVER(OrphanAtTimer, expired, clk_i, rst_ni)

@@ -93,6 +93,12 @@ module tb_rbt_derandomizer;
   bit                                first_phase      [longint];
   int                                flushed_hits;
   int                                flush_restarts;
+  chan_cfg_t                         start_cfg        [CHANNELS];
+  longint                            change_tick      [CHANNELS] [$];
+  chan_cfg_t                         change_cfg       [CHANNELS] [$];
+  int                                next_change      [CHANNELS];
+  int                                changes_made;
+  int                                split_pulses;
 
   rbt_derandomizer u_derandomizer (
       .clk_i              (clk),
@@ -183,6 +189,30 @@ module tb_rbt_derandomizer;
     cfg[c].mode      = mode;
     cfg[c].enable    = enable;
     cfg[c].dead_time = 6'd2;
+  endfunction
+
+  // Change a channel's configuration from the cycle in which now reaches the tick
+  function automatic void add_change(int c, longint tick, edge_mode_e mode, bit enable = 1'b1);
+    chan_cfg_t next;
+    if (change_tick[c].size() != 0 && change_tick[c][$] >= tick) begin
+      $fatal(1, "stimulus: channel %0d configuration changes out of order", c);
+    end
+    next           = '0;
+    next.mode      = mode;
+    next.enable    = enable;
+    next.dead_time = 6'd2;
+    change_tick[c].push_back(tick);
+    change_cfg[c].push_back(next);
+  endfunction
+
+  // Configuration in force in the cycle in which now is the tick
+  function automatic chan_cfg_t cfg_at(int c, longint tick);
+    chan_cfg_t value;
+    value = start_cfg[c];
+    for (int k = 0; k < change_tick[c].size(); k++) begin
+      if (change_tick[c][k] <= tick) value = change_cfg[c][k];
+    end
+    return value;
   endfunction
 
   function automatic edge_mode_e random_mode();
@@ -330,7 +360,8 @@ module tb_rbt_derandomizer;
         default: set_channel(c, MODE_PAIRED);
       endcase
       tick = start_tick + c;
-      // the channel starts high, as after a reset inside a pulse
+      // the channel starts high, as after a reset inside a pulse, so its first falling edge
+      // ends no pulse and is neither a hit nor an unpaired trailing edge
       add_edge(c, tick * 32 + $urandom_range(0, 31), 1'b0);
       tick = add_train(c, tick + 2, 4, 0, 10, 1, 20 * 32);
       // a long pulse: orphan, then its trailing edge counts as unpaired
@@ -424,6 +455,88 @@ module tb_rbt_derandomizer;
     end
   endtask
 
+  // Add a pulse whose edges are delivered two ticks after them, change the configuration
+  // between its edges, then add a short pulse in the new configuration
+  function automatic void add_changed_pulse(int c, longint rise_tick, int width, int change_after,
+                                            edge_mode_e mode_before, bit enable_before,
+                                            edge_mode_e mode_after, bit enable_after);
+    longint fall_tick;
+    set_channel(c, mode_before, enable_before);
+    fall_tick = rise_tick + width;
+    add_pulse(c, rise_tick * 32 + $urandom_range(0, 31), fall_tick * 32 + $urandom_range(0, 31),
+              2);
+    add_change(c, rise_tick + 2 + change_after, mode_after, enable_after);
+    add_pulse(c, (fall_tick + 12) * 32 + $urandom_range(0, 31),
+              (fall_tick + 15) * 32 + $urandom_range(0, 31), 2);
+  endfunction
+
+  // Scenario: the configuration changes between a pulse's edges, one case a channel, then
+  // random changes between and inside the pulses of random trains
+  task automatic build_reconfig();
+    localparam int MARGIN = 8;
+    longint tick;
+    longint rise;
+    longint fall;
+    longint gap;
+    int     first;
+    int     delay;
+    timeout_ticks = 40;
+    tick          = start_tick + 10;
+
+    // TRAILING pulses whose falling edge meets another configuration
+    add_changed_pulse(0, tick, 40, 20, MODE_TRAILING, 1'b1, MODE_TRAILING, 1'b0);
+    add_changed_pulse(1, tick, 40, 20, MODE_TRAILING, 1'b1, MODE_LEADING, 1'b1);
+    add_changed_pulse(2, tick, 40, 20, MODE_TRAILING, 1'b1, MODE_PAIRED, 1'b1);
+    add_changed_pulse(14, tick, 40, 20, MODE_TRAILING, 1'b1, MODE_OFF, 1'b1);
+
+    // LEADING pulses, whose falling edge is ignored whatever comes after
+    add_changed_pulse(3, tick, 40, 20, MODE_LEADING, 1'b1, MODE_TRAILING, 1'b1);
+    add_changed_pulse(4, tick, 40, 20, MODE_LEADING, 1'b1, MODE_PAIRED, 1'b1);
+    add_changed_pulse(13, tick, 40, 20, MODE_LEADING, 1'b1, MODE_OFF, 1'b1);
+
+    // orphaned PAIRED pulses, changed after and before the timer takes the open edge
+    add_changed_pulse(5, tick, 100, 88, MODE_PAIRED, 1'b1, MODE_TRAILING, 1'b1);
+    add_changed_pulse(6, tick, 100, 18, MODE_PAIRED, 1'b1, MODE_TRAILING, 1'b1);
+    add_changed_pulse(7, tick, 100, 88, MODE_PAIRED, 1'b1, MODE_PAIRED, 1'b0);
+
+    // pulses that start while the channel is disabled
+    add_changed_pulse(8, tick, 40, 20, MODE_TRAILING, 1'b0, MODE_TRAILING, 1'b1);
+    add_changed_pulse(9, tick, 40, 20, MODE_OFF, 1'b1, MODE_TRAILING, 1'b1);
+    add_changed_pulse(10, tick, 40, 20, MODE_PAIRED, 1'b0, MODE_PAIRED, 1'b1);
+
+    // PAIRED pulses within the timeout
+    add_changed_pulse(11, tick, 30, 15, MODE_PAIRED, 1'b1, MODE_TRAILING, 1'b1);
+    add_changed_pulse(12, tick, 30, 15, MODE_PAIRED, 1'b1, MODE_LEADING, 1'b0);
+
+    // a falling edge with no rising edge before it, as after a reset inside a pulse, then a
+    // TRAILING pulse that meets PAIRED mode
+    add_edge(15, (tick - 6) * 32 + $urandom_range(0, 31), 1'b0, 2);
+    add_changed_pulse(15, tick, 40, 20, MODE_TRAILING, 1'b1, MODE_PAIRED, 1'b1);
+
+    // Add random pulses, each delivered with one delay for both edges. The next pulse rises
+    // after the last one is delivered, because the queue takes one hit a cycle and two pulses
+    // in one cycle can give two hits once the mode changes between them.
+    for (int c = 0; c < CHANNELS; c++) begin
+      first = edges[c].size();
+      rise  = (tick + 140 + $urandom_range(0, 20)) * 32 + $urandom_range(0, 31);
+      for (int k = 0; k < 30; k++) begin
+        delay = $urandom_range(2, CAPTURE_BOUND - 6);
+        fall  = rise + $urandom_range(1, (timeout_ticks + 20) * 32);
+        add_pulse(c, rise, fall, delay);
+        rise = (fall / 32 + delay + 2 + $urandom_range(0, 40)) * 32 + $urandom_range(0, 31);
+      end
+
+      // Change the configuration where no edge of the channel is due near the change
+      for (int k = first; k < edges[c].size() - 1; k++) begin
+        gap = edges[c][k+1].ready - edges[c][k].ready;
+        if (gap >= 2 * MARGIN + 2 && $urandom_range(0, 1) == 1) begin
+          add_change(c, edges[c][k].ready + MARGIN + $urandom_range(0, int'(gap) - 2 * MARGIN),
+                     random_mode(), $urandom_range(0, 5) != 0);
+        end
+      end
+    end
+  endtask
+
   // -------------------------------------------------------------------- model
 
   function automatic longint item_id(longint stamp, int slice);
@@ -439,19 +552,29 @@ module tb_rbt_derandomizer;
     expected[item_id(stamp, c)] = e;
   endfunction
 
-  // Pairing rules applied to each channel's edge list
+  // Pairing rules applied to each channel's edge list. A pulse takes the enable and mode in
+  // force in the cycle that delivers its rising edge, and its falling edge follows them.
   function automatic void run_model();
-    bit     open;
-    longint open_bins;
-    bit     enabled;
+    bit        open;
+    longint    open_bins;
+    bit        enabled;
+    bit        rose_trailing;
+    chan_cfg_t edge_cfg;
+    chan_cfg_t rise_cfg;
     for (int c = 0; c < CHANNELS; c++) begin
-      open    = 1'b0;
-      enabled = cfg[c].enable && cfg[c].mode != MODE_OFF;
+      open          = 1'b0;
+      rose_trailing = 1'b0;
+      rise_cfg      = start_cfg[c];
       for (int k = 0; k < edges[c].size(); k++) begin
+        edge_cfg = cfg_at(c, edges[c][k].ready);
+        enabled  = edge_cfg.enable && edge_cfg.mode != MODE_OFF;
+        if (!edges[c][k].rising && edge_cfg != rise_cfg) split_pulses++;
         if (edges[c][k].rising) begin
-          if (enabled && cfg[c].mode == MODE_LEADING) begin
+          rise_cfg      = edge_cfg;
+          rose_trailing = enabled && edge_cfg.mode == MODE_TRAILING;
+          if (enabled && edge_cfg.mode == MODE_LEADING) begin
             expect_hit(c, edges[c][k].stamp, KIND_LEADING, 0);
-          end else if (enabled && cfg[c].mode == MODE_PAIRED) begin
+          end else if (enabled && edge_cfg.mode == MODE_PAIRED) begin
             if (open) begin
               expect_hit(c, open_bins, KIND_ORPHAN, 0);
               model_orphans[c]++;
@@ -468,10 +591,9 @@ module tb_rbt_derandomizer;
             model_unpaired[c]++;
           end
           open = 1'b0;
-        end else if (enabled && cfg[c].mode == MODE_TRAILING) begin
+        end else if (rose_trailing) begin
           expect_hit(c, edges[c][k].stamp, KIND_TRAILING, 0);
-        end else if (enabled && cfg[c].mode == MODE_PAIRED) begin
-          model_unpaired[c]++;
+          rose_trailing = 1'b0;
         end
       end
       if (open) begin
@@ -740,6 +862,10 @@ module tb_rbt_derandomizer;
           $fatal(1, "stimulus: channel %0d edge at tick %0d delivered past the bound at %0d", c,
                  e.stamp / 32, now_abs);
         end
+        if (cfg_at(c, now_abs) != cfg_at(c, e.ready)) begin
+          $fatal(1, "stimulus: channel %0d edge due at %0d delivered at %0d after a change", c,
+                 e.ready, now_abs);
+        end
         lanes[c][lane].valid            = 1'b1;
         lanes[c][lane].edge_data.rising = e.rising;
         lanes[c][lane].edge_data.coarse = coarse_t'(e.stamp / 32);
@@ -750,6 +876,18 @@ module tb_rbt_derandomizer;
       end
     end
   endtask
+
+  // Change the configuration of every channel whose next change is due
+  function automatic void apply_changes();
+    for (int c = 0; c < CHANNELS; c++) begin
+      while (next_change[c] < change_tick[c].size() && change_tick[c][next_change[c]] <= now_abs)
+      begin
+        cfg[c] = change_cfg[c][next_change[c]];
+        next_change[c]++;
+        changes_made++;
+      end
+    end
+  endfunction
 
   // Drop the first hits still expected when the flush starts
   function automatic void drop_first_phase();
@@ -820,12 +958,15 @@ module tb_rbt_derandomizer;
     flushed_hits    = 0;
     flush_restarts  = 0;
     flush_history   = '0;
+    changes_made    = 0;
+    split_pulses    = 0;
     last_tick       = 0;
     cfg             = '0;
     lanes           = '0;
     flush           = 1'b0;
     for (int c = 0; c < CHANNELS; c++) begin
       next_edge[c]      = 0;
+      next_change[c]    = 0;
       model_orphans[c]  = 0;
       model_unpaired[c] = 0;
       seen_orphans[c]   = 0;
@@ -848,8 +989,10 @@ module tb_rbt_derandomizer;
       "lossrun":    build_lossrun();
       "flush":      build_flush();
       "capture_loss": build_capture_loss();
+      "reconfig":   build_reconfig();
       default:      $fatal(1, "unknown scenario %s", scenario);
     endcase
+    foreach (start_cfg[c]) start_cfg[c] = cfg[c];
     timeout = orphan_t'(timeout_ticks);
     run_model();
     if (split_tick >= 0) begin
@@ -857,6 +1000,14 @@ module tb_rbt_derandomizer;
     end
     $display("scenario %s: timeout %0d ticks, %0d hits expected", scenario, timeout_ticks,
              expected.size());
+    if (split_pulses != 0) $display("%0d pulses change configuration between their edges",
+                                    split_pulses);
+    foreach (change_tick[c]) begin
+      if (change_tick[c].size() != 0) begin
+        $display("channel %0d: %0d configuration changes, %0d unpaired trailing edges expected",
+                 c, change_tick[c].size(), model_unpaired[c]);
+      end
+    end
     if (capture_loss) $display("%0d edges lost in capture", capture_lost_edges);
 
     // Reset
@@ -876,6 +1027,7 @@ module tb_rbt_derandomizer;
       now_history[0] = now_abs;
       if (cycle > 8) check_beat();
       step_time();
+      apply_changes();
       drive_lanes();
       if (cycle % 2000 == 0) begin
         $display("cycle %0d: %0d hits, %0d marks out, %0d expected left", cycle, hits_seen,
@@ -883,8 +1035,11 @@ module tb_rbt_derandomizer;
       end
     end
     pending = 1'b0;
-    for (int c = 0; c < CHANNELS; c++) pending |= next_edge[c] != edges[c].size();
+    for (int c = 0; c < CHANNELS; c++) begin
+      pending |= next_edge[c] != edges[c].size() || next_change[c] != change_tick[c].size();
+    end
     if (pending) fail("stimulus not fully delivered");
+    if (changes_made != 0) $display("%0d configuration changes made", changes_made);
 
     // Final checks
     for (int c = 0; c < CHANNELS; c++) begin
