@@ -249,17 +249,26 @@ serializer holds ``m_axis_tready_i`` low.
 Lost triggers. The trigger FIFO holds 32 requests. A trigger that finds it full is not
 dropped: it becomes part of a lost run, and every trigger of a lost run leaves as an event
 with the ``lost`` flag and no hits, in its place in trigger order, with its own number. A
-run records the first event number, a count, the spill number and the event type. A
-trigger joins the newest open run when its number is the next one and its spill number and
-type and its request flags (``time_invalid``, ``resync_error``, ``no_spill``) match, and
-when the run has not closed; otherwise a new run opens. A run holds at most 65,535
-triggers. A run closes at a begin-of-spill, at a number jump, when a trigger would be its
-65,536th (that trigger opens the next run), and as soon as the FIFO has room for the run's
-entry with no earlier run waiting. Later triggers then enter the FIFO behind it as usual. Closed runs
-wait in a queue of four and enter the FIFO in order. If that queue is full when a new run
-must open, the trigger is dropped: it is counted (``DROPPED_EVENTS``), sets the sticky bit
-``event_dropped``, and produces no event. This is the only way an event can go missing.
-Lost events carry spill time 0 and window length 0.
+run records the first event number, a count, the spill number and the request flags, and
+the event type and packing settings of its first trigger, which every event of the run
+carries. Lost events carry spill time 0 and window length 0. A trigger joins the newest open
+run when its number is the next one, its spill number and its request flags
+(``time_invalid``, ``resync_error``, ``no_spill``) match, and the run has not closed,
+whatever its type; otherwise a new run opens. A run holds at most 65,535 triggers. A run
+closes at a begin-of-spill, at a number jump, when a trigger would be its 65,536th (that
+trigger opens the next run), and as soon as the FIFO has room for the run's entry with no
+earlier run waiting. Later triggers then enter the FIFO behind it as usual.
+
+Closed runs wait in a queue of four and enter the FIFO in order. The open run is not one of
+them, so five runs can wait for the FIFO at once. A trigger that must open a run while the
+queue holds four is dropped: it is counted (``DROPPED_EVENTS``), sets the sticky bit
+``event_dropped``, and produces no event. Every later trigger that cannot join the open run
+is dropped in the same way until a waiting run has entered the FIFO. This is the only way an
+event can go missing. While the FIFO takes none of the runs, a stall therefore keeps every
+event as long as at most four runs open behind the first. Each begin-of-spill, number jump,
+change of spill number, change of request flags and full run opens one. In streaming
+operation a lost short frame opens one of its own as well (see Streaming operation), so a
+begin-of-spill that cuts a frame opens two.
 
 A lost run whose FIFO entry is read with a double-bit error still leaves one event for each
 of its triggers, numbered on from the event before it (see ``ecc_error`` under Output
@@ -664,7 +673,7 @@ Bits    Field        Meaning
 ======= ============ ===========================================================
 63:60   tag          ``0xA``
 59      frame        0 for a triggered event, 1 for a frame (see ``ecc_error`` for unreadable requests)
-58:54   type         event type of the trigger (0 for a frame)
+58:54   type         event type of the trigger (0 for a frame, see Lost triggers for a lost event)
 53:30   number       event number of the trigger, or frame number
 29:14   spill        spill number of the trigger message
 13:11   reserved     0

@@ -123,7 +123,9 @@ module rbt_trigger_runs
   assign open_stays = open_q.valid && !push_open;
 
   // Flags must agree so that every event of a run carries its own trigger's flags. A short
-  // frame never joins a run, and whole frames never join the run it opens.
+  // frame never joins a run, and whole frames never join the run it opens. The type may
+  // differ, and every event of a run carries its first trigger's, because mixed trigger
+  // types would otherwise open a run at almost every trigger and fill the queue.
   assign same_flags = (trigger_i.flags.time_invalid == open_q.entry.flags.time_invalid)
       && (trigger_i.flags.resync_error == open_q.entry.flags.resync_error)
       && (trigger_i.flags.no_spill == open_q.entry.flags.no_spill)
@@ -133,7 +135,6 @@ module rbt_trigger_runs
       && !trigger_i.flags.short_frame
       && (trigger_i.event_num == open_q.next_num)
       && (trigger_i.spill_num == open_q.entry.spill_num)
-      && (trigger_i.event_type == open_q.entry.event_type)
       && same_flags
       && (open_q.entry.run_count != '1);
 
@@ -220,7 +221,23 @@ module rbt_trigger_runs
       ShortFrameAlone,
       open_q.valid && open_q.entry.flags.short_frame |-> open_q.entry.run_count == run_count_t'(1),
       clk_i, rst_ni)
+  `RBT_ASSERT(QueuePopNotEmpty, queue_pop |-> !queue_empty, clk_i, rst_ni)
+  `RBT_ASSERT(QueueBehindOpen, !queue_empty |-> open_q.valid, clk_i, rst_ni)
+  `RBT_ASSERT(QueuePushOpensRun,
+              queue_push |=> open_q.valid && open_q.entry.run_count == run_count_t'(1), clk_i,
+              rst_ni)
+  `RBT_ASSERT(
+      OpenNumbersMeet,
+      open_q.valid |-> open_q.next_num == open_q.entry.event_num + event_num_t'(open_q.entry.run_count),
+      clk_i, rst_ni)
+  `RBT_ASSERT(RunKeepsFrameKind, lost && follows |-> trigger_i.frame == open_q.entry.frame, clk_i,
+              rst_ni)
+  `RBT_ASSERT(RequestAccounted, $onehot0({push_trigger, count_lost_o, count_dropped_o})
+              && (trigger_valid_i == (push_trigger || count_lost_o || count_dropped_o)), clk_i,
+              rst_ni)
   `RBT_COVER(RunJoined, lost && follows, clk_i, rst_ni)
+  `RBT_COVER(RunJoinedAcrossType,
+             lost && follows && trigger_i.event_type != open_q.entry.event_type, clk_i, rst_ni)
   `RBT_COVER(ShortFrameOpensRun, new_run && !drop && trigger_i.flags.short_frame && open_stays,
              clk_i, rst_ni)
   `RBT_COVER(RunDropped, drop, clk_i, rst_ni)

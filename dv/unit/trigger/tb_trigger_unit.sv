@@ -540,8 +540,9 @@ module tb_trigger_unit;
 
     lost = trig && !push_trigger;
     stays = m_open_valid && !push_open;
+    // a run takes the next number in its spill with its request flags, whatever the type
     follows = stays && !m_open_sealed && !t.flags.number_jump && t.event_num == m_open_next
-        && t.spill_num == m_open.spill_num && t.event_type == m_open.event_type
+        && t.spill_num == m_open.spill_num
         && t.flags.time_invalid == m_open.flags.time_invalid
         && t.flags.resync_error == m_open.flags.resync_error
         && t.flags.no_spill == m_open.flags.no_spill && m_open.run_count != 16'hFFFF
@@ -1299,6 +1300,298 @@ module tb_trigger_unit;
     end
   endtask
 
+  // Mixed types, request-flag changes, begin-of-spill messages and number jumps against a full
+  // FIFO. The specification holds the open run and four closed ones, so four run breaks in a
+  // stall keep every event and a fifth drops its trigger and every later one. A type change is
+  // no break.
+  localparam int unsigned RunsHeld = 5;
+
+  typedef struct {
+    event_num_t  number;
+    event_type_t event_type;
+    spill_num_t  spill;
+    bit          lost;
+    bit          dropped;
+    event_type_t run_type;
+  } stall_trigger_t;
+
+  stall_trigger_t stall_sent[$];
+  request_t       stall_taken[$];
+  bit             stall_watch;
+  int unsigned    stall_count;
+  int unsigned    stall_runs;
+  bit             stall_break;
+  bit             stall_full;
+  event_type_t    stall_run_type;
+  int unsigned    stall_lost_start;
+  int unsigned    stall_dropped_start;
+
+  // entries as the builder takes them
+  always @(posedge clk) begin
+    if (rst_n && stall_watch && req_pop[Consumers-1] && req_valid[Consumers-1]) begin
+      stall_taken.push_back(req[Consumers-1]);
+    end
+  end
+
+  // start a round from an empty FIFO with the consumers held
+  task automatic stall_round(string name);
+    set_pop(0);
+    idle(2 * Depth + 10);
+    if (fill !== '0) begin
+      $error("%s: FIFO holds %0d entries at the start", name, fill);
+      errors++;
+    end
+    $display("[%0d]   %s", edges, name);
+    stall_lost_start = seen_lost;
+    stall_dropped_start = seen_dropped;
+    stall_count = 0;
+    stall_runs = 0;
+    stall_break = 0;
+    stall_full = 0;
+  endtask
+
+  // drive one message for one edge, then wait out the gap
+  task automatic stall_message(logic [2:0] kind, event_type_t kind_type, event_num_t number,
+                               int unsigned gap, bit good_ref);
+    timing_msg_t msg;
+    spill_time_t st;
+    st = (kind == MSG_BOS) ? '0 : spill_time + 2;
+    msg.kind = kind;
+    msg.event_type = kind_type;
+    msg.event_num = number;
+    msg.spill_num = spill_num;
+    msg.ref_tick = st[19:4] - cfg.resync_offset + (good_ref ? 16'd0 : 16'd3);
+    timing_valid = 1'b1;
+    timing_msg = msg;
+    @(negedge clk);
+    timing_valid = 1'b0;
+    timing_msg = '0;
+    repeat (gap - 1) @(negedge clk);
+  endtask
+
+  // Let every consumer take what is left. The wait is bounded so that a unit which lost
+  // entries still reaches the event check instead of the watchdog.
+  task automatic stall_drain();
+    int unsigned waited;
+    set_pop(70);
+    idle(10);
+    waited = 0;
+    while ((fill !== '0 || m_rd[Consumers-1] != m_wr || m_queue.size() != 0 || m_open_valid
+            || m_pending.size() != 0) && waited < 4000) begin
+      idle(1);
+      waited++;
+    end
+    if (waited >= 4000) begin
+      $error("stall: unit and model not drained after %0d cycles", waited);
+      errors++;
+    end
+    $display("    %0d triggers, %0d lost, %0d dropped", stall_count, seen_lost - stall_lost_start,
+             seen_dropped - stall_dropped_start);
+  endtask
+
+  // send a trigger and note the event the specification expects of it
+  task automatic stall_trigger(event_type_t kind_type, int unsigned gap, bit good_ref = 1);
+    stall_trigger_t t;
+    t.number = next_num;
+    t.event_type = kind_type;
+    t.spill = spill_num;
+    t.lost = stall_count >= Depth;
+    t.dropped = 0;
+    if (t.lost) begin
+      if (stall_runs == 0) begin
+        stall_runs = 1;
+        stall_run_type = kind_type;
+      end else if (stall_break && !stall_full) begin
+        if (stall_runs == RunsHeld) stall_full = 1;
+        else begin
+          stall_runs++;
+          stall_run_type = kind_type;
+        end
+      end
+      t.dropped = stall_full;
+    end
+    t.run_type = stall_run_type;
+    stall_sent.push_back(t);
+    stall_count++;
+    stall_break = 0;
+    stall_message(MSG_TRIGGER, kind_type, next_num, gap, good_ref);
+    next_num++;
+  endtask
+
+  task automatic stall_bos(int unsigned gap);
+    spill_num++;
+    stall_message(MSG_BOS, event_type, '0, gap, 1);
+    next_num = $urandom_range(1000);
+    stall_break = 1;
+  endtask
+
+  task automatic stall_jump();
+    next_num += 24'($urandom_range(2, 300));
+    stall_break = 1;
+  endtask
+
+  // a new spill number without a begin-of-spill, the numbers running on
+  task automatic stall_spill();
+    spill_num++;
+    stall_break = 1;
+  endtask
+
+  // triggers whose type alternates between two values every one or two triggers
+  task automatic stall_mixed(int unsigned count, int unsigned max_gap, bit good_ref = 1);
+    event_type_t kind_type;
+    int unsigned left;
+    kind_type = 5'd9;
+    left = 0;
+    repeat (count) begin
+      if (left == 0) begin
+        kind_type = kind_type == 5'd9 ? 5'd14 : 5'd9;
+        left = $urandom_range(1, 2);
+      end
+      left--;
+      stall_trigger(kind_type, $urandom_range(1, max_gap), good_ref);
+    end
+  endtask
+
+  task automatic stall_plain(int unsigned count, int unsigned max_gap);
+    repeat (count) stall_trigger(event_type, $urandom_range(1, max_gap));
+  endtask
+
+  // Every trigger leaves once in trigger order with its own number and spill, lost exactly when
+  // it found the FIFO full, with its own type or else its run's first type, unless the bound
+  // drops it
+  task automatic stall_check(int unsigned dropped_seen, int unsigned dropped_expected);
+    stall_trigger_t events[$];
+    int unsigned k;
+    int unsigned bad;
+    foreach (stall_taken[i]) begin
+      for (int n = 0; n < int'(stall_taken[i].run_count); n++) begin
+        stall_trigger_t e;
+        e.number = stall_taken[i].event_num + event_num_t'(n);
+        e.event_type = stall_taken[i].event_type;
+        e.spill = stall_taken[i].spill_num;
+        e.lost = stall_taken[i].is_run && stall_taken[i].flags.lost;
+        events.push_back(e);
+      end
+    end
+    k = 0;
+    bad = 0;
+    foreach (stall_sent[i]) begin
+      stall_trigger_t want;
+      want = stall_sent[i];
+      if (want.dropped) continue;
+      if (k >= events.size()) begin
+        if (bad < 5) $error("stall: trigger %0d (number %0d) left no event", i, want.number);
+        bad++;
+        continue;
+      end
+      if (events[k].number != want.number || events[k].spill != want.spill ||
+          events[k].lost != want.lost ||
+          events[k].event_type != (want.lost ? want.run_type : want.event_type)) begin
+        if (bad < 5)
+          $error("stall: trigger %0d left as number %0d spill %0d lost %0b type %0d, expected number %0d spill %0d lost %0b type %0d",
+                 i, events[k].number, events[k].spill, events[k].lost, events[k].event_type,
+                 want.number, want.spill, want.lost, want.lost ? want.run_type : want.event_type);
+        bad++;
+      end
+      k++;
+    end
+    if (k != events.size()) begin
+      $error("stall: %0d events beyond the triggers sent", events.size() - k);
+      bad++;
+    end
+    errors += bad;
+    $display("  stall: %0d triggers, %0d events checked, %0d mismatches", stall_sent.size(),
+             events.size(), bad);
+    check_count("stall DROPPED_EVENTS", dropped_seen, dropped_expected);
+  endtask
+
+  task automatic stall_steps();
+    int unsigned dropped_before;
+    int unsigned lost_before;
+    int unsigned lost_expected;
+    $display("[%0d] phase 18: mixed types, flags, spills and jumps against a full FIFO", edges);
+    set_run(RUN_TRIGGERED, 128, 11'd2047);
+    idle(3);
+    cfg.latency = 14'd16;
+    cfg.window  = 11'd1991;
+    idle(3);
+    begin_spill();
+    drain();
+    stall_sent = {};
+    stall_taken = {};
+    stall_watch = 1;
+    dropped_before = seen_dropped;
+    lost_before = seen_lost;
+
+    // 36 triggers fill the FIFO, then 24 of two types
+    stall_round("mixed types");
+    stall_plain(36, 2);
+    stall_mixed(24, 3);
+    stall_drain();
+
+    // four begin-of-spill messages among them
+    stall_round("begin-of-spill messages");
+    begin_spill();
+    stall_plain(34, 2);
+    for (int i = 0; i < 4; i++) begin
+      stall_bos($urandom_range(1, 3));
+      stall_mixed(3, 3);
+    end
+    stall_drain();
+
+    // A failing reference tick flags the triggers after it until one passes, then time turns
+    // invalid and valid again: four flag changes, each a break
+    stall_round("request-flag changes");
+    begin_spill();
+    stall_plain(33, 2);
+    stall_mixed(3, 3);
+    stall_trigger(5'd9, 2, 0);
+    stall_break = 1;
+    stall_trigger(5'd14, 1);
+    stall_break = 1;
+    stall_mixed(3, 3);
+    time_valid_next = 1'b0;
+    idle(3);
+    stall_break = 1;
+    stall_mixed(4, 3);
+    time_valid_next = 1'b1;
+    idle(3);
+    stall_break = 1;
+    stall_mixed(4, 3);
+    stall_drain();
+
+    // two number jumps, a new spill number and a begin-of-spill, within the bound
+    stall_round("number jumps");
+    begin_spill();
+    stall_plain(35, 2);
+    stall_jump();
+    stall_mixed(3, 2);
+    stall_spill();
+    stall_mixed(2, 2);
+    stall_bos(1);
+    stall_mixed(3, 3);
+    stall_jump();
+    stall_mixed(4, 3);
+    stall_drain();
+    check_count("stall drops within the bound", seen_dropped - dropped_before, 0);
+
+    // a fifth run break drops its trigger and those after it until a run enters the FIFO
+    stall_round("one break beyond the bound");
+    begin_spill();
+    stall_plain(33, 2);
+    repeat (5) begin
+      stall_jump();
+      stall_mixed(2, 2);
+    end
+    stall_drain();
+    stall_watch = 0;
+
+    lost_expected = 0;
+    foreach (stall_sent[i]) lost_expected += int'(stall_sent[i].lost && !stall_sent[i].dropped);
+    check_count("stall LOST_TRIGGERS", seen_lost - lost_before, lost_expected);
+    stall_check(seen_dropped - dropped_before, 2);
+  endtask
+
   task automatic check_count(string name, int unsigned seen, int unsigned expected);
     if (seen != expected) begin
       $error("%s: %0d pulses, model %0d", name, seen, expected);
@@ -1351,6 +1644,17 @@ module tb_trigger_unit;
       check_count("TMR disagreements", seen_tmr, upsets);
       if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
       $display("PASS: trigger unit latency changes, %0d FIFO entries checked", m_wr);
+      $finish;
+    end
+
+    // +STALL_ONLY runs the full-FIFO cases alone
+    if ($test$plusargs("STALL_ONLY")) begin
+      stall_steps();
+      check_count("triggers", seen_triggers, m_triggers);
+      check_count("lost triggers", seen_lost, m_lost);
+      check_count("dropped events", seen_dropped, m_dropped);
+      if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+      $display("PASS: trigger unit against a full FIFO, %0d FIFO entries checked", m_wr);
       $finish;
     end
 
@@ -1411,6 +1715,8 @@ module tb_trigger_unit;
     repeat (4) trigger();
     begin_spill();
     repeat (6) trigger();
+
+    // a type change joins the open run
     event_type = 5'd7;
     repeat (3) trigger();
 
@@ -1420,12 +1726,13 @@ module tb_trigger_unit;
     idle(20);
     drain();
 
-    // Run queue overflow: type changes force new runs until the queue is full
+    // Run queue overflow: number jumps force new runs until the queue is full
     $display("[%0d] phase 4: run queue full, triggers dropped", edges);
     set_pop(0);
     repeat (34) trigger();
     for (int i = 0; i < 10; i++) begin
       event_type = 5'(i);
+      next_num += 2;
       trigger();
       idle($urandom_range(0, 3));
     end
@@ -1434,6 +1741,7 @@ module tb_trigger_unit;
     idle(4);
     for (int i = 0; i < 8; i++) begin
       event_type = 5'(i + 10);
+      next_num += 2;
       trigger();
     end
     drain();
@@ -1721,6 +2029,8 @@ module tb_trigger_unit;
     pack_steps();
 
     latency_steps();
+
+    stall_steps();
 
     // Model self-check: every sent trigger appears in order, unless dropped
     $display("[%0d] final checks", edges);
