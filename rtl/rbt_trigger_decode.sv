@@ -12,6 +12,7 @@ module rbt_trigger_decode
     input  coarse_t     now_i,
     input  spill_time_t spill_time_i,
     input  logic        time_valid_i,
+    input  logic        restart_i,
     input  latency_t    latency_i,
     input  window_t     window_i,
     input  hit_limit_t  hit_limit_i,
@@ -20,6 +21,8 @@ module rbt_trigger_decode
     input  logic        streaming_i,
     output logic        trigger_valid_o,
     output request_t    trigger_o,
+    output logic        trigger_old_o,
+    output logic        now_old_o,
     output logic        seal_o,
     output logic        bos_o,
     output logic        spill_open_o,
@@ -65,13 +68,17 @@ module rbt_trigger_decode
   localparam check_state_t CHECK_RESET = '0;
 
   // Valid bits of the pipeline. A false or lost trigger_valid would add or lose a request
-  // that no check sees, so the steps are triplicated like the check state.
+  // that no check sees, so the steps are triplicated like the check state. So are the old
+  // count marks, because a false one makes the FIFO read every queued request as stale.
   typedef struct packed {
     logic sample_valid;
     logic message_valid;
     logic time_valid_prev;
     logic trigger_valid;
     logic seal;
+    logic blocked;
+    logic message_old;
+    logic trigger_old;
   } steps_t;
 
   logic         sample_valid_q;
@@ -98,6 +105,7 @@ module rbt_trigger_decode
   steps_t       steps_q;
   logic         steps_tmr_error;
   logic         state_tmr_error;
+  logic         now_old;
 
   // sample the message
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -113,6 +121,10 @@ module rbt_trigger_decode
   assign is_bos = sample_q.kind == MSG_BOS;
   assign is_eos = sample_q.kind == MSG_EOS;
   assign well_formed = is_trigger || is_bos || is_eos;
+
+  // Now still shows the count of before the block in the cycle after restart_i falls, as
+  // the time base holds it by one more edge.
+  assign now_old = restart_i || steps_q.blocked;
 
   // attach times of the sampling edge and the settings in force
   always_comb begin
@@ -215,6 +227,13 @@ module rbt_trigger_decode
     end
     steps_d.trigger_valid = message_valid_q && message_q.trigger && !message_q.ignored;
     steps_d.seal = message_valid_q && message_q.bos;
+    steps_d.blocked = restart_i;
+    if (sample_valid_q && well_formed) begin
+      steps_d.message_old = now_old;
+    end
+    if (message_valid_q && message_q.trigger) begin
+      steps_d.trigger_old = steps_q.message_old;
+    end
   end
 
   rbt_tmr_reg #(
@@ -246,6 +265,8 @@ module rbt_trigger_decode
 
   assign trigger_valid_o = trigger_valid_q;
   assign trigger_o = trigger_q;
+  assign trigger_old_o = steps_q.trigger_old;
+  assign now_old_o = now_old;
   assign seal_o = seal_q;
   assign bos_o = sample_valid_q && is_bos;
   assign spill_open_o = state_q.spill_open;
@@ -265,5 +286,6 @@ module rbt_trigger_decode
   `RBT_ASSERT(BosOnlyWellFormed, bos_o |-> well_formed, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(SampleValidKnown, sample_valid_q, clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(TriggerValidKnown, trigger_valid_q, clk_i, rst_ni)
+  `RBT_ASSERT_KNOWN(OldKnown, {now_old, steps_q.trigger_old}, clk_i, rst_ni)
 
 endmodule

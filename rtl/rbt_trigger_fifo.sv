@@ -16,6 +16,7 @@ module rbt_trigger_fifo
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  coarse_t                  now_i,
+    // high while the entries pushed belong to the count of before a fast-domain reset
     input  logic                     restart_i,
     input  logic                     push_i,
     input  request_t                 push_entry_i,
@@ -104,7 +105,7 @@ module rbt_trigger_fifo
     logic [DEPTH-1:0] old;
   } marks_t;
 
-  // Entries pushed up to the last fast-domain reset, per engine: stale until its read
+  // Entries pushed up to the end of the last restart, per engine: stale until its read
   // position reaches stop
   typedef struct packed {
     logic     valid;
@@ -485,8 +486,8 @@ module rbt_trigger_fifo
       .mismatch_o(order_tmr_error)
   );
 
-  // Mark every entry pushed while the fast domain is blocked, or before, as stale for each
-  // engine. Their windows belong to the old time base.
+  // Mark every entry pushed while restart_i is high, or before, as stale for each engine.
+  // Their windows belong to the old time base.
   always_comb begin
     for (int unsigned g = 0; g < Engines; g++) begin
       restart_d[g] = restart_q[g];
@@ -569,8 +570,8 @@ module rbt_trigger_fifo
 
   // Set the sweeps' marks and clear both when the slot is written. A lost expired mark would
   // serve an aged-out window unflagged, so the marks are triplicated. Slots pushed up to the
-  // end of a fast-domain reset are marked old, because their window starts name the old count
-  // and the sweep would take them for expired against the restarted one.
+  // end of a restart are marked old, because their window starts name the old count and the
+  // sweep would take them for expired against the restarted one.
   always_comb begin
     marks_d = marks_q;
     if (sweep_set && !marks_q.old[sweep_set_index]) begin

@@ -72,6 +72,9 @@ module rbt_trigger_unit
 
   logic                      trigger_valid;
   request_t                  trigger;
+  logic                      trigger_old;
+  logic                      now_old;
+  logic                      fifo_restart;
   logic                      resync_bad;
   logic                      frame_valid;
   request_t                  frame;
@@ -100,6 +103,7 @@ module rbt_trigger_unit
       .now_i,
       .spill_time_i,
       .time_valid_i,
+      .restart_i,
       .latency_i(cfg_i.latency),
       .window_i(cfg_i.window),
       .hit_limit_i(cfg_i.hit_limit),
@@ -108,6 +112,8 @@ module rbt_trigger_unit
       .streaming_i(run_cfg_i.mode == RUN_STREAMING),
       .trigger_valid_o(trigger_valid),
       .trigger_o(trigger),
+      .trigger_old_o(trigger_old),
+      .now_old_o(now_old),
       .seal_o(seal),
       .bos_o,
       .spill_open_o,
@@ -166,12 +172,18 @@ module rbt_trigger_unit
       .tmr_error_o(runs_tmr_error)
   );
 
+  // Hold the FIFO's restart while now shows the count of before the block, and in the cycle
+  // that offers a trigger whose starts were taken from that count. Such a trigger is pushed
+  // in that cycle or joins a lost run, and nothing pushed before it reads hits of the
+  // restarted count. Frames take their starts from the running count.
+  assign fifo_restart = now_old || (trigger_valid && trigger_old);
+
   // hold requests for the nine consumers
   rbt_trigger_fifo u_fifo (
       .clk_i,
       .rst_ni,
       .now_i,
-      .restart_i,
+      .restart_i(fifo_restart),
       .push_i(push),
       .push_entry_i(push_entry),
       .full_o(fifo_full),
@@ -216,5 +228,9 @@ module rbt_trigger_unit
   `RBT_ASSERT_KNOWN(ReqValidKnown, req_valid_o, clk_i, rst_ni)
   `RBT_ASSERT(ConfigInRange, cfg_i.latency >= latency_t'(LATENCY_MIN), clk_i, rst_ni)
   `RBT_ASSERT(FrameOrTrigger, !(trigger_valid && frame_valid), clk_i, rst_ni)
+
+  // A block lasts three cycles or more, so every request taken before it is pushed within it,
+  // the frame that it ends among them.
+  `RBT_ASSERT(BlockOutlastsRequests, $rose(restart_i) |=> restart_i ##1 restart_i, clk_i, rst_ni)
 
 endmodule
