@@ -39,6 +39,7 @@ module rbt_drv_apb
   int unsigned     worst_window_waits;
   realtime         last_done;
   bit              busy;
+  bit              back_to_back;
 
   initial begin
     transfers = 0;
@@ -49,6 +50,7 @@ module rbt_drv_apb
     worst_window_waits = 0;
     last_done = 0;
     busy = 0;
+    back_to_back = 0;
     psel_o = 1'b0;
     penable_o = 1'b0;
     pwrite_o = 1'b0;
@@ -84,14 +86,16 @@ module rbt_drv_apb
 
   // One transfer: setup at the next edge, then the access phase until pready_i. With
   // at_release the access is presented while the core may still be in reset, so its wait
-  // states include the rest of the reset and are not compared.
+  // states include the rest of the reset and are not compared. With back_to_back set, a
+  // transfer that follows one completing at this edge starts its setup phase at once,
+  // without the idle cycle.
   task automatic transfer(input bit write, input apb_addr_t addr, input apb_data_t data,
                           input logic [3:0] strb, output apb_data_t rdata, output bit error,
                           input bit at_release = 0);
     int unsigned waited;
     while (busy) @(posedge clk_core_i);
     busy = 1;
-    @(posedge clk_core_i);
+    if (!(back_to_back && transfers > 0 && last_done == $realtime)) @(posedge clk_core_i);
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;

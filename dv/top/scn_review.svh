@@ -377,12 +377,17 @@
     for (int k = 0; k < trials; k++) begin
       wait_ns(2000.0 + $urandom_range(200));
       u_macro.ring_burst(0, 16, 24.0, 12.0, 4.0);
+
+      // Send the six transfers back to back. With an idle cycle after each, the fifth APPLY
+      // comes 40 ticks after the first, which may by then have left its group.
+      u_apb.back_to_back = 1'b1;
       apply();
       apply();
       apply();
       u_apb.write_ok(ADDR_CALIB_ENABLE, 32'd0);
       apply();
       apply();
+      u_apb.back_to_back = 1'b0;
       $display("[%0.0f ns] five copies, the fourth turning calibration off", $realtime / 1000.0);
       wait_ns(250.0 * TickNs);
       u_timing.trigger();
