@@ -62,6 +62,11 @@ echo "equiv: clocks ${clocks[*]}"
 rm -rf "$out/in/hints"
 layout_root=${LAYOUT_ROOT:-.}
 if [ -z "${EQUIV_HINTS:-}" ] && [ -n "$netlist" ] && [ -s "$layout_root/syn/pnr/config.mk" ]; then
+  # Compare with the synthesized netlist that the layout flow keeps beside the routed one
+  if [ -z "${LAYOUT_NETLIST:-}" ] && [ -s "$(dirname "$netlist")/1_2_yosys.v" ]; then
+    export LAYOUT_NETLIST
+    LAYOUT_NETLIST=$(dirname "$netlist")/1_2_yosys.v
+  fi
   if tools/layout-stages.sh "$unit" "$out/layout"; then
     EQUIV_HINTS=$out/layout/stages
   else

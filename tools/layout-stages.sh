@@ -4,8 +4,9 @@
 # usage: layout-stages.sh UNIT OUTDIR
 # Runs the layout flow's synthesis step (syn/pnr/config.mk, tools/pnr-synth.mk under LAYOUT_ROOT,
 # the repository unless given) into OUTDIR with SYNTH_GATESYN_STAGES set. The same inputs give
-# the same netlist, so the stages guide the proof of the routed netlist. When the layout's own
-# synthesized netlist is at LAYOUT_BUILD/pnr/UNIT/gatesyn/UNIT.v it must match byte for byte.
+# the same netlist, so the stages guide the proof of the routed netlist. The netlist must match
+# the one that was laid out byte for byte: LAYOUT_NETLIST where given, otherwise
+# LAYOUT_BUILD/pnr/UNIT/gatesyn/UNIT.v where it exists.
 set -euo pipefail
 unit=$1
 out=$(realpath -m "$2")
@@ -25,7 +26,7 @@ make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" UNIT="$uni
 }
 
 # The stages must belong to the netlist that was laid out
-theirs=$layout_build/pnr/$unit/gatesyn/$unit.v
+theirs=${LAYOUT_NETLIST:-$layout_build/pnr/$unit/gatesyn/$unit.v}
 if [ -s "$theirs" ]; then
   if cmp -s "$out/gatesyn/$unit.v" "$theirs"; then
     echo "layout stages: netlist identical to $theirs"
@@ -33,5 +34,10 @@ if [ -s "$theirs" ]; then
     echo "layout stages: netlist differs from $theirs, so its stages do not belong to it"
     exit 1
   fi
+elif [ -n "${LAYOUT_NETLIST:-}" ]; then
+  echo "layout stages: the laid-out netlist $theirs is missing"
+  exit 1
+else
+  echo "layout stages: no laid-out netlist at $theirs, so the netlist is not compared"
 fi
 echo "layout stages: $out/stages"
