@@ -7,9 +7,9 @@ TESTS ?= .
 JOBS ?= $(shell nproc)
 NUM_CORES ?= 3
 PNR_JOBS ?= 2
-PNR_UNITS ?= rbt_reset_ctrl rbt_time_base rbt_capture_group rbt_derandomizer rbt_calib \
-	rbt_walk rbt_l1_buffer rbt_match_engine rbt_trigger_unit rbt_event_builder rbt_readout \
-	rbt_throttle rbt_regs
+PNR_UNITS ?= rbt_reset_ctrl rbt_time_base rbt_group_inputs rbt_capture_group rbt_derandomizer \
+	rbt_calib rbt_walk rbt_l1_buffer rbt_match_engine rbt_trigger_unit rbt_event_builder \
+	rbt_readout rbt_throttle rbt_regs
 
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk

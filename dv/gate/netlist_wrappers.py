@@ -76,12 +76,20 @@ def wrapper(unit, ports):
     lines.append(");")
     lines.append("")
 
-    # Unpacked arrays to packed vectors and back
+    # Unpacked arrays to packed vectors and back. Outputs change 1 ps after the netlist's,
+    # because its flip-flops switch in the step of the clock edge, where a reader at that edge
+    # (the RTL around it or the checker) must still see the value from before the edge, as it
+    # does from the RTL's nonblocking assignments.
     connections = []
     for direction, name, width in ports:
         count = UNPACKED.get((unit, name))
         if not count:
-            connections.append(f".{name}({name})")
+            if direction == "input":
+                connections.append(f".{name}({name})")
+            else:
+                lines.append(f"  logic [{width - 1}:0] {name}_netlist;")
+                lines.append(f"  assign #1ps {name} = {name}_netlist;")
+                connections.append(f".{name}({name}_netlist)")
             continue
         element = width // count
         lines.append(f"  logic [{width - 1}:0] {name}_packed;")
@@ -90,7 +98,7 @@ def wrapper(unit, ports):
             if direction == "input":
                 lines.append(f"  assign {part} = {name}[{index}];")
             else:
-                lines.append(f"  assign {name}[{index}] = {part};")
+                lines.append(f"  assign #1ps {name}[{index}] = {part};")
         connections.append(f".{name}({name}_packed)")
     lines.append("")
     lines.append(f"  {unit}_netlist u_netlist (")

@@ -19,6 +19,11 @@
     in_cnt_pulse_i[CNT_TMR_DISAGREE*NUM_CHANNELS+:NUM_CHANNELS] = '0;
   endtask
 
+  // Count the disagreement counter's pulse as driven, since unit_adjust_inputs holds it low
+  task automatic unit_exempt_inputs();
+    seen_high_cnt_pulse_i[CNT_TMR_DISAGREE*NUM_CHANNELS+:NUM_CHANNELS] = '1;
+  endtask
+
   // Read the disagreement counter of both twins; the disturbed one must gain on the other
   task automatic unit_probe_flag(inout bit flagged);
     @(negedge clk_fast);
@@ -60,6 +65,9 @@
 `else
 
   task automatic unit_adjust_inputs();
+  endtask
+
+  task automatic unit_exempt_inputs();
   endtask
 
   task automatic unit_probe_flag(inout bit flagged);

@@ -65,6 +65,7 @@ module rbt_gate_unit_tb;
     end
     drive_inputs();
     unit_adjust_inputs();
+    record_inputs();
   endtask
 
   initial begin
@@ -147,6 +148,11 @@ module rbt_gate_unit_tb;
                upset_register[number], kind, upset_copy[number], upset_bit[number], held, !held,
                flagged ? "flagged" : "not flagged", errors);
     end
+
+    // Check that the traffic drove every input bit both ways
+    unit_exempt_inputs();
+    $display("inputs: %s %0d of %0d bits driven both ways", UNIT, toggled_bits(), INPUT_BITS);
+    if (untoggled_inputs() != "") fail($sformatf("inputs never driven both ways:%s", untoggled_inputs()));
 
     // Summary per kind
     foreach (kind_upsets[name]) begin

@@ -4,13 +4,18 @@
 # usage: dv/gate/run_gate_check.sh   (from the repository root; BUILD_DIR defaults to build/gatecheck)
 # PNR_DIR is the layout build (build/pnr unless given). Its routed unit netlists are counted
 # and upset, and GATE_UNITS are upset from their synthesized netlists where none is routed.
+# PNR_UNITS names the routed netlists to take, each of which must be there; without it every
+# routed netlist of PNR_DIR is taken. Naming GATE_UNITS makes a partial run, in which a
+# required kind that none of the checked units holds is reported and not failed.
 set -euo pipefail
 build=${BUILD_DIR:-build/gatecheck}
 pnr=${PNR_DIR:-build/pnr}
-gate_units=${GATE_UNITS:-rbt_regs rbt_time_base rbt_event_builder rbt_readout rbt_calib rbt_trigger_unit}
+gate_units=${GATE_UNITS:-rbt_regs rbt_time_base rbt_event_builder rbt_readout rbt_calib rbt_trigger_unit
+  rbt_group_inputs}
+partial=$([ -n "${GATE_UNITS:-}" ] && echo 1 || echo 0)
 required_kinds=("configuration" "state machines" "pointers" "time counters"
   "calibration bank and table control" "calibration change queue" "framer frame state"
-  "walk table control")
+  "walk table control" "group boundary")
 mkdir -p "$build"
 start=$(date +%s)
 status=0
@@ -107,16 +112,33 @@ fi
 # Routed unit netlists: every copy kept
 #----------------------------------------------------------------------------------------------
 
-declare -A routed
+declare -A routed=()
 summary=$build/summary.tsv
 printf 'unit\tnetlist\tcheck\tresult\n' >"$summary"
-shopt -s nullglob
-for netlist in "$pnr"/*/results/asap7/*/base/6_final.v; do
-  unit=$(basename "$(dirname "$(dirname "$netlist")")")
-  routed[$unit]=$netlist
-done
-shopt -u nullglob
+if [ -n "${PNR_UNITS:-}" ]; then
+  for unit in $PNR_UNITS; do
+    netlist=$pnr/$unit/results/asap7/$unit/base/6_final.v
+    if [ -s "$netlist" ]; then
+      routed[$unit]=$netlist
+    else
+      echo "gate check: $unit has no routed netlist at $netlist"
+      printf '%s\trouted\tcopies\tFAILED: no routed netlist\n' "$unit" >>"$summary"
+      status=1
+    fi
+  done
+else
+  shopt -s nullglob
+  for netlist in "$pnr"/*/results/asap7/*/base/6_final.v; do
+    unit=$(basename "$(dirname "$(dirname "$netlist")")")
+    routed[$unit]=$netlist
+  done
+  shopt -u nullglob
+fi
 echo "gate check: ${#routed[@]} routed unit netlists in $pnr"
+if [ "${#routed[@]}" -eq 0 ] && [ "$partial" -eq 0 ]; then
+  echo "gate check: no routed unit netlist to count"
+  status=1
+fi
 
 for unit in $(printf '%s\n' "${!routed[@]}" | sort); do
   netlist=${routed[$unit]}
@@ -168,6 +190,7 @@ upset_units=$(printf '%s\n' $upset_units | sort -u)
 for unit in $upset_units; do
   work=$build/upset/$unit
   mkdir -p "$work"
+  rm -f "$work/rbt_gate_unit_ports.svh" "$work/rbt_gate_unit_flops.svh"
   if [ -n "${routed[$unit]:-}" ]; then
     netlist=${routed[$unit]}
     source=routed
@@ -188,7 +211,10 @@ for unit in $upset_units; do
     status=1
     continue
   fi
-  [ -s "$work/rbt_gate_unit_flops.svh" ] || continue
+  if [ ! -s "$work/rbt_gate_unit_flops.svh" ]; then
+    printf '%s\t%s\tupsets\tnone: no triplicated register\n' "$unit" "$source" >>"$summary"
+    continue
+  fi
 
   defines=(+define+RBT_RAM_KNOWN_START)
   [ "$unit" = rbt_regs ] && defines+=(+define+RBT_GATE_REGS)
@@ -198,6 +224,7 @@ for unit in $upset_units; do
     dv/gate/rbt_gate_unit_tb.sv >/dev/null || unit_status=1
   grep -q '^PASS' "$work/sim/log" || unit_status=1
   grep -E '^KIND ' "$work/sim/log" | sed "s/^KIND /$source | /" | tee -a "$build/kinds.txt"
+  grep -E '^inputs: ' "$work/sim/log" || true
   grep -E '^(PASS|FAIL|Error|ERROR)' "$work/sim/log" | head -n 5 || true
   if [ "$unit_status" -eq 0 ]; then
     printf '%s\t%s\tupsets\tpassed\n' "$unit" "$source" >>"$summary"
@@ -208,16 +235,30 @@ for unit in $upset_units; do
   fi
 done
 
-# Every kind must have been upset, corrected and flagged somewhere
+# Every kind must have been upset, corrected and flagged somewhere. A partial run only asks it
+# of the kinds that the registers of its units hold.
+held=$build/kinds_held.txt
+: >"$held"
+for unit in $upset_units; do
+  if [ -s "$build/upset/$unit/copies.tsv" ]; then cut -f6 "$build/upset/$unit/copies.tsv" >>"$held"; fi
+done
+unchecked=()
 for kind in "${required_kinds[@]}"; do
   if awk -F' [|] ' -v kind="$kind" '$3 == kind {split($4, u, " "); split($5, c, " "); split($6, f, " ");
        if (u[2] > 0 && u[2] == c[2] && u[2] == f[2]) good = 1} END {exit !good}' "$build/kinds.txt"; then
     echo "gate check: kind '$kind' upset, corrected and flagged"
+  elif [ "$partial" -eq 1 ] && ! grep -qxF "$kind" "$held"; then
+    echo "gate check: kind '$kind' is held by no unit of this partial run, so it is not checked"
+    unchecked+=("$kind")
   else
     echo "gate check: kind '$kind' was not upset, corrected and flagged in any netlist"
     status=1
   fi
 done
 
-echo "gate check: $([ "$status" -eq 0 ] && echo passed || echo FAILED) in $(($(date +%s) - start)) s"
+result=$([ "$status" -eq 0 ] && echo passed || echo FAILED)
+if [ "$partial" -eq 1 ]; then
+  result="$result as a partial run of $(echo $upset_units), ${#unchecked[@]} of ${#required_kinds[@]} required kinds not checked"
+fi
+echo "gate check: $result in $(($(date +%s) - start)) s"
 exit "$status"

@@ -9,6 +9,7 @@ import sys
 
 # Kinds of triplicated register, first match on "unit:register path"
 KINDS = [
+    ("group boundary", r"^rbt_group_inputs:"),
     ("walk table control", r"(^rbt_(walk|walk_table|regs_walk):|u_walk\.)"),
     ("calibration change queue", r"u_queue_state$"),
     ("calibration bank and table control",
@@ -23,10 +24,11 @@ KINDS = [
 ]
 
 FLOP_CELL = "DFFASRHQNx1_ASAP7_75t_R"
-FLAG_PORT = re.compile(r"tmr_error")
+FLAG_PORT = re.compile(r"tmr_error|mismatch")
 # Outputs that follow the voter flags, left out of the comparison; the registers flag through
 # their disagreement counter, which a probe reads
 UNIT_IGNORED = {"rbt_regs": ["irq_o"]}
+PROBED_UNITS = {"rbt_regs"}
 RARE_PORT = re.compile(r"reset|clear|abort|flush")
 
 
@@ -97,8 +99,12 @@ def write_ports(path, unit, ports):
     for name, width in outputs:
         lines.append(f"wire [{width - 1}:0] ref_{name};")
         lines.append(f"wire [{width - 1}:0] hit_{name};")
+    for name, width in inputs:
+        lines.append(f"logic [{width - 1}:0] seen_high_{name} = '0;")
+        lines.append(f"logic [{width - 1}:0] seen_low_{name} = '0;")
     lines.append(f'localparam string UNIT = "{unit}";')
     lines.append(f"localparam int unsigned FLAG_PORTS = {len(flags)};")
+    lines.append(f"localparam int unsigned INPUT_BITS = {sum(width for _, width in inputs)};")
 
     # Twin instances
     for twin in ("ref", "hit"):
@@ -126,6 +132,24 @@ def write_ports(path, unit, ports):
         lines.append(f"  in_{name} = '0;")
     lines.append("endtask")
 
+    # Input bits seen at both levels, so that no input is left undriven
+    lines.append("task automatic record_inputs();")
+    for name, _ in inputs:
+        lines.append(f"  seen_high_{name} |= in_{name};")
+        lines.append(f"  seen_low_{name} |= ~in_{name};")
+    lines.append("endtask")
+
+    lines.append("function automatic int unsigned toggled_bits();")
+    lines.append("  return 0" + "".join(f" + $countones(seen_high_{name} & seen_low_{name})" for name, _ in inputs) + ";")
+    lines.append("endfunction")
+
+    lines.append("function automatic string untoggled_inputs();")
+    lines.append('  string names = "";')
+    for name, width in inputs:
+        lines.append(f"  if ((seen_high_{name} & seen_low_{name}) !== {width}'('1)) names = {{names, \" {name}\"}};")
+    lines.append("  return names;")
+    lines.append("endfunction")
+
     # Output comparison, flags apart
     lines.append("function automatic string differing_output();")
     for name, _ in outputs:
@@ -134,13 +158,14 @@ def write_ports(path, unit, ports):
     lines.append('  return "";')
     lines.append("endfunction")
 
+    # A flag port may be a vector of mismatch bits; a bit raised in the disturbed twin alone counts
     lines.append("function automatic bit flag_raised();")
-    lines.append("  return 1'b0" + "".join(f" || (hit_{name} === 1'b1 && ref_{name} === 1'b0)" for name in flags) + ";")
+    lines.append("  return 1'b0" + "".join(f" || (|(hit_{name} & ~ref_{name}) === 1'b1)" for name in flags) + ";")
     lines.append("endfunction")
 
     # The disturbed twin may keep a flag once it has seen an upset
     lines.append("function automatic bit flags_quiet(input bit upset_done);")
-    lines.append("  return 1'b1" + "".join(f" && ref_{name} === 1'b0 && (upset_done || hit_{name} === 1'b0)" for name in flags) + ";")
+    lines.append("  return 1'b1" + "".join(f" && ref_{name} === '0 && (upset_done || hit_{name} === '0)" for name in flags) + ";")
     lines.append("endfunction")
 
     lines.append("function automatic bit flags_known();")
@@ -243,6 +268,32 @@ def main():
     write_flops(f"{args.out}/rbt_gate_unit_flops.svh", args.unit, copies, args.seed)
     registers = len({copy[1] for copy in copies})
     print(f"harness: {args.unit} has {len(ports)} ports, {len(copies)} copy flip-flops in {registers} registers")
+    print_roles(args.unit, ports)
+
+
+def print_roles(unit, ports):
+    # Name the role that each port takes in the harness
+    roles = {}
+    for direction, name, width in ports:
+        if direction == "input" and name.startswith("clk"):
+            role = f"clock {clock_of(name)}"
+        elif direction == "input" and name.startswith("rst_"):
+            role = "reset"
+        elif direction == "input":
+            role = "rare input" if RARE_PORT.search(name) else "random input"
+        elif FLAG_PORT.search(name):
+            role = "flag"
+        elif name in UNIT_IGNORED.get(unit, []):
+            role = "ignored output"
+        else:
+            role = "compared output"
+        roles.setdefault(role, []).append(f"{name}[{width}]" if width > 1 else name)
+    for role in sorted(roles):
+        print(f"harness: {unit} {role}: {' '.join(roles[role])}")
+    if unit in PROBED_UNITS:
+        print(f"harness: {unit} flags upsets through its probe in rbt_gate_unit_hooks.svh")
+    elif "flag" not in roles:
+        sys.exit(f"harness: {unit} has no tmr_error or mismatch output to flag an upset")
 
 
 if __name__ == "__main__":

@@ -4,11 +4,13 @@ set fast_period 1607.5
 set core_period 3215.0
 set unit $::env(DESIGN_NAME)
 
-# Ports of two-clock units that belong to clk_fast; the others belong to clk_core
+# Ports that belong to clk_fast, in two-clock units and in core units that feed capture; the
+# others belong to clk_core
 set fast_ports {
-  rbt_time_base  {coarse_tag_o* now_fast_o* core_toggle_o}
-  rbt_reset_ctrl {rst_fast_no core_in_reset_o}
-  rbt_group      {tap_valid_i* tap_snapshot_i* tap_cycle_i* now_fast_i* core_in_reset_i core_toggle_i}
+  rbt_time_base    {coarse_tag_o* now_fast_o* core_toggle_o}
+  rbt_reset_ctrl   {rst_fast_no core_in_reset_o}
+  rbt_group        {tap_valid_i* tap_snapshot_i* tap_cycle_i* now_fast_i* core_in_reset_i core_toggle_i}
+  rbt_group_inputs {core_taking_o}
 }
 
 # Units with one clock pin (clk_i) that runs at the fast rate
@@ -31,6 +33,15 @@ if {[llength [get_ports -quiet clk_i]] > 0} {
     create_clock -name clk_core -period $core_period [get_ports clk_i]
   }
   lappend clock_ports clk_i
+}
+
+# A core unit whose output a clk_fast flop takes in the middle of the core cycle (the group's
+# core-taking flag into capture) times that port against a virtual clk_fast, because against
+# clk_core it would get the whole core period.
+if {[llength [all_clocks]] == 1 && [get_name [all_clocks]] eq "clk_core"
+    && [dict exists $fast_ports $unit]
+    && [llength [get_ports -quiet [dict get $fast_ports $unit]]] > 0} {
+  create_clock -name clk_fast -period $fast_period
 }
 
 # Jitter and margin for setup, unmodelled clock-tree mismatch for hold
