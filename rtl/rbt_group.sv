@@ -101,9 +101,14 @@ module rbt_group
   coarse_t oldest_start_q;
   logic inputs_tmr_error;
 
+  // Flush, hand-off and hit count, also kept at the boundary
+  logic flush_derandomizer, flush_calib, flush_walk, flush_l1_buffer, flush_match_engine;
+  logic core_taking;
+  walk_stream_t stream;
+
   rbt_group_inputs u_inputs (
-      .clk_i                (clk_core_i),
-      .rst_ni               (rst_core_ni),
+      .clk_core_i           (clk_core_i),
+      .rst_core_ni          (rst_core_ni),
       .now_next_i           (now_next_i),
       .fast_in_reset_i      (fast_in_reset_i),
       .chan_cfg_i           (chan_cfg_i),
@@ -128,6 +133,8 @@ module rbt_group
       .oldest_valid_i       (oldest_valid_i),
       .oldest_start_i       (oldest_start_i),
       .req_pop_i            (req_pop_o),
+      .hit_valid_i          (stream.hit_valid),
+      .hit_slice_i          (stream.hit.hit.slice),
       .now_o                (now_q),
       .fast_in_reset_o      (fast_in_reset_q),
       .fast_in_reset_state_o(fast_in_reset_state_q),
@@ -152,12 +159,18 @@ module rbt_group
       .req_stale_o          (req_stale_q),
       .oldest_valid_o       (oldest_valid_q),
       .oldest_start_o       (oldest_start_q),
+      .flush_derandomizer_o (flush_derandomizer),
+      .flush_calib_o        (flush_calib),
+      .flush_walk_o         (flush_walk),
+      .flush_l1_buffer_o    (flush_l1_buffer),
+      .flush_match_engine_o (flush_match_engine),
+      .core_taking_o        (core_taking),
+      .chan_hit_o           (chan_hit_o),
       .tmr_error_o          (inputs_tmr_error)
   );
 
   // Capture, fast domain
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_fast;
-  logic core_taking;
   logic [GROUP_CHANNELS-1:0] glitch_fast, dead_drop_fast, repair_fast;
   logic capture_tmr_error;
 
@@ -189,95 +202,6 @@ module rbt_group
   assign repair_o = fast_in_reset_q ? '0 : repair_fast;
   assign capture_tmr_seen = !fast_in_reset_q && capture_tmr_error;
 
-  // Flush the hit path while the fast domain is blocked and for FLUSH_TAIL core cycles after
-  // the block or a core reset ends. Core now is stale until the cycle after the block falls.
-  // The restart bound then takes a cycle each in the derandomizer and the merge,
-  // CALIB_LOOKUP_LATENCY + 1 in calibration and one in walk correction, which loads its whole
-  // pipeline with the newest watermark while flushed, before the level-1 buffer can start from
-  // it, and one cycle is kept spare. The tail must stay short, because capture holds its edges
-  // until the flush ends and must still deliver them within CAPTURE_BOUND. The block is seen
-  // a cycle late through the boundary register, so the tail after it is loaded a cycle
-  // shorter and ends where it did.
-  localparam int unsigned FLUSH_TAIL = 3 + CALIB_LOOKUP_LATENCY + 1 + 1 + 1;
-  localparam int unsigned TAIL_W = $clog2(FLUSH_TAIL + 1);
-
-  typedef logic [TAIL_W-1:0] tail_t;
-
-  tail_t tail_d;
-  tail_t tail_q;
-  logic  tail_mismatch;
-  logic  taking_mismatch;
-  logic  flush;
-
-  always_comb begin
-    if (fast_in_reset_q) begin
-      tail_d = tail_t'(FLUSH_TAIL - 1);
-    end else if (tail_q != '0) begin
-      tail_d = tail_q - tail_t'(1);
-    end else begin
-      tail_d = '0;
-    end
-  end
-
-  rbt_tmr_reg #(
-      .WIDTH      (TAIL_W),
-      .RESET_VALUE(tail_t'(FLUSH_TAIL - 1))
-  ) u_flush_tail (
-      .clk_i     (clk_core_i),
-      .rst_ni    (rst_core_ni),
-      .d_i       (tail_d),
-      .q_o       (tail_q),
-      .mismatch_o(tail_mismatch)
-  );
-
-  assign flush = fast_in_reset_q || (tail_q != '0);
-
-  // Give each unit that flushes its own copy of the flush, loaded from the next block and
-  // tail. A shared flush voted from the block and tail fans out across the whole group and
-  // misses the clock in layout.
-  localparam int unsigned FLUSH_DERANDOMIZER = 0;
-  localparam int unsigned FLUSH_CALIB = 1;
-  localparam int unsigned FLUSH_WALK = 2;
-  localparam int unsigned FLUSH_HIT_COUNT = 3;
-  localparam int unsigned FLUSH_L1_BUFFER = 4;
-  localparam int unsigned FLUSH_MATCH_ENGINE = 5;
-  localparam int unsigned FLUSH_COPIES = 6;
-
-  logic                    flush_next;
-  logic [FLUSH_COPIES-1:0] flush_copy;
-  logic [FLUSH_COPIES-1:0] flush_mismatch;
-
-  assign flush_next = fast_in_reset_i || (tail_d != '0);
-
-  for (genvar u = 0; u < FLUSH_COPIES; u++) begin : g_flush
-    rbt_tmr_reg #(
-        .WIDTH      (1),
-        .RESET_VALUE(1'b1)
-    ) u_flush (
-        .clk_i     (clk_core_i),
-        .rst_ni    (rst_core_ni),
-        .d_i       (flush_next),
-        .q_o       (flush_copy[u]),
-        .mismatch_o(flush_mismatch[u])
-    );
-
-    `RBT_ASSERT(FlushCopyEqual, flush_copy[u] == flush, clk_core_i, rst_core_ni)
-  end
-
-  // Tell capture whether lanes loaded at the coming core edge will be taken, that is whether
-  // the flush is over by then. Capture keeps its edges queued until it is. The flag is
-  // registered from the next block and tail, because it crosses to the fast edge in the
-  // middle of the cycle.
-  rbt_tmr_reg #(
-      .WIDTH(1)
-  ) u_core_taking (
-      .clk_i     (clk_core_i),
-      .rst_ni    (rst_core_ni),
-      .d_i       (!fast_in_reset_i && (tail_d <= tail_t'(1))),
-      .q_o       (core_taking),
-      .mismatch_o(taking_mismatch)
-  );
-
   // Pairing and merge
   logic raw_hit_valid, raw_loss_valid;
   raw_hit_t raw_hit;
@@ -288,7 +212,7 @@ module rbt_group
   rbt_derandomizer u_derandomizer (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (flush_copy[FLUSH_DERANDOMIZER]),
+      .flush_i            (flush_derandomizer),
       .lanes_i            (lanes),
       .cfg_i              (chan_cfg_q),
       .orphan_timeout_i   (orphan_timeout_q),
@@ -323,7 +247,7 @@ module rbt_group
   rbt_calib u_calib (
       .clk_i                    (clk_core_i),
       .rst_ni                   (rst_core_ni),
-      .flush_i                  (flush_copy[FLUSH_CALIB]),
+      .flush_i                  (flush_calib),
       .fast_in_reset_i          (fast_in_reset_q),
       .chan_enable_i            (chan_enable),
       .hit_valid_i              (raw_hit_valid),
@@ -373,14 +297,13 @@ module rbt_group
 
   // Walk correction. Calibration stops taking hits while the walk unit's queue has no room
   // for more than the hits calibration has already taken.
-  walk_stream_t stream;
   logic walk_swap_requested;
   logic walk_tmr_error;
 
   rbt_walk u_walk (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (flush_copy[FLUSH_WALK]),
+      .flush_i            (flush_walk),
       .stream_i           (calib_stream),
       .ready_o            (walk_ready),
       .stream_o           (stream),
@@ -404,19 +327,6 @@ module rbt_group
   // Show a swap request from the register block's write on, also while it crosses the boundary
   assign walk_swap_requested_o = walk_swap_requested || walk_swap_request_q;
 
-  // Count the hits that enter the level-1 buffer. A hit dropped for a walk table error is
-  // not one of them.
-  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
-    if (!rst_core_ni) begin
-      chan_hit_o <= '0;
-    end else begin
-      for (int s = 0; s < GROUP_CHANNELS; s++) begin
-        chan_hit_o[s] <= stream.hit_valid && !flush_copy[FLUSH_HIT_COUNT] &&
-            stream.hit.hit.slice == slice_t'(s);
-      end
-    end
-  end
-
   // Level-1 buffer and matching engine
   logic hold_valid;
   coarse_t hold_start;
@@ -437,7 +347,7 @@ module rbt_group
   rbt_l1_buffer u_l1_buffer (
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
-      .flush_i            (flush_copy[FLUSH_L1_BUFFER]),
+      .flush_i            (flush_l1_buffer),
       .now_i              (now_q),
       .latency_i          (latency_q),
       .stream_i           (stream),
@@ -476,7 +386,7 @@ module rbt_group
   ) u_match_engine (
       .clk_i                 (clk_core_i),
       .rst_ni                (rst_core_ni),
-      .flush_i               (flush_copy[FLUSH_MATCH_ENGINE]),
+      .flush_i               (flush_match_engine),
       .req_valid_i           (req_valid_q),
       .req_i                 (req_q),
       .req_pop_o             (req_pop_o),
@@ -515,15 +425,10 @@ module rbt_group
       .tmr_error_o           (engine_tmr_error)
   );
 
-  assign tmr_error_o = inputs_tmr_error || capture_tmr_seen || tail_mismatch || taking_mismatch ||
-      (|flush_mismatch) || derandomizer_tmr_error ||
+  assign tmr_error_o = inputs_tmr_error || capture_tmr_seen || derandomizer_tmr_error ||
       calib_tmr_error || walk_tmr_error || l1_tmr_error || engine_tmr_error;
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
-  `RBT_ASSERT(NoLanesInFlushTail, tail_q != '0 |-> lanes == '0, clk_core_i, rst_core_ni)
-  `RBT_ASSERT(TakingAfterFlush, core_taking == (!fast_in_reset_q && tail_q <= tail_t'(1)),
-              clk_core_i, rst_core_ni)
-  `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)
-  `RBT_COVER(HitEntersRing, |chan_hit_o, clk_core_i, rst_core_ni)
+  `RBT_ASSERT(NoLanesInFlush, flush_derandomizer |-> lanes == '0, clk_core_i, rst_core_ni)
 
 endmodule
