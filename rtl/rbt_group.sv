@@ -21,7 +21,7 @@ module rbt_group
     input  coarse_t                             now_next_i,
     input  chan_cfg_t      [GROUP_CHANNELS-1:0] chan_cfg_i,
     input  orphan_t                             orphan_timeout_i,
-    input  latency_t                            latency_i,
+    input  latency_t                            latency_next_i,
     // calibration
     input  logic                                calib_enable_i,
     input  logic                                cfg_copy_i,
@@ -113,7 +113,7 @@ module rbt_group
       .fast_in_reset_i      (fast_in_reset_i),
       .chan_cfg_i           (chan_cfg_i),
       .orphan_timeout_i     (orphan_timeout_i),
-      .latency_i            (latency_i),
+      .latency_next_i       (latency_next_i),
       .calib_enable_i       (calib_enable_i),
       .cfg_copy_i           (cfg_copy_i),
       .cfg_time_i           (cfg_time_i),

@@ -11,7 +11,7 @@ module rbt_group_inputs
     input  logic                               fast_in_reset_i,
     input  chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_i,
     input  orphan_t                            orphan_timeout_i,
-    input  latency_t                           latency_i,
+    input  latency_t                           latency_next_i,
     input  logic                               calib_enable_i,
     input  logic                               cfg_copy_i,
     input  coarse_t                            cfg_time_i,
@@ -119,13 +119,15 @@ module rbt_group_inputs
       .mismatch_o(mismatch[1])
   );
 
+  // Load the latency from its next value, as the count is, so the age-out bound pairs the
+  // count and the latency of one core edge
   rbt_tmr_reg #(
       .WIDTH      ($bits(latency_t)),
       .RESET_VALUE(LATENCY_RESET)
   ) u_latency (
       .clk_i     (clk_core_i),
       .rst_ni    (rst_core_ni),
-      .d_i       (latency_i),
+      .d_i       (latency_next_i),
       .q_o       (latency_o),
       .mismatch_o(mismatch[2])
   );

@@ -34,6 +34,7 @@ module rbt_regs
     input  logic          [NUM_CHANNELS-1:0]                   chan_walk_loss_i,
     // active configuration
     output global_cfg_t                                        global_cfg_o,
+    output latency_t                                           latency_next_o,
     output chan_cfg_t     [NUM_CHANNELS-1:0]                   chan_cfg_o,
     output run_cfg_t                                           run_cfg_o,
     output pack_cfg_t                                          pack_cfg_o,
@@ -836,6 +837,7 @@ module rbt_regs
   assign pslverr_o = pslverr_q;
   assign core_ready_o = ready_q;
   assign global_cfg_o = active_q;
+  assign latency_next_o = active_d.latency;
   assign chan_cfg_o = chan_active_q;
   assign run_cfg_o = run_active_q;
   assign pack_cfg_o = pack_active_q;

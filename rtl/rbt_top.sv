@@ -109,6 +109,7 @@ module rbt_top
 
   // Registers
   global_cfg_t global_cfg;
+  latency_t latency_next;
   chan_cfg_t [NUM_CHANNELS-1:0] chan_cfg;
   logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] cnt_pulse;
   logic [NUM_CHANNELS-1:0] chan_hit, chan_queue_loss, chan_ring_loss;
@@ -218,7 +219,7 @@ module rbt_top
         .now_next_i               (now_next_group[g]),
         .chan_cfg_i               (chan_cfg[FIRST+:GROUP_CHANNELS]),
         .orphan_timeout_i         (global_cfg.orphan_timeout),
-        .latency_i                (global_cfg.latency),
+        .latency_next_i           (latency_next),
         .calib_enable_i           (run_cfg.calib_enable),
         .cfg_copy_i               (cfg_copy),
         .cfg_time_i               (cfg_time),
@@ -410,6 +411,7 @@ module rbt_top
       .chan_ring_loss_i     (chan_ring_loss),
       .chan_walk_loss_i     (chan_walk_loss),
       .global_cfg_o         (global_cfg),
+      .latency_next_o       (latency_next),
       .chan_cfg_o           (chan_cfg),
       .run_cfg_o            (run_cfg),
       .pack_cfg_o           (pack_cfg),
