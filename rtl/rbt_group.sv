@@ -18,6 +18,7 @@ module rbt_group
     input  logic                                clk_core_i,
     input  logic                                rst_core_ni,
     input  logic                                fast_in_reset_i,
+    input  logic                                fast_in_reset_next_i,
     input  coarse_t                             now_next_i,
     input  chan_cfg_t      [GROUP_CHANNELS-1:0] chan_cfg_i,
     input  orphan_t                             orphan_timeout_i,
@@ -85,7 +86,7 @@ module rbt_group
 
   // Register the inputs from the shared units
   coarse_t now_q;
-  logic fast_in_reset_q, fast_in_reset_state_q;
+  logic fast_in_reset_q, fast_in_reset_state_q, capture_mask;
   chan_cfg_t [GROUP_CHANNELS-1:0] chan_cfg_q;
   orphan_t orphan_timeout_q;
   latency_t latency_q;
@@ -111,6 +112,7 @@ module rbt_group
       .rst_core_ni          (rst_core_ni),
       .now_next_i           (now_next_i),
       .fast_in_reset_i      (fast_in_reset_i),
+      .fast_in_reset_next_i (fast_in_reset_next_i),
       .chan_cfg_i           (chan_cfg_i),
       .orphan_timeout_i     (orphan_timeout_i),
       .latency_next_i       (latency_next_i),
@@ -138,6 +140,7 @@ module rbt_group
       .now_o                (now_q),
       .fast_in_reset_o      (fast_in_reset_q),
       .fast_in_reset_state_o(fast_in_reset_state_q),
+      .capture_mask_o       (capture_mask),
       .chan_cfg_o           (chan_cfg_q),
       .orphan_timeout_o     (orphan_timeout_q),
       .latency_o            (latency_q),
@@ -196,11 +199,11 @@ module rbt_group
   edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes;
   logic capture_tmr_seen;
 
-  assign lanes = fast_in_reset_q ? '0 : lanes_fast;
-  assign glitch_o = fast_in_reset_q ? '0 : glitch_fast;
-  assign dead_drop_o = fast_in_reset_q ? '0 : dead_drop_fast;
-  assign repair_o = fast_in_reset_q ? '0 : repair_fast;
-  assign capture_tmr_seen = !fast_in_reset_q && capture_tmr_error;
+  assign lanes = capture_mask ? '0 : lanes_fast;
+  assign glitch_o = capture_mask ? '0 : glitch_fast;
+  assign dead_drop_o = capture_mask ? '0 : dead_drop_fast;
+  assign repair_o = capture_mask ? '0 : repair_fast;
+  assign capture_tmr_seen = !capture_mask && capture_tmr_error;
 
   // Pairing and merge
   logic raw_hit_valid, raw_loss_valid;
@@ -430,5 +433,10 @@ module rbt_group
 
   `RBT_ASSERT(NoLanesWhileFastReset, !rst_fast_ni |-> lanes == '0, clk_core_i, rst_core_ni)
   `RBT_ASSERT(NoLanesInFlush, flush_derandomizer |-> lanes == '0, clk_core_i, rst_core_ni)
+
+  // The fast reset clears capture only inside a core cycle that the mask already covers,
+  // also when it asserts at a fast edge that is a core edge
+  `RBT_ASSERT(MaskedBeforeFastReset, $fell(rst_fast_ni) |-> capture_mask && $past(capture_mask),
+              clk_fast_i, rst_core_ni)
 
 endmodule

@@ -9,6 +9,7 @@ module rbt_group_inputs
     // from the shared units
     input  coarse_t                            now_next_i,
     input  logic                               fast_in_reset_i,
+    input  logic                               fast_in_reset_next_i,
     input  chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_i,
     input  orphan_t                            orphan_timeout_i,
     input  latency_t                           latency_next_i,
@@ -38,6 +39,7 @@ module rbt_group_inputs
     output coarse_t                            now_o,
     output logic                               fast_in_reset_o,
     output logic                               fast_in_reset_state_o,
+    output logic                               capture_mask_o,
     output chan_cfg_t     [GROUP_CHANNELS-1:0] chan_cfg_o,
     output orphan_t                            orphan_timeout_o,
     output latency_t                           latency_o,
@@ -80,7 +82,7 @@ module rbt_group_inputs
   };
   localparam walk_cfg_t WalkCfgReset = '{shift: WALK_SHIFT_RESET, enable: '0};
 
-  localparam int unsigned NUM_REGS = 24;
+  localparam int unsigned NUM_REGS = 25;
 
   logic [NUM_REGS-1:0] mismatch;
 
@@ -258,8 +260,9 @@ module rbt_group_inputs
       .mismatch_o(mismatch[14])
   );
 
-  // The fast domain's block, as blocked in a core reset as the flush tail is. The copy for the
-  // hit path drives wide masks, so the state shown to the register block takes its own.
+  // The fast domain's block, held up in a core reset as the flush tail is. The copy for the
+  // hit path drives the flush and calibration, so the state shown to the register block takes
+  // its own.
   rbt_tmr_reg #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
@@ -280,6 +283,20 @@ module rbt_group_inputs
       .d_i       (fast_in_reset_i),
       .q_o       (fast_in_reset_state_o),
       .mismatch_o(mismatch[21])
+  );
+
+  // Mask the capture outputs from the core edge at which the block rises until the copy above
+  // falls. The fast reset clears capture at the next fast edge, so a mask loaded from the
+  // block itself would rise half a core cycle too late.
+  rbt_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_capture_mask (
+      .clk_i     (clk_core_i),
+      .rst_ni    (rst_core_ni),
+      .d_i       (fast_in_reset_next_i || fast_in_reset_i),
+      .q_o       (capture_mask_o),
+      .mismatch_o(mismatch[24])
   );
 
   // Window accesses
@@ -456,6 +473,7 @@ module rbt_group_inputs
   `RBT_ASSERT(CopyFollows, cfg_copy_o == $past(cfg_copy_i), clk_core_i, rst_core_ni)
   `RBT_ASSERT(PoppedHeadLeaves, req_pop_i |=> !req_valid_o, clk_core_i, rst_core_ni)
   `RBT_ASSERT(StartFollows, calib_start_o == $past(calib_start_i), clk_core_i, rst_core_ni)
+  `RBT_ASSERT(MaskCoversBlock, fast_in_reset_o |-> capture_mask_o, clk_core_i, rst_core_ni)
   `RBT_ASSERT(TakingAfterFlush, core_taking_o == (!fast_in_reset_o && tail_q <= tail_t'(1)),
               clk_core_i, rst_core_ni)
   `RBT_ASSERT(OneHitPerBeat, $onehot0(chan_hit_o), clk_core_i, rst_core_ni)

@@ -8,6 +8,7 @@ module rbt_reset_ctrl (
     output logic rst_fast_no,
     output logic rst_core_no,
     output logic fast_in_reset_o,
+    output logic fast_in_reset_next_o,
     output logic core_in_reset_o
 );
 
@@ -24,7 +25,7 @@ module rbt_reset_ctrl (
   (* async_reg = "true" *)logic [SYNC_STAGES-1:0] core_request_q;
   logic fast_request, core_request;
   logic fast_hold_q, core_hold_q;
-  logic fast_block_q, core_block_q;
+  logic fast_block_d, fast_block_q, core_block_q;
   logic [CORE_SETTLE-1:0] fast_settle_q;
   logic [FAST_SETTLE-1:0] core_settle_q;
   logic fast_gate_nq, core_gate_nq;
@@ -83,8 +84,9 @@ module rbt_reset_ctrl (
 
   // A reset of one domain alone runs in this order (fast shown, core the mirror image):
   //   fast edges 1 to 4  the pin is caught and synchronized; fast_hold_q rises
-  //   next core edge     fast_block_q rises, so the core side drops capture lanes and
-  //                      marks time invalid from the following core edge on
+  //   next core edge     fast_block_q rises, and with it the groups' copies loaded from
+  //                      fast_block_d, so the core side drops capture lanes and marks time
+  //                      invalid from the following core edge on
   //   next fast edge     the fast domain sees fast_block_q and clears fast_gate_nq,
   //                      which is the fast domain's reset
   //   release            the pin rises, fast_request falls about three fast edges later,
@@ -95,6 +97,8 @@ module rbt_reset_ctrl (
   // stays blocked until that domain has left reset. The block outlasts the release by a few
   // cycles because a domain leaving reset needs them to find the core phase again (from the
   // core toggle) and to refill its output pipelines.
+  assign fast_block_d = fast_hold_q || !fast_gate_nq || fast_settle_q[0];
+
   always_ff @(posedge clk_core_i or negedge both_n) begin
     if (!both_n) begin
       fast_settle_q <= '1;
@@ -105,7 +109,7 @@ module rbt_reset_ctrl (
       end else begin
         fast_settle_q <= fast_settle_q >> 1;
       end
-      fast_block_q <= fast_hold_q || !fast_gate_nq || fast_settle_q[0];
+      fast_block_q <= fast_block_d;
     end
   end
 
@@ -147,6 +151,7 @@ module rbt_reset_ctrl (
   assign rst_fast_no = fast_gate_nq;
   assign rst_core_no = core_gate_nq;
   assign fast_in_reset_o = fast_block_q;
+  assign fast_in_reset_next_o = fast_block_d;
   assign core_in_reset_o = core_block_q;
 
   // The receiving domain blocks for as long as the other domain is in reset
@@ -169,6 +174,11 @@ module rbt_reset_ctrl (
   `RBT_ASSERT(FastAfterBlock, $fell(fast_gate_nq) |-> $past(fast_block_q) || both_fast_q,
               clk_fast_i, both_n)
   `RBT_ASSERT(CoreAfterBlock, $fell(core_gate_nq) |-> $past(core_block_q) || both_core_q,
+              clk_core_i, both_n)
+
+  // A copy loaded from the next block equals the block, unless both pins were low since the
+  // last edge, which resets the core side's copies as well
+  `RBT_ASSERT(NextBlockLeads, fast_in_reset_o == $past(fast_in_reset_next_o) || both_core_q,
               clk_core_i, both_n)
 
   // A request is held until the reset has been given

@@ -43,17 +43,18 @@ module rbt_top
 
   // Resets
   logic rst_fast_n, rst_core_n;
-  logic fast_in_reset, core_in_reset;
+  logic fast_in_reset, fast_in_reset_next, core_in_reset;
 
   rbt_reset_ctrl u_reset_ctrl (
-      .clk_fast_i     (clk_fast_i),
-      .rst_fast_ni    (rst_fast_ni),
-      .clk_core_i     (clk_core_i),
-      .rst_core_ni    (rst_core_ni),
-      .rst_fast_no    (rst_fast_n),
-      .rst_core_no    (rst_core_n),
-      .fast_in_reset_o(fast_in_reset),
-      .core_in_reset_o(core_in_reset)
+      .clk_fast_i          (clk_fast_i),
+      .rst_fast_ni         (rst_fast_ni),
+      .clk_core_i          (clk_core_i),
+      .rst_core_ni         (rst_core_ni),
+      .rst_fast_no         (rst_fast_n),
+      .rst_core_no         (rst_core_n),
+      .fast_in_reset_o     (fast_in_reset),
+      .fast_in_reset_next_o(fast_in_reset_next),
+      .core_in_reset_o     (core_in_reset)
   );
 
   // Time base
@@ -216,6 +217,7 @@ module rbt_top
         .clk_core_i               (clk_core_i),
         .rst_core_ni              (rst_core_n),
         .fast_in_reset_i          (fast_in_reset),
+        .fast_in_reset_next_i     (fast_in_reset_next),
         .now_next_i               (now_next_group[g]),
         .chan_cfg_i               (chan_cfg[FIRST+:GROUP_CHANNELS]),
         .orphan_timeout_i         (global_cfg.orphan_timeout),

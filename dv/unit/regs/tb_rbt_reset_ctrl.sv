@@ -15,7 +15,7 @@ module tb_rbt_reset_ctrl;
   logic clk_fast, clk_core;
   logic rst_fast_n, rst_core_n;
   logic rst_fast, rst_core;
-  logic fast_in_reset, core_in_reset;
+  logic fast_in_reset, fast_in_reset_next, core_in_reset;
   int unsigned errors;
 
   // Times of the last edges, and counts of internal resets given
@@ -33,7 +33,8 @@ module tb_rbt_reset_ctrl;
       .rst_core_ni    (rst_core_n),
       .rst_fast_no    (rst_fast),
       .rst_core_no    (rst_core),
-      .fast_in_reset_o(fast_in_reset),
+      .fast_in_reset_o     (fast_in_reset),
+      .fast_in_reset_next_o(fast_in_reset_next),
       .core_in_reset_o(core_in_reset)
   );
 
@@ -87,12 +88,28 @@ module tb_rbt_reset_ctrl;
   end
   always @(posedge core_in_reset) core_block_rose = $time;
 
+  // Model a group's capture mask, loaded from the next and the current block and held up in a
+  // core reset
+  logic capture_mask;
+  time  capture_mask_rose;
+
+  always @(posedge clk_core or negedge rst_core) begin
+    if (!rst_core) capture_mask <= 1'b1;
+    else capture_mask <= fast_in_reset_next || fast_in_reset;
+  end
+
+  always @(posedge capture_mask) capture_mask_rose = $time;
+  always @(negedge capture_mask) begin
+    if (!rst_fast && (rst_fast_n || rst_core_n)) fail("capture mask fell while fast is in reset");
+  end
+
   // A reset alone starts at an edge of its own clock, after the other side has blocked
   always @(negedge rst_fast) begin
     fast_resets++;
     if (rst_fast_n || rst_core_n) begin
       if ($time % FAST_PERIOD != 0) fail("fast reset asserted off a fast edge");
       if (!fast_in_reset || fast_block_rose >= $time) fail("fast reset before the core blocked");
+      if (!capture_mask || capture_mask_rose >= $time) fail("fast reset before the capture mask");
       if ($time - fast_pin_fell > FAST_ASSERT_MAX) fail("fast reset asserted late");
     end
   end
