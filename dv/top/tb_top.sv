@@ -1520,6 +1520,7 @@ module tb_top;
   `include "scn_pack_review.svh"
   `include "scn_apply.svh"
 `endif
+  `include "chk_group_boundary.svh"
 
   //--------------------------------------------------------------------------------------
   // Run
