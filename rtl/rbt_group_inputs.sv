@@ -86,6 +86,11 @@ module rbt_group_inputs
 
   logic [NUM_REGS-1:0] mismatch;
 
+  // The count and the latency load the next value of their source, and the capture mask
+  // loads the next block as well, since the group uses them with the shared units' count of
+  // the same edge. Every other input reaches the group a core cycle late together with the
+  // inputs it is used with, and copies, starts and begin-of-spill carry their own time.
+
   // Configuration buses
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_chan_cfg
     logic chan_mismatch;
