@@ -47,16 +47,20 @@ module rbt_capture_group
     dead_time_t               dead_time;
   } slice_cfg_t;
 
-  // Configuration, held at disabled while the core is in reset
+  // Configuration, disabled and otherwise held while the core is blocked, so that no field
+  // loads the boundary copies while the core reset clears them
   slice_cfg_t [GROUP_CHANNELS-1:0] cfg_q;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin
       cfg_q <= '0;
+    end else if (core_in_reset_i) begin
+      for (int c = 0; c < GROUP_CHANNELS; c++) begin
+        cfg_q[c].enable <= 1'b0;
+      end
     end else begin
       for (int c = 0; c < GROUP_CHANNELS; c++) begin
-        cfg_q[c].enable    <= !core_in_reset_i && chan_cfg_i[c].enable
-                            && chan_cfg_i[c].mode != MODE_OFF;
+        cfg_q[c].enable    <= chan_cfg_i[c].enable && chan_cfg_i[c].mode != MODE_OFF;
         cfg_q[c].glitch_on <= chan_cfg_i[c].glitch != '0;
 
         // Bound the glitch width and dead time to their specified ranges
@@ -91,15 +95,28 @@ module rbt_capture_group
 
   // Sample the core toggle once for the group, so that only these flops load the wire from the
   // time base. The phase trackers add a second flop and see the toggle one core cycle late.
+  // The sample holds while the registered block is up, which covers the core reset's clear
+  // of the toggle. The registered block falls at a core edge, so the first new sample is
+  // taken mid-cycle, where a change is a true core edge. It leaves a fast reset at 0, as the
+  // phase trackers must see a sample loaded after the reset.
+  logic toggle_hold_q;
   logic toggle_q;
   logic toggle_tmr_error;
+
+  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+    if (!rst_fast_ni) begin
+      toggle_hold_q <= 1'b0;
+    end else begin
+      toggle_hold_q <= core_in_reset_i;
+    end
+  end
 
   rbt_tmr_reg #(
       .WIDTH(1)
   ) u_toggle (
       .clk_i     (clk_fast_i),
       .rst_ni    (rst_fast_ni),
-      .d_i       (core_toggle_i),
+      .d_i       (toggle_hold_q ? toggle_q : core_toggle_i),
       .q_o       (toggle_q),
       .mismatch_o(toggle_tmr_error)
   );
@@ -197,12 +214,12 @@ module rbt_capture_group
     // hits keyed from the first advanced cycle on cross. The core decides a cycle ahead, and
     // the mid-cycle fast edge samples it for the core edge that follows. A channel whose edges
     // outgrow the queue in that time loses the rest, and the lane of the edge before them
-    // carries the loss to the core.
+    // carries the loss to the core. The flush masks the flag, which a core reset clears.
     always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
       if (!rst_fast_ni) begin
         wait_q <= 1'b1;
       end else begin
-        wait_q <= !core_taking_i;
+        wait_q <= flush_q || !core_taking_i;
       end
     end
 

@@ -97,6 +97,11 @@ module rbt_reset_ctrl (
   // stays blocked until that domain has left reset. The block outlasts the release by a few
   // cycles because a domain leaving reset needs them to find the core phase again (from the
   // core toggle) and to refill its output pipelines.
+  //
+  // The core block is not quite the mirror image. It rises from the synchronized request, a
+  // core cycle before core_hold_q, so that the fast flops loaded from it are high for a whole
+  // fast cycle before the core reset asserts. Raising the core reset a cycle later instead
+  // would leave the ports active past the assertion bound.
   assign fast_block_d = fast_hold_q || !fast_gate_nq || fast_settle_q[0];
 
   always_ff @(posedge clk_core_i or negedge both_n) begin
@@ -123,7 +128,7 @@ module rbt_reset_ctrl (
       end else begin
         core_settle_q <= core_settle_q >> 1;
       end
-      core_block_q <= core_hold_q || !core_gate_nq || core_settle_q[0];
+      core_block_q <= core_request || core_hold_q || !core_gate_nq || core_settle_q[0];
     end
   end
 
@@ -175,6 +180,11 @@ module rbt_reset_ctrl (
               clk_fast_i, both_n)
   `RBT_ASSERT(CoreAfterBlock, $fell(core_gate_nq) |-> $past(core_block_q) || both_core_q,
               clk_core_i, both_n)
+
+  // The fast side's registered copies of the core block are up in the fast cycle before the
+  // core reset asserts
+  `RBT_ASSERT(CoreBlockLeads, $fell(core_gate_nq) |-> $past(core_block_q, 2) || both_fast_q,
+              clk_fast_i, both_n)
 
   // A copy loaded from the next block equals the block, unless both pins were low since the
   // last edge, which resets the core side's copies as well

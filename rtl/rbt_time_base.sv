@@ -11,6 +11,7 @@ module rbt_time_base
     input  logic                         clk_core_i,
     input  logic                         rst_core_ni,
     input  logic                         fast_in_reset_i,
+    input  logic                         core_in_reset_i,
     input  logic                         timing_valid_i,
     // Only the kind is decoded here; the trigger unit reads the other fields.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -101,19 +102,49 @@ module rbt_time_base
 
   assign core_toggle_o = toggle_q;
 
+  // Sample the toggle for the fast side, held while the registered core block is up so that
+  // the core reset's clear of the toggle is never sampled. The hold ends at a core edge, as
+  // in the capture groups.
+  logic toggle_hold_q;
+  logic toggle_fast_q;
+  logic toggle_fast_mismatch;
+
+  always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
+    if (!rst_fast_ni) begin
+      toggle_hold_q <= 1'b0;
+    end else begin
+      toggle_hold_q <= core_in_reset_i;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH(1)
+  ) u_toggle_fast (
+      .clk_i     (clk_fast_i),
+      .rst_ni    (rst_fast_ni),
+      .d_i       (toggle_hold_q ? toggle_fast_q : toggle_q),
+      .q_o       (toggle_fast_q),
+      .mismatch_o(toggle_fast_mismatch)
+  );
+
   // Fast disagreements, collected over a core cycle so the core samples each one once
   logic core_edge;
   logic phase_mismatch;
+  logic fast_mismatch;
   logic fast_seen_q;
   logic fast_error_q;
 
-  rbt_time_phase u_phase (
+  rbt_time_phase #(
+      .RETIMED(1'b1)
+  ) u_phase (
       .clk_i        (clk_fast_i),
       .rst_ni       (rst_fast_ni),
-      .core_toggle_i(toggle_q),
+      .core_toggle_i(toggle_fast_q),
       .core_edge_o  (core_edge),
       .tmr_error_o  (phase_mismatch)
   );
+
+  assign fast_mismatch = count_mismatch || toggle_fast_mismatch || phase_mismatch;
 
   always_ff @(posedge clk_fast_i or negedge rst_fast_ni) begin
     if (!rst_fast_ni) begin
@@ -121,9 +152,9 @@ module rbt_time_base
       fast_error_q <= 1'b0;
     end else if (core_edge) begin
       fast_seen_q  <= 1'b0;
-      fast_error_q <= fast_seen_q || count_mismatch || phase_mismatch;
+      fast_error_q <= fast_seen_q || fast_mismatch;
     end else begin
-      fast_seen_q <= fast_seen_q || count_mismatch || phase_mismatch;
+      fast_seen_q <= fast_seen_q || fast_mismatch;
     end
   end
 

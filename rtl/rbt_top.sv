@@ -90,6 +90,7 @@ module rbt_top
       .clk_core_i        (clk_core_i),
       .rst_core_ni       (rst_core_n),
       .fast_in_reset_i   (fast_in_reset),
+      .core_in_reset_i   (core_in_reset),
       .timing_valid_i    (timing_valid),
       .timing_msg_i      (timing_msg),
       .coarse_tag_o      (coarse_tag_o),

@@ -16,6 +16,7 @@ module rbt_time_base_tb;
   logic rst_fast_n = 1'b0;
   logic rst_core_n = 1'b0;
   logic fast_in_reset = 1'b1;
+  logic core_in_reset = 1'b1;
 
   initial begin
     #(HALF_FAST);
@@ -52,6 +53,7 @@ module rbt_time_base_tb;
       .clk_core_i        (clk_core),
       .rst_core_ni       (rst_core_n),
       .fast_in_reset_i   (fast_in_reset),
+      .core_in_reset_i   (core_in_reset),
       .timing_valid_i    (timing_valid),
       .timing_msg_i      (timing_msg),
       .coarse_tag_o      (coarse_tag),
@@ -465,8 +467,11 @@ module rbt_time_base_tb;
     upset_pending = 0;
   endtask
 
-  // Reset the core domain alone, or both domains, and watch tmr_error_o stay low after it
+  // Reset the core domain alone, or both domains, and watch tmr_error_o stay low after it.
+  // The fast side is blocked a core cycle ahead of the core reset, as the reset control does.
   task automatic reset_and_watch(bit both);
+    @(negedge clk_core);
+    core_in_reset <= 1'b1;
     @(posedge clk_core);
     if (both) fast_in_reset <= 1'b1;
     rst_core_n <= 1'b0;
@@ -477,6 +482,9 @@ module rbt_time_base_tb;
     core_resets++;
     repeat (2) @(posedge clk_core);
     if (both) fast_in_reset <= 1'b0;
+    repeat (2) @(posedge clk_core);
+    @(negedge clk_core);
+    core_in_reset <= 1'b0;
     repeat (40) @(posedge clk_core);
   endtask
 
@@ -514,6 +522,9 @@ module rbt_time_base_tb;
     rst_fast_n <= 1'b1;
     rst_core_n <= 1'b1;
     fast_in_reset <= 1'b0;
+    repeat (2) @(posedge clk_core);
+    @(negedge clk_core);
+    core_in_reset <= 1'b0;
 
     $display("[%0t] counter, tag and now alignment", $time);
     repeat (200) @(posedge clk_fast);
