@@ -103,6 +103,18 @@ module tb_rbt_reset_ctrl;
     if (!rst_fast && (rst_fast_n || rst_core_n)) fail("capture mask fell while fast is in reset");
   end
 
+  // Model a capture channel's flush, loaded from the core block at fast edges and held up in a
+  // fast reset
+  logic capture_flush;
+  time  capture_flush_rose;
+
+  always @(posedge clk_fast or negedge rst_fast) begin
+    if (!rst_fast) capture_flush <= 1'b1;
+    else capture_flush <= core_in_reset;
+  end
+
+  always @(posedge capture_flush) capture_flush_rose = $time;
+
   // A reset alone starts at an edge of its own clock, after the other side has blocked
   always @(negedge rst_fast) begin
     fast_resets++;
@@ -120,6 +132,7 @@ module tb_rbt_reset_ctrl;
       if ($time % CORE_PERIOD != 0) fail("core reset asserted off a core edge");
       if (!core_in_reset || core_block_rose >= $time)
         fail("core reset before the fast side blocked");
+      if (!capture_flush || capture_flush_rose >= $time) fail("core reset before the capture flush");
       if ($time - core_pin_fell > CORE_ASSERT_MAX) fail("core reset asserted late");
     end
   end
