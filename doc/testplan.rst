@@ -64,7 +64,11 @@ Features
      - ``FrameCutByBos``, ``FrameEndsAtBos``, ``FramePlacedAfterBlock``
    * - Edge modes (leading, trailing, paired) and time-over-threshold
      - ``derand_*``; ``top_corner_*`` (each mode at each latency and window corner),
-       ``top_smoke``
+       ``top_smoke``, ``top_config_edge_trailing_*``, ``top_config_edge_leading_*`` and
+       ``top_config_edge_orphan_*`` (enable and mode changed between a pulse's edges, 200 ticks
+       either side of the copy: TRAILING to disabled, LEADING and PAIRED, LEADING to TRAILING
+       and to PAIRED, and an orphaned PAIRED pulse to TRAILING, each hit and
+       ``UNPAIRED_TRAILING`` and ``ORPHANS`` by the mode of the rising edge)
      - ``TwoHitsOneCycle``
    * - Orphan timeout
      - ``derand_*``; ``top_orphan``, ``top_dr4_orphan_hold``
@@ -106,8 +110,12 @@ Features
    * - Age-out that never frees a hit a pending request can reach, across latency changes
      - ``l1_buffer*``, ``l1_dr4_orphan_hold``, ``l1_index_error_ageout``,
        ``l1_latency_steps*``, ``trigger_unit_latency*``; ``rbt_l1_ageout_fv``,
-       ``l1_latency_steps_props``; ``top_review_ageout`` (regress) and every top-level
-       scenario through the checker
+       ``l1_latency_steps_props``; ``top_review_ageout`` (regress),
+       ``top_config_edge_ageout_apply`` and ``top_config_edge_ageout_bos`` (``LATENCY`` raised
+       by 1,000 at the core edge whose ``C - latency - 16`` starts a bucket and at edges up to
+       two cycles either side, by ``CTRL.APPLY`` and by a begin-of-spill one edge earlier, and a
+       trigger 20 core cycles later that must be incomplete and hold every hit from the first
+       bucket the bound had not passed), and every top-level scenario through the checker
      - ``ApplyDropped``, ``PushedOutOfOrder``
    * - Requests taken before a fast-domain reset end at the reset
      - ``match_restart``, ``match_restart_2``, ``match_reset_expiry``; ``top_reset_fast``
@@ -120,7 +128,9 @@ Features
    * - Lost-trigger runs that keep every event numbered
      - ``trigger_unit*``, ``event_builder*``; ``top_trigger_overflow``,
        ``top_lost_run_close`` (regress), ``top_lost_run_error`` (regress),
-       ``top_review_lost_run_tail`` (regress), ``top_review_more_lost_apply``
+       ``top_review_lost_run_tail`` (regress), ``top_review_more_lost_apply``,
+       ``top_trigger_stall_*`` (a full FIFO with changing types, flags, spill numbers,
+       begin-of-spill messages and number jumps)
      - ``RunJoined``, ``RunDropped``, ``UnreadableRunDrained``
    * - Matching with overlap duplication and bounded time per request
      - ``match_*``, ``match_hold_gap``, ``l1_index_port``; ``rbt_l1_match_fv``;
@@ -186,7 +196,9 @@ Features
      - ``AxisStall``, ``AxisEventEnds``, ``BusyRaised``, ``BankConflict``
    * - APB4 registers, shadow configuration applied at begin-of-spill and by APPLY
      - ``regs``, ``regs_s2``; ``top_regs_*``, ``top_bos_config``,
-       ``top_review_trigger_apb_wait`` (regress)
+       ``top_review_trigger_apb_wait`` (regress), ``top_config_edge_*_bos`` and
+       ``top_config_edge_*_apply`` (channel changes between a pulse's edges and a latency
+       increase, each by a begin-of-spill and by ``CTRL.APPLY`` outside a spill)
      - ``ApbError``, ``ApbBackToBack``, ``ApplyRefused``, ``ApplyRefusedOpening``,
        ``WriteMeetsCopy``,
        ``PartialWrite``, ``RefusedWrite``, ``IrqRaised``
@@ -228,7 +240,8 @@ Features
        tests from X), ``capture_reset_wait`` and ``derand_capture_loss*`` (edges lost at a
        full hand-off queue after a fast reset), ``top_reset_capture_loss`` (the same at the
        ports), ``top_reset_core_cut`` (an event stalled on the output and cut by a core
-       reset)
+       reset), ``top_reset_fast_block_end*`` (a trigger on every core edge as the core stops
+       blocking the fast domain)
      - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``, ``PushRefused``, ``LossCarried``,
        ``EdgesHeldForCore``, ``LossFromCapture``, ``CaptureLossQueued``
    * - Snapshots around a fast-domain reset: a snapshot brought while the reset is applied or
@@ -339,6 +352,21 @@ Corner cases
    * - Trigger FIFO overflow in a burst
      - ``top_trigger_overflow`` (across a begin-of-spill and a number jump, with a full run
        queue); ``top_lost_run_close`` (regress)
+   * - Trigger FIFO full while the triggers' fields change: 36 triggers one or two core
+       cycles apart fill the FIFO, then 24 more alternate their event type every one or two
+       triggers, with up to four lost runs opened behind the first by begin-of-spill
+       messages, number jumps, ``resync_error`` changes and spill-number changes, and five to
+       eight in the over-bound form. Within the bound every trigger leaves once in order with
+       its own number, each lost one with its own spill number and flags and the type of its
+       run's first trigger. From the fifth opening on every trigger of the stall is dropped.
+       ``LOST_TRIGGERS``, ``DROPPED_EVENTS``, ``NUMBER_JUMPS`` and ``RESYNC_ERRORS`` are exact
+     - ``top_trigger_stall_types``, ``top_trigger_stall_flags``, ``top_trigger_stall_bos``,
+       ``top_trigger_stall_jumps``, ``top_trigger_stall_mixed``, ``top_trigger_stall_over``
+   * - A fast reset held 10 to 90 ticks, then a trigger on each core edge from the pin's rise
+       or from the coarse advance for 20 edges or more, across the edge at which the core stops
+       blocking the fast domain. Each leaves ``time_invalid`` with no hits and not expired,
+       and ``EXPIRED`` does not move
+     - ``top_reset_fast_block_end``, ``top_reset_fast_block_end_2``
    * - Buffer overflow in the middle of a window
      - ``top_ring_overflow``
    * - All eight rings overfilled together at the longest latency: every channel at 4.5 MHz

@@ -247,10 +247,13 @@ package rbt_ref_capture_pkg;
       // Close an uncertain span at the first falling edge past it. A pulse that rose past the
       // span is clean, otherwise dead time can still carry the doubt one bucket on. The rise
       // is that of the pulse the falling edge ended, not of one that starts after it in the
-      // same snapshot.
+      // same snapshot. A pulse that rose before the span covered all of it and follows the
+      // enable and mode of its rising edge, so the span held no edge and leaves no range.
       if (soft_open && saw_fall && period > soft_zone_end) begin
-        soft_low.push_back(soft_from);
-        soft_high.push_back(fall_rise_tick > soft_zone_end ? fall_rise_tick : period + BUCKET);
+        if (fall_rise_tick >= soft_from) begin
+          soft_low.push_back(soft_from);
+          soft_high.push_back(fall_rise_tick > soft_zone_end ? fall_rise_tick : period + BUCKET);
+        end
         soft_open = 1'b0;
       end
     endfunction

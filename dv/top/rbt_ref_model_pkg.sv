@@ -24,6 +24,9 @@ package rbt_ref_model_pkg;
   localparam int DECIDE_TICKS = (1 << ORPHAN_W) + SETTLE_TICKS + 8;
   // Core cycles a reset or a configuration change needs to reach the other domain
   localparam int CROSS_CYCLES = 16;
+  // Core edge after the fast reset pin falls from which every trigger is flagged time_invalid,
+  // counted from the edge before the fall
+  localparam int INVALID_EDGE = 4;
   // Core cycles before a counter or status change must be visible on APB
   localparam int READ_SETTLE = 8;
   localparam int SOFT_MARGIN = 32;
@@ -37,6 +40,11 @@ package rbt_ref_model_pkg;
   // Ticks by which a request can enter the trigger FIFO, or a latency take effect, after
   // the model takes it
   localparam longint HOLD_SLACK = 64;
+  // Closed lost runs that the run queue holds, and the most triggers of one run
+  localparam int RUN_QUEUE_HELD = 4;
+  localparam int RUN_TRIGGERS_MAX = 65_535;
+  // runs taken as closed once a lost frame leaves the run queue unknown
+  localparam int RUNS_UNKNOWN = 1 << 20;
   // age-out bound B = max(min(C - latency - 16, S_i), C - 24,648) of Hit retention
   localparam longint AGE_OUT_MARGIN = 16;
   localparam longint AGE_OUT_REACH = 24_648;
@@ -73,6 +81,9 @@ package rbt_ref_model_pkg;
   localparam int FLAG_TIME_INVALID = 2;
   localparam int FLAG_RESYNC = 3;
   localparam int FLAG_NO_SPILL = 4;
+  // request flags that a trigger must share with a lost run to join it
+  localparam logic [7:0] RUN_FLAGS = (1 << FLAG_TIME_INVALID) | (1 << FLAG_RESYNC) |
+      (1 << FLAG_NO_SPILL);
 
   // Data flag bits in the trailer
   localparam int DATA_TRUNCATED = 0;
@@ -254,6 +265,8 @@ package rbt_ref_model_pkg;
     bit                 doubtful;
     bit                 alternative;
     int                 pair;
+    // begin-of-spill messages taken before it, which close lost runs
+    longint             bos_serial;
 
     // age-out: what the request holds, and how far age-out may have reached at its arrival
     bit                 resolved;
@@ -1129,6 +1142,19 @@ package rbt_ref_model_pkg;
     logic                  held_last;
     bit                    previous_lost;
 
+    // Lost runs as the events show them: the open run, its fields as its last event showed
+    // them, and the runs closed since a request last entered the trigger FIFO, which is the
+    // most the run queue can hold
+    longint                bos_serial;
+    bit                    run_open;
+    int unsigned           run_next;
+    int unsigned           run_spill;
+    longint                run_bos;
+    int                    run_count;
+    int unsigned           run_type;
+    logic           [ 7:0] run_flags;
+    int                    runs_closed;
+
     // register state
     rbt_ref_tally          triggers_tally;
     rbt_ref_tally          malformed_tally;
@@ -1383,7 +1409,7 @@ package rbt_ref_model_pkg;
 
       // the core learns of the reset a few cycles later
       time_state       = TIME_EITHER;
-      time_invalid_at  = cycle + CROSS_CYCLES;
+      time_invalid_at  = cycle + INVALID_EDGE;
       resync_active    = 1'b0;
       resync_state     = RESYNC_EITHER;
       resync_exact     = 1'b0;
@@ -1765,6 +1791,8 @@ package rbt_ref_model_pkg;
       presented = 1'b0;
       if (core_started) note($sformatf("core reset drops %0d pending events", pending.size()));
       pending.delete();
+      run_open    = 1'b0;
+      runs_closed = 0;
       foreach (store[g]) store[g].delete();
       foreach (store_walk[g]) store_walk[g].delete();
       arrivals.delete();
@@ -1851,6 +1879,8 @@ package rbt_ref_model_pkg;
       bit            had_copy[NUM_GROUPS];
       longint        newest_copy[NUM_GROUPS];
       int            doubts_before[NUM_GROUPS];
+      longint        copy_key;
+      longint        doubt_from;
 
       previous_cfg = regs.chan_active;
       if (reset_values) framer.reset_config();
@@ -1895,14 +1925,19 @@ package rbt_ref_model_pkg;
         end
         calib.refold_from = calib.refold_to;
       end
+      // An edge keyed at the copy's T or up to SOFT_MARGIN ticks before it may take either
+      // value. A pulse that rose before that keeps the enable and mode of its rising edge, and
+      // only a change of its glitch width or dead time leaves it open.
+      copy_key = copy_from_bos ? tick - 2 : tick;
       foreach (channels[c]) begin
         if ((apb_data_t'(previous_cfg[c]) & 32'h0000_ffff) != (apb_data_t'(regs.chan_active[c]) & 32'h0000_ffff)) begin
-          if (channels[c].in_pulse && channels[c].rise_tick < tick)
-            channels[c].open_soft(channels[c].rise_tick - SOFT_MARGIN, tick + SOFT_ZONE);
-          else channels[c].open_soft(tick - SOFT_MARGIN, tick + SOFT_ZONE);
-          if (!reset_values)
-            filter_doubt(c, (channels[c].in_pulse && channels[c].rise_tick < tick ?
-                             channels[c].rise_tick : tick) - SOFT_MARGIN, tick + SOFT_ZONE);
+          doubt_from = copy_key - SOFT_MARGIN;
+          if (channels[c].in_pulse && channels[c].rise_tick < tick &&
+              (channels[c].rise_tick >= doubt_from ||
+               (apb_data_t'(previous_cfg[c]) & 32'h0000_fff8) != (apb_data_t'(regs.chan_active[c]) & 32'h0000_fff8)))
+            doubt_from = channels[c].rise_tick - SOFT_MARGIN;
+          channels[c].open_soft(doubt_from, tick + SOFT_ZONE);
+          if (!reset_values) filter_doubt(c, doubt_from, tick + SOFT_ZONE);
         end
       end
       if (old.orphan_timeout != regs.active.orphan_timeout) begin
@@ -1924,7 +1959,8 @@ package rbt_ref_model_pkg;
     function void filter_doubt(int c, longint from, longint to);
       if (from < change_from[c] || change_to[c] < tick - SOFT_ZONE) change_from[c] = from;
       if (to > change_to[c]) change_to[c] = to;
-      if (channels[c].in_pulse || channels[c].edge_tick >= from) filter_doubt_tick = tick;
+      if ((channels[c].in_pulse && channels[c].rise_tick >= from) || channels[c].edge_tick >= from)
+        filter_doubt_tick = tick;
     endfunction
 
     function void mark_sticky(int bit_index, longint cause);
@@ -1977,6 +2013,7 @@ package rbt_ref_model_pkg;
         status_change_cycle = cycle;
         spill_cycle         = cycle;
         bos_cycle           = cycle;
+        bos_serial++;
         mark_boundary(1'b1);
         number_first        = 1'b1;
         no_spill            = 1'b0;
@@ -2034,6 +2071,7 @@ package rbt_ref_model_pkg;
       trigger.start      = tick - trigger.latency;
       trigger.cycle      = cycle;
       trigger.close_time = $realtime;
+      trigger.bos_serial = bos_serial;
       if (trigger.window > trigger.latency)
         trigger.close_time += (trigger.window - trigger.latency) * fast_period;
       trigger.flags        = '0;
@@ -2900,7 +2938,8 @@ package rbt_ref_model_pkg;
       found = -1;
       if (unreadable && pending.size() > 0) found = 0;
       else foreach (pending[i]) begin
-        if (pending[i].number == header0.event_num && pending[i].event_type == header0.event_type &&
+        if (pending[i].number == header0.event_num &&
+            (pending[i].event_type == header0.event_type || (lost && run_shows(pending[i], header0, flags))) &&
             pending[i].spill == header0.spill_num && pending[i].frame == header0.frame &&
             (!pending[i].optional || lost || pending[i].flags[FLAG_SHORT_FRAME] == flags[FLAG_SHORT_FRAME]) &&
             (!pending[i].alternative || lost ||
@@ -2950,8 +2989,66 @@ package rbt_ref_model_pkg;
                trigger.number,
                header0.event_num
                ));
+        else if (!trigger.frame && (runs_closed < RUN_QUEUE_HELD || (run_sure(trigger) && runs_closed < RUNS_UNKNOWN)))
+          fail($sformatf(
+               "event %0d missing before event %0d, while the run queue held at most %0d closed runs%s",
+               trigger.number, header0.event_num, runs_closed,
+               run_sure(trigger) ? " and the trigger joins the open run" : ""));
+        run_follow(trigger, 1'b1, 1'b1, 0, '0);
       end
+      if (unreadable) begin
+        run_open    = 1'b0;
+        runs_closed = RUNS_UNKNOWN;
+      end else run_follow(target, lost, 1'b0, header0.event_type, flags);
       return pending.pop_front();
+    endfunction
+
+    // A trigger with these request flags joins the open run when its number is the next one,
+    // its spill number and flags match, no begin-of-spill came between and the run is not
+    // full, whatever its type
+    function bit run_takes(rbt_ref_trigger trigger, logic [7:0] flags);
+      return run_open && !trigger.frame && trigger.number == run_next &&
+          trigger.spill == run_spill && trigger.bos_serial == run_bos &&
+          run_count < RUN_TRIGGERS_MAX && (flags & RUN_FLAGS) == run_flags;
+    endfunction
+
+    // the trigger joins the open run whatever the flags the model leaves open
+    function bit run_sure(rbt_ref_trigger trigger);
+      return run_takes(trigger, trigger.flags) && (trigger.flags_either & RUN_FLAGS) == '0;
+    endfunction
+
+    // A lost event that joins the open run carries the type of the run's first trigger
+    function bit run_shows(rbt_ref_trigger trigger, header0_word_t header0, logic [7:0] flags);
+      return run_takes(trigger, flags) && header0.event_type == run_type &&
+          !flags[FLAG_NUMBER_JUMP];
+    endfunction
+
+    // Follow the lost runs as each request is resolved in order. A request that entered the
+    // trigger FIFO found no run waiting. A lost trigger joins the open run, or closes it and
+    // opens the next. A dropped trigger changes neither. The type of a run is taken as its
+    // last event showed it, because a run that entered the FIFO when it had room is closed
+    // with no sign at the ports.
+    function void run_follow(rbt_ref_trigger trigger, bit lost, bit dropped,
+                             int unsigned shown_type, logic [7:0] shown_flags);
+      if (!lost && !dropped) begin
+        run_open    = 1'b0;
+        runs_closed = 0;
+      end else if (trigger.frame) begin
+        run_open    = 1'b0;
+        runs_closed = RUNS_UNKNOWN;
+      end else if (!dropped) begin
+        if (run_takes(trigger, shown_flags)) run_count++;
+        else begin
+          if (run_open && runs_closed < RUNS_UNKNOWN) runs_closed++;
+          run_open  = 1'b1;
+          run_count = 1;
+          run_spill = trigger.spill;
+          run_bos   = trigger.bos_serial;
+        end
+        run_next  = (trigger.number + 1) & 24'hff_ffff;
+        run_type  = shown_type;
+        run_flags = shown_flags & RUN_FLAGS;
+      end
     endfunction
 
     // ------------------------------------------------------------------
