@@ -68,8 +68,9 @@ Features
        ``top_config_edge_orphan_*`` (enable and mode changed between a pulse's edges, 200 ticks
        either side of the copy: TRAILING to disabled, LEADING and PAIRED, LEADING to TRAILING
        and to PAIRED, and an orphaned PAIRED pulse to TRAILING, each hit and
-       ``UNPAIRED_TRAILING`` and ``ORPHANS`` by the mode of the rising edge)
-     - ``TwoHitsOneCycle``
+       ``UNPAIRED_TRAILING`` and ``ORPHANS`` by the mode of the rising edge), ``derand_reconfig``
+       and ``derand_reconfig_2`` (the same changes and random ones at the pair slice)
+     - ``TwoHitsOneCycle``, ``TrailingAfterModeChange``
    * - Orphan timeout
      - ``derand_*``; ``top_orphan``, ``top_dr4_orphan_hold``
      - ``OrphanAtTimer``
@@ -130,8 +131,9 @@ Features
        ``top_lost_run_close`` (regress), ``top_lost_run_error`` (regress),
        ``top_review_lost_run_tail`` (regress), ``top_review_more_lost_apply``,
        ``top_trigger_stall_*`` (a full FIFO with changing types, flags, spill numbers,
-       begin-of-spill messages and number jumps)
-     - ``RunJoined``, ``RunDropped``, ``UnreadableRunDrained``
+       begin-of-spill messages and number jumps), ``trigger_unit_stall`` (the same at the
+       trigger unit, up to and past the bound of run breaks)
+     - ``RunJoined``, ``RunJoinedAcrossType``, ``RunDropped``, ``UnreadableRunDrained``
    * - Matching with overlap duplication and bounded time per request
      - ``match_*``, ``match_hold_gap``, ``l1_index_port``; ``rbt_l1_match_fv``;
        ``top_overlap``, ``top_target_rated``
@@ -240,8 +242,10 @@ Features
        tests from X), ``capture_reset_wait`` and ``derand_capture_loss*`` (edges lost at a
        full hand-off queue after a fast reset), ``top_reset_capture_loss`` (the same at the
        ports), ``top_reset_core_cut`` (an event stalled on the output and cut by a core
-       reset), ``top_reset_fast_block_end*`` (a trigger on every core edge as the core stops
-       blocking the fast domain)
+       reset), ``top_reset_fast_block_end*`` and ``trigger_unit_restart*`` (a trigger on every
+       core edge as the core stops blocking the fast domain), the group boundary checks of
+       every top-level test and ``reset_ctrl`` (each domain's receivers blocked before the
+       other domain's reset asserts, and each group's count and latency of the same edge)
      - ``FastAlone``, ``CoreAlone``, ``FastResetAlone``, ``PushRefused``, ``LossCarried``,
        ``EdgesHeldForCore``, ``LossFromCapture``, ``CaptureLossQueued``
    * - Snapshots around a fast-domain reset: a snapshot brought while the reset is applied or

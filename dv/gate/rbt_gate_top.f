@@ -1,3 +1,4 @@
++define+RBT_GATE_NETLIST
 +incdir+../top
 +incdir+../../rtl
 ../../rtl/rbt_pkg.sv

@@ -1520,7 +1520,10 @@ module tb_top;
   `include "scn_pack_review.svh"
   `include "scn_apply.svh"
 `endif
+  // A netlist holds none of the signals that the boundary checks watch
+`ifndef RBT_GATE_NETLIST
   `include "chk_group_boundary.svh"
+`endif
 
   //--------------------------------------------------------------------------------------
   // Run

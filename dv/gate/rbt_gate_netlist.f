@@ -1,0 +1,1 @@
++define+RBT_GATE_NETLIST
