@@ -42,7 +42,7 @@ else
   python3 dv/gate/netlist_wrappers.py "$out/netlists.sv" "$out/config.sv" "${pairs[@]}"
   echo "netlist test: $cells cells in the netlists of $units"
   top=rbt_gate_mixed
-  sources=(-work rtllib -F dv/top/top.f dv/gate/rbt_gate_reset_check.sv "$out/config.sv"
+  sources=(-work rtllib -F dv/gate/rbt_gate_netlist.f -F dv/top/top.f dv/gate/rbt_gate_reset_check.sv "$out/config.sv"
     -work gatelib dv/gate/rbt_gate_stand_ins.sv "$out/netlists.sv")
 fi
 
