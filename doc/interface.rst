@@ -249,13 +249,14 @@ serializer holds ``m_axis_tready_i`` low.
 Lost triggers. The trigger FIFO holds 32 requests. A trigger that finds it full is not
 dropped: it becomes part of a lost run, and every trigger of a lost run leaves as an event
 with the ``lost`` flag and no hits, in its place in trigger order, with its own number. A
-run records the first event number, a count, the spill number and the request flags, and
-the event type and packing settings of its first trigger, which every event of the run
-carries. Lost events carry spill time 0 and window length 0. A trigger joins the newest open
-run when its number is the next one, its spill number and its request flags
-(``time_invalid``, ``resync_error``, ``no_spill``) match, and the run has not closed,
-whatever its type; otherwise a new run opens. A run holds at most 65,535 triggers. A run
-closes at a begin-of-spill, at a number jump, when a trigger would be its 65,536th (that
+run records the first event number, a count, the spill number and the request flags, and the
+event type and packing settings of its first trigger, which every event of the run carries.
+Lost events carry spill time 0, window length 0 and a loss mask of 0, and no data flag apart
+from ``ecc_error`` as Output format states and the error flags of an upset (see Errors). A
+trigger joins the newest open run when its number is the next one, its spill number and its
+request flags (``time_invalid``, ``resync_error``, ``no_spill``) match, and the run has not
+closed, whatever its type; otherwise a new run opens. A run holds at most 65,535 triggers. A
+run closes at a begin-of-spill, at a number jump, when a trigger would be its 65,536th (that
 trigger opens the next run), and as soon as the FIFO has room for the run's entry with no
 earlier run waiting. Later triggers then enter the FIFO behind it as usual.
 
