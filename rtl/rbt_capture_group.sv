@@ -192,9 +192,7 @@ module rbt_capture_group
       end
     end
 
-    rbt_time_phase #(
-        .RETIMED(1'b1)
-    ) u_phase (
+    rbt_time_phase u_phase (
         .clk_i        (clk_fast_i),
         .rst_ni       (rst_fast_ni),
         .core_toggle_i(toggle_q),

@@ -2,10 +2,7 @@
 
 `include "rbt_assert.svh"
 
-module rbt_time_phase #(
-    // The toggle comes through one fast flop, so take one more to lag a whole core cycle
-    parameter bit RETIMED = 1'b0
-) (
+module rbt_time_phase (
     input  logic clk_i,
     input  logic rst_ni,
     input  logic core_toggle_i,
@@ -24,16 +21,17 @@ module rbt_time_phase #(
   phase_t phase_q;
   logic   toggle;
 
-  // Realign a retimed toggle to the core edges
+  // Realign the toggle to the core edges. It comes through one fast flop, so one more makes
+  // it lag a whole core cycle.
   assign phase_d.toggle = core_toggle_i;
-  assign toggle         = RETIMED ? phase_q.toggle : core_toggle_i;
+  assign toggle         = phase_q.toggle;
 
   // Trust the sample only once it and the flop feeding the toggle in were loaded after the
   // reset, so no reset value passes for a core edge
   logic known;
 
   assign phase_d.known     = {phase_q.known[1:0], 1'b1};
-  assign known             = RETIMED ? phase_q.known[2] : phase_q.known[1];
+  assign known             = phase_q.known[2];
 
   // The toggle differs from its last sample only during the second half of a core cycle, so the
   // coming fast edge is then also a core edge.
