@@ -20,23 +20,24 @@ module rbt_time_phase (
   phase_t phase_d;
   phase_t phase_q;
   logic   toggle;
+  logic   known;
 
-  // Realign the toggle to the core edges. It comes through one fast flop, so one more makes
-  // it lag a whole core cycle.
-  assign phase_d.toggle = core_toggle_i;
-  assign toggle         = phase_q.toggle;
+  always_comb begin
+    // Realign the toggle to the core edges. It comes through one fast flop, so one more
+    // makes it lag a whole core cycle.
+    phase_d.toggle = core_toggle_i;
+    toggle = phase_q.toggle;
 
-  // Trust the sample only once it and the flop feeding the toggle in were loaded after the
-  // reset, so no reset value passes for a core edge
-  logic known;
+    // Trust the sample only once it and the flop feeding the toggle in were loaded after the
+    // reset, so no reset value passes for a core edge
+    phase_d.known = {phase_q.known[1:0], 1'b1};
+    known = phase_q.known[2];
 
-  assign phase_d.known     = {phase_q.known[1:0], 1'b1};
-  assign known             = phase_q.known[2];
-
-  // The toggle differs from its last sample only during the second half of a core cycle, so the
-  // coming fast edge is then also a core edge.
-  assign phase_d.sample    = toggle;
-  assign phase_d.edge_next = known && phase_q.sample != toggle;
+    // The toggle differs from its last sample only during the second half of a core cycle,
+    // so the coming fast edge is then also a core edge.
+    phase_d.sample = toggle;
+    phase_d.edge_next = known && phase_q.sample != toggle;
+  end
 
   rbt_tmr_reg #(
       .WIDTH($bits(phase_t))
