@@ -125,17 +125,14 @@ and a mutant run builds and runs that test alone.
 CI must finish within 120 minutes on a machine of as few as two cores, with 20% to spare,
 and aims at half an hour on eight. Both figures were measured on a clean clone with an empty
 HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`). On the 8 cores, on
-the final RTL and testbench with the packed hit format, the run took 2,061 s (34 minutes)
-with 10,822 s (180 minutes) of processor time, and each stage passed: lint 405 s, elab 16 s,
-test 1,341 s, mutants 1,173 s, proofs 979 s and coverage 2,060 s, the stages running side by
-side. Coverage is the longest path, with 395 s to verilate and 1,077 s to compile its
-top-level model and 553 s for its longest run (`top_review_calib_ecc_rated`). The coverage
-build leaves out the packed-format scenarios, which its list does not run; with them, one
-run on the same RTL took 14,485 s of processor time. The run was not repeated on two cores.
-The last two-core run, before walk correction (`taskset -c 0,1` in front of the same
-command), took 3,343 s (56 minutes) with 6,633 s of processor time; the 10,822 s now would
-take about 90 minutes on two busy cores, within the 96 minutes that the limit and its margin
-allow, but that is an estimate, not a measurement.
+the current RTL and testbench, the run took 1,643 s (27 minutes) with 7,871 s (131 minutes)
+of processor time, and each stage passed: lint 67 s, elab 2 s, test 866 s, mutants 764 s,
+proofs 624 s and coverage 1,642 s, the stages running side by side. Coverage is the longest
+path, with 245 s to verilate and 979 s to compile its top-level model and 401 s for its
+longest run (`calib_ecc_saturate`). The coverage build leaves out the packed-format
+scenarios, which its list does not run. The run was not measured on two cores for the
+current RTL. The last two-core run, before walk correction (`taskset -c 0,1` in front of the
+same command), took 3,343 s (56 minutes) with 6,633 s of processor time.
 
 | command | what it does |
 |---|---|
@@ -160,15 +157,16 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 
 ## Regression
 
-`make regress` runs all 303 tests of `dv/lists/` at full length, outside CI. It is run and
+`make regress` runs all 326 tests of `dv/lists/` at full length, outside CI. It is run and
 must pass, apart from the listed known issues, before every release and at the end of each
-feature. Its last full run, on the RTL and testbench with the packed hit format and before the
-timing rework under Release, passed 289 of the 292 tests it then held and failed the three listed known issues (`top_calib_target`,
-`top_review_calib_ecc`, `top_stream_spill_run_dense`), in 2,202 s on 4 jobs (beside a CI
-run) and 196 minutes of processor time. The tests that left CI, or run shorter there, are
-below with their seconds, those of the packed tests from that run, the walk tests from the
-run before it and the others from the run before walk correction on 4 jobs, and
-`dv/lists/regress.txt` gives the reason for each one.
+feature. Its last full run, on the current RTL and testbench (before the rewrite of the core
+phase tracker under Layout, which changed no logic), passed 323 of the 326 tests and failed
+the three listed known issues (`top_calib_target`, `top_review_calib_ecc`,
+`top_stream_spill_run_dense`), in 3,150 s on 4 jobs beside two CI runs, at a lower priority
+than they; its processor time was not measured. The tests that left CI, or run shorter
+there, are below with their seconds from earlier runs on 4 jobs (the packed tests from the
+run before the timing rework, the walk tests from the run before that and the others from
+the run before walk correction), and `dv/lists/regress.txt` gives the reason for each one.
 
 | tests (seconds) | why they left CI |
 |---|---|
@@ -192,38 +190,38 @@ run before it and the others from the run before walk correction on 4 jobs, and
 | figure | target | measured | make target |
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
-| window close to first event word at that load, worst and mean | 1 µs | 340.8 ns worst, 79.9 ns mean (417.9 ns and 82.6 ns before the timing rework under Release, 331.1 ns and 81.7 ns before walk correction, see below) | `make test` (`top_target_rated`) |
-| the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 286.1 ns worst, 77.3 ns mean | `make regress` (`top_target_rated_longest`) |
-| peak level-1 ring fill at that load | 2,048 hits per ring | 906 hits (lowest group peak 872) | `make regress` (`top_target_rated_longest`) |
-| all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,853 to 1,965 of 2,048 | `make test` (`top_rings_full`) |
-| all eight rings overrun together (9 MHz per channel for 7 µs at the longest latency) | every loss counted and flagged | 808 hits lost, 808 in `RING_LOSSES` and in `CHAN_LOSSES`, each under its group's loss bit, windows after the overrun exact | `make test` (`top_rings_overfill`) |
+| window close to first event word at that load, worst and mean | 1 µs | 443.7 ns worst, 85.0 ns mean (340.8 ns and 79.9 ns before the mends under Release, 417.9 ns and 82.6 ns before the timing rework, 331.1 ns and 81.7 ns before walk correction, see below) | `make test` (`top_target_rated`) |
+| the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 327.9 ns worst, 83.6 ns mean | `make regress` (`top_target_rated_longest`) |
+| peak level-1 ring fill at that load | 2,048 hits per ring | 893 hits (lowest group peak 868) | `make regress` (`top_target_rated_longest`) |
+| all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,861 to 1,971 of 2,048 | `make test` (`top_rings_full`) |
+| all eight rings overrun together (9 MHz per channel for 7 µs at the longest latency) | every loss counted and flagged | 762 hits lost, 762 in `RING_LOSSES` and in `CHAN_LOSSES`, each under its group's loss bit, windows after the overrun exact | `make test` (`top_rings_overfill`) |
 | every corner of latency (16 and 15,926 ticks) and window (1 and 1,991 ticks) in each edge mode, dead time 2 and 63 ticks: hangs and unflagged losses | none | none in 16 of 16 runs | `make regress` (`top_corner_l*`; `make test` runs 4 of them, which take each corner value and each edge mode) |
 | streaming, all 128 channels at 2 MHz, 128-tick frames, over 2,041 frames | no loss | 0 lost, 0 duplicated, 0.847 words per core cycle, no busy | `make regress` (`top_stream_rated`; `make test` runs 300 frames) |
-| frame end to first frame word at that load, worst | | 366.5 ns | `make regress` (`top_stream_rated`) |
-| hits lost or duplicated at that load with walk correction on in every channel and tables loaded from the pulse model's curve, over 2,000 events; window close to first event word, worst and mean | none, 1 µs | 0 lost, 0 duplicated, 49,629 hits corrected and marked; 356.9 ns worst, 82.5 ns mean | `make regress` (`top_walk_rated`; `make test` runs 100 events) |
-| spread of leading-edge time minus true pulse time over the pulse model's amplitude spectrum, `WALK_SHIFT` 9, about 10,500 pulses a spill: RMS and width of the central 99%, walk correction off and on | none, reported | off: 337.0 ps RMS, 1,780.2 ps; on: 22.8 ps RMS, 115.7 ps (the model's curve alone, without the TDC's bins: 337.9 and 1,761.5 ps off, 2.5 and 11.6 ps on) | `make regress` (`top_walk_spread`; `make test` measures 4,000 pulses a spill, 337.8 and 22.8 ps RMS) |
-| hits lost or duplicated at that load with every event packed, `PACK_TOT_BITS` 12, over 2,000 events; words per event as sent and as the same events take unpacked; window close to first event word, worst and mean | none, reported, 1 µs | 0 lost, 0 duplicated; 20.73 words per event packed and 27.66 unpacked (0.750), 42% of the PAIRED records with the full ToT; 327.9 ns worst, 80.6 ns mean | `make regress` (`top_pack_rated`; `make test` runs 100 events) |
-| streaming packed at 2 MHz per channel on all 128 channels, 128-tick frames, a begin-of-spill every 3 to 7 µs, over 2,035 frames (71 short): hits lost or duplicated, words per frame as sent and unpacked | no loss, reported | 0 lost, 0 duplicated; 39.66 words per frame packed and 53.56 unpacked (0.741), 0.629 words per core cycle; frame end to first word 434.0 ns worst | `make regress` (`top_pack_stream`; `make test` runs 300 frames) |
-| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.1805 bin worst, 0.106 bin median, 9 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
-| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.33 to 0.39 LSB, largest INL 0.57 to 1.23 LSB per channel | `make regress` (`top_calib_code_density`) |
-| RMS of ToT over the interval fraction, ideal bins | pi/8 = 0.393 LSB | 0.394 LSB (0.396 LSB exact for the simulated bins) | `make test` (`top_calib_resolution`) |
-| RMS of ToT at each interval fraction f from 0.05 to 0.95, ideal bins | LSB·sqrt(f(1-f)), 0.218 to 0.497 LSB | 0.209 to 0.497 LSB, each within its tolerance (10% to 22%) of the exact figure for the simulated bins | `make test` (`top_calib_resolution`) |
-| RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.287 LSB | `make test` (`top_calib_resolution`) |
-| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated, against the figure that the bin widths give | | 0.549 and 0.408 LSB uncalibrated (0.545 and 0.405 expected), 0.442 and 0.317 LSB calibrated (0.431 and 0.310 expected) | `make regress` (`top_calib_code_density`) |
+| frame end to first frame word at that load, worst | | 305.4 ns | `make regress` (`top_stream_rated`) |
+| hits lost or duplicated at that load with walk correction on in every channel and tables loaded from the pulse model's curve, over 2,000 events; window close to first event word, worst and mean | none, 1 µs | 0 lost, 0 duplicated, 49,935 hits corrected and marked; 331.1 ns worst, 85.0 ns mean | `make regress` (`top_walk_rated`; `make test` runs 100 events) |
+| spread of leading-edge time minus true pulse time over the pulse model's amplitude spectrum, `WALK_SHIFT` 9, about 10,800 pulses a spill: RMS and width of the central 99%, walk correction off and on | none, reported | off: 344.7 ps RMS, 1,841.3 ps; on: 22.8 ps RMS, 113.9 ps (the model's curve alone, without the TDC's bins: 337.9 and 1,761.5 ps off, 2.5 and 11.6 ps on) | `make regress` (`top_walk_spread`; `make test` measures 4,000 pulses a spill, 337.8 and 22.8 ps RMS) |
+| hits lost or duplicated at that load with every event packed, `PACK_TOT_BITS` 12, over 2,000 events; words per event as sent and as the same events take unpacked; window close to first event word, worst and mean | none, reported, 1 µs | 0 lost, 0 duplicated; 20.76 words per event packed and 27.72 unpacked (0.749), 42% of the PAIRED records with the full ToT; 369.7 ns worst, 83.5 ns mean | `make regress` (`top_pack_rated`; `make test` runs 100 events) |
+| streaming packed at 2 MHz per channel on all 128 channels, 128-tick frames, a begin-of-spill every 3 to 7 µs, over 2,016 frames (68 short): hits lost or duplicated, words per frame as sent and unpacked | no loss, reported | 0 lost, 0 duplicated; 39.62 words per frame packed and 53.47 unpacked (0.741), 0.628 words per core cycle; frame end to first word 434.0 ns worst | `make regress` (`top_pack_stream`; `make test` runs 300 frames) |
+| residual INL after calibration with 2^16 edges per channel, bin widths off by up to 32%, 16 channels | under 0.1 bin | 0.1613 bin worst, 0.106 bin median, 9 of 16 over; rounding to 1/16 bin at most 0.031 bin | `make test` (`top_calib_target`) |
+| code-density DNL and INL, uncalibrated, N = 14, 8 channels | | largest DNL 0.30 to 0.41 LSB, largest INL 0.47 to 1.22 LSB per channel | `make regress` (`top_calib_code_density`) |
+| RMS of ToT over the interval fraction, ideal bins | pi/8 = 0.393 LSB | 0.396 LSB (0.396 LSB exact for the simulated bins) | `make test` (`top_calib_resolution`) |
+| RMS of ToT at each interval fraction f from 0.05 to 0.95, ideal bins | LSB·sqrt(f(1-f)), 0.218 to 0.497 LSB | 0.212 to 0.497 LSB, each within its tolerance (10% to 22%) of the exact figure for the simulated bins | `make test` (`top_calib_resolution`) |
+| RMS of a single hit, ideal bins | 1/sqrt(12) = 0.289 LSB | 0.288 LSB | `make test` (`top_calib_resolution`) |
+| RMS of ToT and of a single hit, 32% bin errors, uncalibrated and calibrated, against the figure that the bin widths give | | 0.548 and 0.411 LSB uncalibrated (0.545 and 0.405 expected), 0.440 and 0.319 LSB calibrated (0.433 and 0.311 expected) | `make regress` (`top_calib_code_density`) |
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make regress` (`top_calib_rated`) |
 | two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make regress` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | clk_fast +157.3 ps, clk_core +158.5 ps; the tool's estimate of a layout meets the clock with 24 ps to spare | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast +3.1 ps; clk_core -335.9 ps, missed, and the tool's estimate of a layout misses by 877 ps, both in each group's calibration table (see Known issues) | `make synth` |
-| size of the whole design | | 2,177,904 cells, 393,030 of them registers, 390,660 µm²; 109,707 triplicated register bits, none merged | `make synth` |
-| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 13 of 13 units; worst setup +122.0 ps (`rbt_trigger_unit`, WC), hold +5.3 ps (`rbt_capture_group`, BC), recovery +604.7 ps (`rbt_capture_group`, WC), removal +21.0 ps (`rbt_throttle`, WC) | `make pnr` |
-| routed unit netlists proved equal to their RTL | every unit | 13 of 13 routed netlists of the layout table | `make equiv` |
-| triplicated copies kept in the routed unit netlists | all | 29,064 of 29,064 in 13 units | `make gate-check` |
-| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,545 upsets over the nine routed units of the timing rework and the event builder and readout as synthesized netlists, every one corrected; 1,542 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
-| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed on the RTL before the timing rework, 0 lost, 0 duplicated, worst latency 225.1 ns; control outputs known at 35,027 of 35,027 core edges; not run on the current RTL | `make netlist-test` |
-| deliberate test bugs killed by their tests | every row, at most two waived | 67 of 71 killed, 2 proved equivalent by a SymbiYosys miter (M67, M69, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (685 of 690, Verilator's line points folded per source location) and 99.0% of branches (1,083 of 1,094) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 100 of 101 cover points, `CountCarried` missed (Known issues) | `make coverage` |
-| proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 1,172 s of wall time in the last CI run, beside the other stages | `make formal` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast -24.8 ps and clk_core -178.1 ps, both missed, and the tool's estimate of a layout misses by 357 ps (see Known issues) | `make synth` |
+| size of the whole design | | 2,198,151 cells, 393,195 of them registers, 391,758 µm²; 109,743 triplicated register bits, none merged | `make synth` |
+| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 14 of 14 units; worst setup +98.3 ps (`rbt_trigger_unit`, WC), hold +6.1 ps (`rbt_capture_group`, BC), recovery +616.5 ps (`rbt_capture_group`, WC), removal +21.0 ps (`rbt_throttle`, WC) | `make pnr` |
+| routed unit netlists proved equal to their RTL | every unit | 14 of 14 routed netlists of the layout table | `make equiv` |
+| triplicated copies kept in the routed unit netlists | all | 30,594 of 30,594 in 14 units | `make gate-check` |
+| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,692 upsets over the 13 routed units that hold triplicated registers, every one corrected; 1,689 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
+| netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 218.6 ns, mean 90.1 ns; control outputs known at 46,983 of 46,983 core edges | `make netlist-test` |
+| deliberate test bugs killed by their tests | every row, at most two waived | 68 of 73 killed, 3 proved equivalent by a SymbiYosys miter (M67, M69, M75, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
+| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (694 of 699, Verilator's line points folded per source location) and 99.0% of branches (1,087 of 1,098) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 102 of 103 cover points, `CountCarried` missed (Known issues) | `make coverage` |
+| proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 624 s of wall time in the last CI run, beside the other stages | `make formal` |
 
 In `top_target_rated` the first-word worst case falls on the last of four triggers that
 arrive within 80 ns, whose first word waits while the three events ahead of it leave at one
@@ -233,7 +231,10 @@ seed, and given the same hits the RTL before walk correction gives the same 417.
 and 82.6 ns mean. `make test` (`top_target_rated`) measured both figures, the earlier one on
 the RTL and testbench from before walk correction. The timing rework under Release changed
 the testbench's timing driver and the RTL's cycles, and the same test then gave 340.8 ns worst
-and 79.9 ns mean in `.ci/run`. That change was not traced to its events.
+and 79.9 ns mean in `.ci/run`. After the mends under Release, which changed the RTL's
+cycles at resets and configuration copies and added the group boundary checks to the
+testbench, it gave 443.7 ns worst and 85.0 ns mean in `.ci/run` and `make regress`. Neither
+change was traced to its events.
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
@@ -244,7 +245,11 @@ slow-corner (SS, RVT) libraries. Hold is timed only in layout.
 OpenROAD flow, from one configuration (`syn/pnr/config.mk`) and one constraint file
 (`syn/pnr/rbt_pnr.sdc`). The whole design is about 2.0 million cells, far past 40,000, so
 it is laid out unit by unit. Every unit that `rbt_group` and `rbt_top` instantiate is laid
-out at full size, and none is reduced. RAMs are the platform's fakeram macros, placed with a
+out at full size, and none is reduced. `rbt_group_inputs` holds every register of a group
+outside its other units (the boundary copies of the shared units' signals, the capture mask,
+the flush and the core-taking flag), so `rbt_group` and `rbt_top` keep only instances,
+wiring and combinational glue (the capture masks, the group's status and the error flags),
+which no layout holds. RAMs are the platform's fakeram macros, placed with a
 2 µm halo. Each unit is timed at the slow (WC) and fast (BC) corners, with clk_fast at
 1,607.5 ps and clk_core at 3,215 ps. The clock uncertainty is 40 ps for setup and 10 ps for
 hold. Every port except the clocks has a maximum delay of 30% and a minimum of 2% of its
@@ -266,48 +271,52 @@ report is missing or unreadable. `PNR_UNITS` chooses a subset, `PNR_JOBS` (2) th
 run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
 `build/pnr/<unit>/results/asap7/<unit>/base/`.
 
-The table comes from `make pnr` runs, with slack in ps. The nine units that the timing rework
-under Release changed, or whose package types it changed (time base, capture group,
-derandomizer, calibration, walk unit, level-1 buffer, matching engine, trigger unit and
-registers), were laid out again on the current RTL, and each routed netlist was proved equal
-to the current RTL with `make equiv UNIT=... NETLIST=...`. The reset control, event builder,
-readout and throttle come from earlier runs whose RTL has not changed since. The trigger
-FIFO's 190-bit word takes five 32 × 46 macros (design-review finding PR-2). The gate check
-figures under Results come from one run over the nine new layouts. An earlier run, before
-walk correction, also passed the whole group as one block (`make pnr PNR_UNITS=rbt_group`:
-243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC, no DRC); the group was not laid out
-again.
+The table comes from one `make pnr` pass over all 14 units, with slack in ps, and each
+routed netlist was proved equal to the current RTL with `make equiv UNIT=... NETLIST=...`.
+The pass ran before the core phase tracker, which the time base and capture group
+instantiate, lost a parameter that every instance set alike and had its next state written
+as one block. The logic did not change, and both routed netlists were proved equal to the
+RTL after that change. `core_taking_o` of `rbt_group_inputs` is timed against
+clk_fast (`syn/pnr/rbt_pnr.sdc`), because capture takes it at the fast edge in the middle of
+the core cycle. The trigger FIFO's 190-bit word takes five 32 × 46 macros (design-review
+finding PR-2). The gate check figures under Results come from one run over these 14 layouts.
+An earlier run, before walk correction, also passed the whole group as one block
+(`make pnr PNR_UNITS=rbt_group`: 243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC, no
+DRC); the group was not laid out as a block again.
 
 | unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | reset pins timed | DRC | unrouted | copies kept | equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `rbt_reset_ctrl` | 78 | 13.5 | 903.5 | 52.8 | - | - | 1001.4 | 14.5 | - | - | 0/26 | 0 | 0 | 0/0 | yes |
-| `rbt_time_base` | 8,774 | 1,224.0 | 313.5 | 27.8 | 820.2 | 37.9 | 455.3 | 18.3 | 959.1 | 22.6 | 1388/1388 | 0 | 0 | 1005/1005 | yes |
-| `rbt_capture_group` | 80,053 | 11,294.5 | 460.7 | 29.6 | 604.7 | 116.0 | 817.0 | 5.3 | 868.7 | 49.4 | 3972/3972 | 0 | 0 | 1890/1890 | yes |
-| `rbt_derandomizer` | 76,123 | 9,547.6 | 1189.2 | 39.4 | 1565.1 | 68.8 | 1732.1 | 23.1 | 1912.9 | 39.4 | 3520/3520 | 0 | 0 | 654/654 | yes |
+| `rbt_reset_ctrl` | 80 | 13.7 | 315.0 | 53.7 | - | - | 468.5 | 12.0 | - | - | 0/26 | 0 | 0 | 0/0 | yes |
+| `rbt_time_base` | 8,752 | 1,226.7 | 301.7 | 51.6 | 834.4 | 71.1 | 452.9 | 23.5 | 968.1 | 41.5 | 1392/1392 | 0 | 0 | 1008/1008 | yes |
+| `rbt_capture_group` | 80,354 | 11,312.2 | 285.4 | 30.6 | 616.5 | 139.9 | 734.8 | 6.1 | 871.4 | 62.3 | 3973/3973 | 0 | 0 | 1890/1890 | yes |
+| `rbt_derandomizer` | 77,127 | 9,634.5 | 1190.8 | 34.2 | 1328.4 | 81.2 | 1731.7 | 23.2 | 1793.4 | 50.4 | 3536/3536 | 0 | 0 | 654/654 | yes |
 | `rbt_calib` | 55,084 | 8,595.5 | 462.0 | 36.1 | 1652.6 | 132.4 | 1040.4 | 8.3 | 1941.4 | 74.6 | 5932/5932 | 0 | 0 | 5472/5472 | yes |
 | `rbt_walk` | 12,383 | 3,185.0 | 935.0 | 29.6 | 1813.5 | 97.7 | 1106.2 | 18.5 | 2023.5 | 67.6 | 1225/1225 | 0 | 0 | 549/549 | yes |
 | `rbt_l1_buffer` | 16,883 | 9,429.4 | 531.4 | 43.3 | 1796.9 | 129.4 | 910.5 | 16.1 | 2021.8 | 77.0 | 967/967 | 0 | 0 | 402/402 | yes |
 | `rbt_match_engine` | 27,033 | 3,766.8 | 370.0 | 36.2 | 1839.0 | 116.5 | 815.5 | 9.9 | 2055.0 | 65.9 | 841/841 | 0 | 0 | 822/822 | yes |
-| `rbt_trigger_unit` | 50,141 | 7,004.8 | 122.0 | 52.7 | 1490.4 | 75.8 | 709.2 | 10.5 | 1884.3 | 50.3 | 4951/4951 | 0 | 0 | 2817/2817 | yes |
+| `rbt_trigger_unit` | 50,493 | 7,015.6 | 98.3 | 58.9 | 1455.8 | 98.8 | 701.7 | 15.6 | 1856.6 | 58.6 | 4960/4960 | 0 | 0 | 2826/2826 | yes |
 | `rbt_event_builder` | 8,687 | 1,134.4 | 423.0 | 19.9 | 2017.7 | 31.7 | 856.4 | 9.3 | 2128.4 | 34.2 | 583/583 | 0 | 0 | 348/348 | yes |
 | `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 101/101 | 0 | 0 | 84/84 | yes |
 | `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 0 | 0 | 9/9 | yes |
-| `rbt_regs` | 182,764 | 25,719.9 | 284.9 | 66.7 | 644.8 | 240.5 | 773.4 | 24.4 | 1484.5 | 107.1 | 30891/30891 | 0 | 0 | 15012/15012 | yes |
+| `rbt_regs` | 185,583 | 25,848.6 | 320.7 | 69.0 | 940.1 | 165.8 | 795.3 | 25.3 | 1617.1 | 92.5 | 30891/30891 | 0 | 0 | 15012/15012 | yes |
+| `rbt_group_inputs` | 9,377 | 1,320.7 | 794.0 | 33.1 | 1933.1 | 41.7 | 928.6 | 23.3 | 2086.6 | 29.9 | 1716/1716 | 0 | 0 | 1518/1518 | yes |
 
 ## Release
 
 This is release 1.0. README and the `VERSION` register (0x00010000, `RBT_VERSION_VALUE` in
 sw/rbt_regs.h) name it. Every feature of the specification is built and runs in a top-level
 test against one reference model, and constrained-random runs (`top_random_*`) draw every
-configuration register and channel field within the register map's ranges. In the last `.ci/run`, on the final RTL and testbench, every stage passed.
-`make pnr` passes every unit at both corners with reset recovery and removal timed, every
-routed netlist is proved equal to its RTL, and the routed netlists keep every triplicated copy
-and correct every upset forced into one. In the register block the gate check's probe does
-not see 3 of them flagged. The netlist test passed on the RTL before the timing
-rework and was not run on the current RTL. `make synth` meets clk_fast and misses clk_core
-by 335.9 ps, and its estimate of a layout misses by 877 ps, both in each group's calibration
-table, while one group synthesized alone meets both clocks (Known issues). No hang is known, and no hit is lost or
-changed unflagged within the protection that doc/interface.rst (Errors, Upsets) states.
+configuration register and channel field within the register map's ranges. In the last
+`.ci/run`, on the current RTL and testbench, every stage passed (1,643 s on 8 cores, see Build and test). `make pnr` passes
+all 14 units at both corners with reset recovery and removal timed, every routed netlist is
+proved equal to its RTL, and the routed netlists keep every triplicated copy and correct
+every upset forced into one. In the register block the gate check's probe does not see 3 of
+them flagged. The netlist test passes from X on the current RTL, and `make regress` passes apart from its
+three listed known issues. `make synth`
+misses clk_core by 178.1 ps and clk_fast by 24.8 ps, and its estimate of a layout misses by
+357 ps, while every unit meets both corners in layout (Known issues). No hang is known, and
+no hit is lost or changed unflagged within the protection that doc/interface.rst (Errors,
+Upsets) states.
 
 Release 1.0 contains every unit of the specification, in triggered and streaming mode, with
 calibration, triplication and SECDED, the C register header, the testbench with its
@@ -320,16 +329,20 @@ doc/interface.rst), and the `VERSION` register still reads 1.0. Since then the t
 (doc/interface.rst, APB access timing), every signal from the shared units into a group is
 registered at the group's boundary, the capture group votes its fresh-count flag per set of
 four channels and drops stale snapshots at its first stage, and the walk table selection
-travels with each hit from calibration. For this work the CI suite (`.ci/run`, 1,327 s on 8 cores
-from a clean clone with an empty HOME, 110 minutes of processor time) passed, with the
-coverage miss above listed, the nine
-changed units were laid out and proved equal to their RTL, and `make regress` and
-`make netlist-test` were not run. The spread figures under Results measure it through the
+travels with each hit from calibration. The spread figures under Results measure it through the
 design against the pulse model's true times. The model draws pulse amplitudes from a
 Landau-like spectrum (most probable 4, cut to 1.5 to 40 times the threshold) with a 4 ns
 linear rise and a 6 ns exponential fall, so the leading edge walks from 2.67 ns to 0.10 ns
 and ToT grows from 3.8 ns to 26 ns, and the test builds the tables from that curve. What is
 left after correction is mostly the TDC's own bins, uncalibrated in that test.
+
+Since the timing rework these defects have been mended: a pulse whose channel is
+reconfigured between its edges gives the hit of the enable and mode at its rising edge; each
+group pairs its count with the latency of the same core edge, so a latency increase frees no
+bucket early; lost runs take triggers of any event type, so type changes during a stall lose
+no event; a trigger taken in the last cycles of a fast-domain block keeps the old count and
+never expires; each domain stops taking the other domain's signals before that domain's
+reset asserts; and every register of a group lies in a laid-out unit (`rbt_group_inputs`).
 
 It does not contain the rest of the planned later work (a redundant output lane, a coincidence trigger primitive, buffer scrubbing), a layout of the
 whole design or of one group as a block on the final RTL, or a netlist test of the whole
@@ -357,44 +370,43 @@ Failing tests and missed targets:
 - `top_review_calib_ecc` drives group 0 at 7.7 MHz per channel, 3.9 times the rated 2 MHz,
   while every active table word holds a one-bit error and 320 window reads go to those
   entries. For several microseconds the lookups and their write-backs then need more core
-  cycles than there are, and 50 hits are lost at full derandomizer queues. Each loss is
+  cycles than there are, and 66 hits are lost at full derandomizer queues. Each loss is
   counted in `QUEUE_LOSSES` and flagged. The specification's derandomizer queue of 8 entries
   per channel (doc/interface.rst, Loss mask) does not absorb an overrun of this size. The
   same errors and window reads at the rated 2 MHz per channel
   (`top_review_calib_ecc_rated`) lose no hit, and every entry's error is counted and written
   back within 200 µs.
 - `top_stream_spill_run_dense` runs group 0 at 8 MHz per channel, four times the rated
-  2 MHz, in streaming mode with a begin-of-spill every second core cycle, and loses 1,009
+  2 MHz, in streaming mode with a begin-of-spill every second core cycle, and loses 1,058
   hits at the full ring, each counted in `RING_LOSSES`, where the specification keeps the
   ring under a quarter full. The trigger FIFO fills with lost frames, and each lost entry
   keeps the start of the last entry that reads hits, so the FIFO's age-out export stays at a
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
   about 1,640 hits and none is lost.
-- `make synth` of the whole design meets clk_fast with 3.1 ps and misses clk_core by
-  335.9 ps in the synthesis tool's own timing, and its estimate of a layout misses by 877 ps.
-  Both paths end at a group's calibration table write-back register: the tool's from the
-  table's voted control through the change selection for the hit's key, the lookup's claim
-  of the RAM and the write-back grant, the estimate's from the group's boundary copy of the
-  fast-reset flag. The APB response from flops, the boundary registers of every group, the
-  fresh-count flag per set of channels and the pipelined walk select moved the misses from
-  471.9 ps (clk_core) and 287.1 ps (clk_fast), estimate 1,349 ps, to 150.7 ps on clk_core
-  with clk_fast met, estimate 1,372 ps. One more attempt, a flush per unit of the group and
-  the SECDED encoder taken off the lookup path, gave these figures. One group synthesized
-  alone meets both clocks (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`, clk_fast
-  +157.3 ps, clk_core +158.5 ps, estimate met with 24 ps), and every unit meets both corners
-  in layout. The change selection wants a stage of its own ahead of the lookup. `make synth`
-  fails on a negative worst slack, so it fails on the current RTL.
+- `make synth` of the whole design misses clk_core by 178.1 ps and clk_fast by 24.8 ps in
+  the synthesis tool's own timing, and its estimate of a layout misses by 357 ps. The
+  clk_core path runs from a group's calibration table control through the change selection
+  for the hit's key, the lookup's claim of the RAM and the write-back grant to the write-back
+  register. The clk_fast path runs in a capture hand-off queue, from its pointer to its
+  storage, whose RTL has not changed since clk_fast was met with 3.1 ps: the tool relaxes a
+  clock that it cannot meet, so other paths move with it. The estimate's path runs in the
+  register block from the apply guard to the active configuration. The APB response from
+  flops, the boundary registers of every group, the fresh-count flag per set of channels and
+  the pipelined walk select moved the clk_core miss from 471.9 ps to 150.7 ps, a flush per
+  unit of the group and the SECDED encoder off the lookup path gave 335.9 ps, and the
+  group's latency and capture mask taken from the next values of their sources give these
+  figures. One group synthesized alone meets both clocks
+  (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`, clk_fast +157.3 ps, clk_core
+  +158.5 ps, estimate met with 24 ps, before those two boundary changes), and every unit
+  meets both corners in layout. The change selection wants a stage of its own ahead of the
+  lookup. `make synth` fails on a negative worst slack, so it fails on the current RTL.
 - `make gate-check` fails on the register block: 3 of 792 configuration upsets are corrected
   but the harness's probe of `TMR_DISAGREE` does not see them flagged. The probe and the
   harness's random APB traffic date from the response without wait states and were not
   rewritten for the registered response.
 - The capture unit tests no longer reach the cover point `CountCarried` (more than one
   glitch count carried into a core cycle), so `make coverage` lists it as a known miss.
-- `top_reset_fast_edges` fires the design's `LanesInOrder` assertion in a pair slice about
-  35 ns after a fast reset whose pin falls 5 ps before a core edge. The checker and the
-  scenario's own checks pass. The case appeared when the testbench's timing driver changed
-  the hits drawn at the test's seed, and its cause in the RTL was not traced.
 
 Limits and weaknesses, each stated in doc/interface.rst where it shows at the ports:
 
@@ -432,6 +444,16 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
 - A pulse or gap shorter than one period that ends in the last bin is decoded without its
   ending edge, and the tracked level is repaired at the channel's next snapshot (counted in
   `DECODE_REPAIRS`); that hit's time can be several ticks off.
+- A lost run takes triggers of any event type, and every event of the run carries the type
+  and packing settings of its first trigger. A stall keeps every event while at most four
+  runs open behind the first one that waits for the FIFO. Each begin-of-spill, number jump,
+  change of spill number and change of request flags opens one, and a trigger that must open
+  a fifth is dropped and counted in `DROPPED_EVENTS`, with every later trigger that cannot
+  join the open run until a waiting run has entered the FIFO (doc/interface.rst, Lost
+  triggers). `trigger_unit_stall` and the `top_trigger_stall_*` tests reach the bound and
+  pass it.
+- A falling edge whose rising edge was lost in capture is taken in the mode in force at the
+  loss, because the pair slice never saw the rising edge (doc/interface.rst, Resets).
 - Ring ECC errors are counted per read, so an entry read by two overlapping windows counts
   twice. There is no scrubbing of the rings.
 - A calibration configuration copy folds into the one before it when four wait in a group,
@@ -511,14 +533,14 @@ Proofs, layout and netlists:
   happens. The proofs of the time base and reset control leave glitches and clock crossings
   unchecked.
 - The netlist test runs group 0 and the shared units as netlists and the other seven groups
-  as RTL. The whole design was not simulated as a netlist, because its synthesis needs about
+  as RTL, and leaves out the testbench's group boundary checks, whose signals a netlist does
+  not hold. The whole design was not simulated as a netlist, because its synthesis needs about
   15 GB. The trigger unit's head, grant, index and message registers now have a reset, and
   `trigger_unit_x` and `regs_x` run their unit tests from X, checking that every output is
   known from reset on.
-- Each group's triplicated flush count (`u_flush_tail` in `rbt_group`, 4 bits) lies outside
-  every laid-out unit, so no routed netlist holds it and no upset is forced into it there.
-  `make synth` counts its copies, and the gate check upsets the same register module
-  (`rbt_tmr_reg`) as the lone register.
+- The combinational glue of `rbt_group` and `rbt_top` (the capture masks, the group's status
+  and the error flags) lies outside every laid-out unit, so no layout times it. It holds no
+  register.
 - The gate check starts the RAM models of both copies from the same known contents, because
   a RAM holds some value at power-up and an X read from it would reach the voters of the
   register that latches it.
