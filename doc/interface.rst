@@ -307,23 +307,26 @@ triggers taken while time is invalid read no hits and are never pending. A fast-
 ends every pending request at once. Such a request reads no hit keyed after the reset, its
 window start no longer counts in ``B``, and it leaves as Resets describes. A group frees a
 bucket only when ``B`` has passed it at some earlier core edge, and it never takes a freed
-bucket back. After a reset a group's ring starts at the bucket of the earliest key it can
-still take, a few core cycles after the reset ends, and every earlier bucket counts as freed,
-because hits keyed there were dropped with the reset.
+bucket back. After a reset a group's ring starts at the earliest key it can still take, a few
+core cycles after the reset ends, and every earlier key counts as freed, because hits keyed
+there were dropped with the reset. After a fast-domain reset that key is 0, where the
+restarted count begins. After a core-domain reset alone it is ``C`` at the core edge at which
+the reset ends, two core cycles before ``busy_o`` falls (see Resets).
 
 ``B`` is kept per group. A group that has read a request's window no longer counts its start,
 even while other groups are still reading it, so a group with no hits near a window frees it
 as soon as ``C`` has passed the window end and the latency allows.
 
 A request whose trigger arrives at ``T`` is therefore complete in a group unless its window
-starts in an earlier bucket than ``B`` reached at some core edge before ``T``. Every request
+starts before the ring's start after the last reset, or in an earlier bucket than ``B``
+reached at some core edge before ``T``. Every request
 pending in the group holds the ring, including those queued behind the one being read, so a
 request that was held when its trigger arrived keeps every hit of its window whatever the
 latency does later. Only a latency increase, or a reset, makes a window start behind
 ``B``. A trigger taken up to the new latency minus the old one minus 16 ticks after an
 increase can open a window that reaches into buckets already freed, unless a pending
-request still holds them. Such a request leaves with the ``incomplete`` flag and the hits
-that were still held.
+request still holds them. Such a request, and one whose window starts before the ring's
+start, leaves with the ``incomplete`` flag and the hits that were still held.
 
 In a reference model you can take as pending at ``t`` every request taken by ``t``, and
 after the last fast-domain reset, whose window end plus 8 ticks, or that of an earlier
@@ -754,9 +757,10 @@ without one. Each such hit counts as a queue loss.
 Data flags in detail:
 
 * ``truncated``: the window held more hits than the hit limit.
-* ``incomplete``: the window starts in an earlier bucket than the age-out bound of some group
-  reached before the trigger arrived (see Hit retention), which follows a latency increase or
-  a reset, or the request was pending across a fast-domain reset. The flag is set when this
+* ``incomplete``: the window starts before the ring's start in some group after a reset, or
+  in an earlier bucket than the age-out bound of some group reached before the trigger
+  arrived (see Hit retention), which follows a latency increase or a reset, or the request
+  was pending across a fast-domain reset. The flag is set when this
   holds in any group, also in one that holds no hit of the window. Hits may be missing; every
   hit present is correct.
 * ``expired``: see Expiry above. Hits may be missing; every hit present is correct.
