@@ -29,7 +29,7 @@ module rbt_l1_buffer_props
     input logic                          started_o,
     input coarse_t                       ring_wm_o,
     input bucket_t                       fill_bucket_o,
-    input bucket_t                       freed_bucket_o,
+    input coarse_t                       freed_key_o,
     input logic          [RING_ADDR_W:0] head_o,
     input logic          [RING_ADDR_W:0] tail_o
 );
@@ -45,6 +45,10 @@ module rbt_l1_buffer_props
   function automatic logic bucket_before(bucket_t a, bucket_t b);
     return time_before({a, BUCKET_SHIFT'(0)}, {b, BUCKET_SHIFT'(0)});
   endfunction
+
+  bucket_t freed_bucket;
+
+  assign freed_bucket = bucket_of(freed_key_o);
 
   // Times half the range apart are neither before nor after each other, so a hold or a bound
   // protects a start only when it is clearly not after it.
@@ -105,9 +109,8 @@ module rbt_l1_buffer_props
   `RBT_PROP(TailInsideRing,
             !history_q || flush_i || ptr_t'(tail_o - tail_q) <= ptr_t'(head_q - tail_q))
   `RBT_PROP(HeadStepsByOne, !history_q || flush_i || ptr_t'(head_o - head_q) <= ptr_t'(1))
-  `RBT_PROP(FreedNotPastWatermark, !started_o || !bucket_before(
-            bucket_of(ring_wm_o), freed_bucket_o))
-  `RBT_PROP(FreedNotPastIndex, !started_o || !bucket_before(fill_bucket_o, freed_bucket_o))
+  `RBT_PROP(FreedNotPastWatermark, !started_o || !time_before(ring_wm_o, freed_key_o))
+  `RBT_PROP(FreedNotPastIndex, !started_o || !bucket_before(fill_bucket_o, freed_bucket))
 
   // Keep the newest latency bound that age-out has been given since the start
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,7 +145,7 @@ module rbt_l1_buffer_props
   ) && not_after(
       pick_start, now_i
   ) && bucket_not_after(
-      freed_bucket_o, bucket_of(pick_start)
+      freed_bucket, bucket_of(pick_start)
   );
   assign request_kept = !flush_i && not_after(
       expiry_floor, request_start_q
@@ -176,7 +179,7 @@ module rbt_l1_buffer_props
 
   `RBT_PROP(AgeoutSparesRequest, !request_watch_q || flush_i || !not_after(expiry_floor,
                                                                            request_start_q
-            ) || bucket_not_after(freed_bucket_o, bucket_of(request_start_q)))
+            ) || bucket_not_after(freed_bucket, bucket_of(request_start_q)))
 
   // Watched hit: a hit written into the ring stays there while its bucket is held
   key_t    beat_key_q;
@@ -199,7 +202,7 @@ module rbt_l1_buffer_props
   assign hit_live = not_after(
       expiry_floor, hit_coarse_q
   ) && bucket_not_after(
-      freed_bucket_o, bucket_of(hit_coarse_q)
+      freed_bucket, bucket_of(hit_coarse_q)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

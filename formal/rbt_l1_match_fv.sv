@@ -52,6 +52,8 @@ module rbt_l1_match_fv
   coarse_t                        ring_wm;
   bucket_t                        fill_bucket;
   bucket_t                        freed_bucket;
+  coarse_t                        freed_key;
+  assign freed_bucket = bucket_t'(freed_key >> BUCKET_SHIFT);
   logic      [         PTR_W-1:0] head;
   logic      [         PTR_W-1:0] tail;
   logic      [               1:0] ecc_corrected;
@@ -221,7 +223,7 @@ module rbt_l1_match_fv
       .started_o          (started),
       .ring_wm_o          (ring_wm),
       .fill_bucket_o      (fill_bucket),
-      .freed_bucket_o     (freed_bucket),
+      .freed_key_o        (freed_key),
       .head_o             (head),
       .tail_o             (tail),
       .ecc_corrected_o    (ecc_corrected),
@@ -259,7 +261,7 @@ module rbt_l1_match_fv
       .started_i        (started),
       .ring_wm_i        (ring_wm),
       .fill_bucket_i    (fill_bucket),
-      .freed_bucket_i   (freed_bucket),
+      .freed_key_i      (freed_key),
       .head_i           (head),
       .tail_i           (tail),
       .status_valid_o   (status_valid),

@@ -8,6 +8,8 @@ module rbt_derandomizer
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 flush_i,
+    // the fast domain is blocked for a reset, after which its count restarts at 0
+    input  logic                                 restart_i,
     input  edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes_i,
     input  chan_cfg_t  [GROUP_CHANNELS-1:0]      cfg_i,
     input  orphan_t                              orphan_timeout_i,
@@ -81,6 +83,39 @@ module rbt_derandomizer
       now_bound_q <= now_bound_d;
     end
   end
+
+  // Start the stream after a reset from the earliest key that can still come: 0 after a fast
+  // reset, where the restarted count begins, and C at the core edge at which a core reset
+  // ended. Every edge before it was dropped with the reset. Now is valid from the second
+  // warm cycle on and has advanced one core cycle since that edge. A flush loads the merge
+  // with the later of this floor and now - CAPTURE_BOUND.
+  localparam coarse_t CORE_STEP = coarse_t'(2);
+
+  coarse_t floor_d;
+  coarse_t floor_q;
+  logic    floor_mismatch;
+  coarse_t restart_bound;
+
+  always_comb begin
+    floor_d = floor_q;
+    if (restart_i) begin
+      floor_d = '0;
+    end else if (warm_q == 2'b10) begin
+      floor_d = now_i - CORE_STEP;
+    end
+  end
+
+  rbt_tmr_reg #(
+      .WIDTH(COARSE_W)
+  ) u_floor (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (floor_d),
+      .q_o       (floor_q),
+      .mismatch_o(floor_mismatch)
+  );
+
+  assign restart_bound = time_before(now_bound_q, floor_q) ? floor_q : now_bound_q;
 
   // One slice, one queue and one pending loss mark per channel
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_channel
@@ -365,7 +400,7 @@ module rbt_derandomizer
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (clear),
-      .restart_bound_i(now_bound_q),
+      .restart_bound_i(restart_bound),
       .ready_i        (ready_i),
       .leaf_valid_i   (leaf_valid),
       .leaf_mark_i    (leaf_mark),
@@ -384,12 +419,14 @@ module rbt_derandomizer
     if (!rst_ni) begin
       tmr_error_q <= 1'b0;
     end else begin
-      tmr_error_q <= warm_mismatch || (|queue_tmr_error) || merge_tmr_error;
+      tmr_error_q <= warm_mismatch || floor_mismatch || (|queue_tmr_error) || merge_tmr_error;
     end
   end
 
   assign tmr_error_o = tmr_error_q;
 
+  `RBT_COVER(RestartFromFloor, clear && !$isunknown(floor_q) && time_before(now_bound_q, floor_q),
+             clk_i, rst_ni)
   `RBT_ASSERT(StreamOneKind, !(hit_valid_o && loss_valid_o), clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(CountersKnown, {orphan_o, unpaired_trailing_o, queue_loss_o}, clk_i, rst_ni)
 

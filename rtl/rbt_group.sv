@@ -216,6 +216,7 @@ module rbt_group
       .clk_i              (clk_core_i),
       .rst_ni             (rst_core_ni),
       .flush_i            (flush_derandomizer),
+      .restart_i          (fast_in_reset_q),
       .lanes_i            (lanes),
       .cfg_i              (chan_cfg_q),
       .orphan_timeout_i   (orphan_timeout_q),
@@ -343,7 +344,8 @@ module rbt_group
   logic loss_bit;
   logic started;
   coarse_t ring_wm;
-  bucket_t fill_bucket, freed_bucket;
+  bucket_t fill_bucket;
+  coarse_t freed_key;
   logic [RING_ADDR_W:0] head, tail;
   logic l1_tmr_error, engine_tmr_error;
 
@@ -375,7 +377,7 @@ module rbt_group
       .started_o          (started),
       .ring_wm_o          (ring_wm),
       .fill_bucket_o      (fill_bucket),
-      .freed_bucket_o     (freed_bucket),
+      .freed_key_o        (freed_key),
       .head_o             (head),
       .tail_o             (tail),
       .ecc_corrected_o    (ecc_corrected_o[1:0]),
@@ -413,7 +415,7 @@ module rbt_group
       .started_i             (started),
       .ring_wm_i             (ring_wm),
       .fill_bucket_i         (fill_bucket),
-      .freed_bucket_i        (freed_bucket),
+      .freed_key_i           (freed_key),
       .head_i                (head),
       .tail_i                (tail),
       .status_valid_o        (status_valid_o),

@@ -43,7 +43,7 @@ module rbt_l1_buffer
     output logic                              started_o,
     output coarse_t                           ring_wm_o,
     output bucket_t                           fill_bucket_o,
-    output bucket_t                           freed_bucket_o,
+    output coarse_t                           freed_key_o,
     output logic         [     RING_ADDR_W:0] head_o,
     output logic         [     RING_ADDR_W:0] tail_o,
     // counter pulses: bit 0 ring, bit 1 index
@@ -65,7 +65,7 @@ module rbt_l1_buffer
     logic    started;
     coarse_t wm;
     bucket_t claimed;
-    bucket_t freed;
+    coarse_t freed;
     ptr_t    head;
     ptr_t    tail;
   } ring_state_t;
@@ -161,6 +161,7 @@ module rbt_l1_buffer
   logic                           index_error;
   logic                           apply_ahead;
   logic                           apply_in_ring;
+  bucket_t                        freed_bucket;
 
   logic                           ram_req;
   logic        [ RING_ADDR_W-1:0] ram_addr;
@@ -226,7 +227,8 @@ module rbt_l1_buffer
   assign segment_ptr = hit_segment ? state_q.head : state_q.head + ptr_t'(ring_write);
 
   // Age-out result: move the tail only to an entry inside the ring
-  assign apply_ahead = ageout_apply && bucket_before(state_q.freed, ageout_target);
+  assign freed_bucket = bucket_of(state_q.freed);
+  assign apply_ahead = ageout_apply && bucket_before(freed_bucket, ageout_target);
   assign apply_in_ring = (index_ptr - state_q.tail) <= occupancy;
 
   always_comb begin
@@ -234,15 +236,17 @@ module rbt_l1_buffer
     if (flush_i) begin
       state_d = '0;
     end else begin
+      // Start at the first watermark, the earliest key the ring can still take. Every
+      // earlier key counts as freed, so a window that starts there is flagged incomplete.
       if (first_beat) begin
         state_d.started = 1'b1;
-        state_d.freed   = bucket_of(beat_wm_q);
+        state_d.freed   = beat_wm_q;
       end
       if (state_q.started || first_beat) state_d.wm = beat_wm_q;
       state_d.claimed = segment_push ? segment_end : claimed_now;
       if (ring_write) state_d.head = state_q.head + ptr_t'(1);
       if (apply_ahead) begin
-        state_d.freed = ageout_target;
+        state_d.freed = {ageout_target, BUCKET_SHIFT'(0)};
         if (!index_error && apply_in_ring) state_d.tail = index_ptr;
       end
     end
@@ -307,7 +311,7 @@ module rbt_l1_buffer
       .started_i     (state_q.started),
       .ring_wm_i     (state_q.wm),
       .fill_bucket_i (fill_bucket_o),
-      .freed_bucket_i(state_q.freed),
+      .freed_bucket_i(freed_bucket),
       .index_req_o   (ageout_req),
       .index_bucket_o(ageout_bucket),
       .index_gnt_i   (ageout_gnt),
@@ -397,12 +401,12 @@ module rbt_l1_buffer
   end
 
   // Outputs
-  assign started_o      = state_q.started;
-  assign ring_wm_o      = state_q.wm;
-  assign freed_bucket_o = state_q.freed;
-  assign head_o         = state_q.head;
-  assign tail_o         = state_q.tail;
-  assign tmr_error_o    = state_mismatch || index_tmr_error || ageout_tmr_error;
+  assign started_o   = state_q.started;
+  assign ring_wm_o   = state_q.wm;
+  assign freed_key_o = state_q.freed;
+  assign head_o      = state_q.head;
+  assign tail_o      = state_q.tail;
+  assign tmr_error_o = state_mismatch || index_tmr_error || ageout_tmr_error;
 
   // Assertions
   `RBT_ASSERT_INIT(RingDepthPow2, (1 << RING_ADDR_W) == RING_DEPTH)
@@ -426,11 +430,11 @@ module rbt_l1_buffer
   `RBT_ASSERT(LossSpanForward, loss_set |-> !time_before(beat_last_q, beat_key_q.coarse), clk_i,
               rst_ni)
   `RBT_COVER(LossSpanCrossesBucket, beat_loss_valid_q && last_bucket != hit_bucket, clk_i, rst_ni)
-  `RBT_ASSERT(FreedNotPastWatermark, state_q.started |-> !bucket_before(bucket_of(state_q.wm),
-                                                                        state_q.freed), clk_i,
-              rst_ni)
-  `RBT_ASSERT(FreedNotPastIndex, state_q.started |-> !bucket_before(fill_bucket_o, state_q.freed),
+  `RBT_ASSERT(FreedNotPastWatermark, state_q.started |-> !time_before(state_q.wm, state_q.freed),
               clk_i, rst_ni)
+  `RBT_ASSERT(FreedNotPastIndex, state_q.started |-> !bucket_before(fill_bucket_o, freed_bucket),
+              clk_i, rst_ni)
+  `RBT_COVER(StartMidBucket, first_beat && beat_wm_q[BUCKET_SHIFT-1:0] != '0, clk_i, rst_ni)
   `RBT_ASSERT(AgeoutEntryInRing, apply_ahead && !index_error |-> apply_in_ring, clk_i, rst_ni)
   `RBT_ASSERT(ReadInRing, ring_rd_gnt_o |-> (ring_rd_ptr_i - state_q.tail) < occupancy, clk_i,
               rst_ni)

@@ -44,7 +44,7 @@ module rbt_match_engine
     input  logic                           started_i,
     input  coarse_t                        ring_wm_i,
     input  bucket_t                        fill_bucket_i,
-    input  bucket_t                        freed_bucket_i,
+    input  coarse_t                        freed_key_i,
     input  logic           [RING_ADDR_W:0] head_i,
     input  logic           [RING_ADDR_W:0] tail_i,
     // status FIFO read side
@@ -413,7 +413,7 @@ module rbt_match_engine
       indexed_q <= (ctrl_q.state == ENG_WAIT) && started_i && !flush_i && bucket_before(
           bucket_of(ctrl_q.start), fill_bucket_i
       );
-      behind_q <= bucket_before(bucket_of(ctrl_q.start), freed_bucket_i);
+      behind_q <= time_before(ctrl_q.start, freed_key_i);
     end
   end
 

@@ -104,6 +104,7 @@ module tb_rbt_derandomizer;
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .flush_i            (flush),
+      .restart_i          (1'b0),
       .lanes_i            (lanes),
       .cfg_i              (cfg),
       .orphan_timeout_i   (timeout),

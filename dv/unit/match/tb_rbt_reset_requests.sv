@@ -58,7 +58,7 @@ module tb_rbt_reset_requests;
   logic started;
   coarse_t ring_wm;
   bucket_t fill_bucket;
-  bucket_t freed_bucket;
+  coarse_t freed_key;
   ptr_t head;
   ptr_t tail;
   logic [1:0] ecc_corrected;
@@ -128,7 +128,7 @@ module tb_rbt_reset_requests;
       .started_o          (started),
       .ring_wm_o          (ring_wm),
       .fill_bucket_o      (fill_bucket),
-      .freed_bucket_o     (freed_bucket),
+      .freed_key_o        (freed_key),
       .head_o             (head),
       .tail_o             (tail),
       .ecc_corrected_o    (ecc_corrected),
@@ -166,7 +166,7 @@ module tb_rbt_reset_requests;
       .started_i             (started),
       .ring_wm_i             (ring_wm),
       .fill_bucket_i         (fill_bucket),
-      .freed_bucket_i        (freed_bucket),
+      .freed_key_i           (freed_key),
       .head_i                (head),
       .tail_i                (tail),
       .status_valid_o        (status_valid),
