@@ -12,6 +12,8 @@ module tb_rbt_derandomizer;
   localparam int LATEST = -2;
   // core cycles from the merge's restart to the fine-time stage's output
   localparam int RESTART_LAG = 3;
+  // the unit flushes itself for two core cycles after a reset
+  localparam int WARM_CYCLES = 2;
 
   // one edge as the stimulus knows it, in absolute bins
   typedef struct {
@@ -33,6 +35,7 @@ module tb_rbt_derandomizer;
   logic                              clk;
   logic                              rst_n;
   logic                              flush;
+  logic                              restart;
   edge_lane_t    [CHANNELS-1:0][1:0] lanes;
   chan_cfg_t     [CHANNELS-1:0]      cfg;
   orphan_t                           timeout;
@@ -99,12 +102,20 @@ module tb_rbt_derandomizer;
   int                                next_change      [CHANNELS];
   int                                changes_made;
   int                                split_pulses;
+  bit                                restart_flush;
+  int                                reset_flush;
+  longint                            floor_tick;
+  coarse_t                           floor_key;
+  int                                reset_starts;
+  int                                flushed_edges;
+  int                                floor_starts;
+  int                                flush_beats;
 
   rbt_derandomizer u_derandomizer (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .flush_i            (flush),
-      .restart_i          (1'b0),
+      .restart_i          (restart),
       .lanes_i            (lanes),
       .cfg_i              (cfg),
       .orphan_timeout_i   (timeout),
@@ -136,9 +147,10 @@ module tb_rbt_derandomizer;
       .stream_o           (stream)
   );
 
-  // flush and now as sampled at the last RESTART_LAG + 1 core edges
+  // flush, now and the floor of the stream as sampled at the last RESTART_LAG + 1 core edges
   logic   [RESTART_LAG:0] flush_history;
   longint                 now_history   [RESTART_LAG+1];
+  coarse_t                floor_history [RESTART_LAG+1];
 
   initial clk = 1'b0;
   always #1607.5 clk = ~clk;
@@ -279,11 +291,8 @@ module tb_rbt_derandomizer;
     end
   endtask
 
-  // Scenario: the group's hit path is flushed as rbt_group drives it, a stale now while the
-  // fast domain is blocked and a tail after it, while the first hits are still in the
-  // pipeline. Every first hit that has not left by then is dropped. The second hits are
-  // delivered after the flush and must all leave.
-  task automatic build_flush();
+  // First trains, delivered before the flush begins
+  task automatic build_first_phase();
     longint last_ready;
     timeout_ticks = $urandom_range(8, 200);
     last_ready = 0;
@@ -296,11 +305,44 @@ module tb_rbt_derandomizer;
         if (edges[c][k].ready > last_ready) last_ready = edges[c][k].ready;
       end
     end
-    flush_tick  = last_ready + $urandom_range(1, 8);
+    flush_tick = last_ready + $urandom_range(1, 8);
+  endtask
+
+  // Scenario: the hit path is flushed with restart_i low, a stale now for some cycles, then a
+  // jump of now and a tail, while the first hits are still in the pipeline. Every first hit
+  // that has not left by then is dropped. The second hits are delivered after the flush and
+  // must all leave.
+  task automatic build_flush();
+    build_first_phase();
     flush_block = $urandom_range(1, 12);
     flush_tail  = 6;
     flush_jump  = $urandom_range(0, 3000);
     split_tick  = flush_tick + 1 + flush_jump + 2 * flush_tail + 12;
+    add_second_phase();
+  endtask
+
+  // Scenario: a fast-domain reset as rbt_group passes it on. restart_i and flush are up while
+  // the fast domain is blocked and now is stale, then now restarts at a small value of a count
+  // that began at 0, and the flush goes on for a tail. The first watermark after the flush is
+  // the later of now - CAPTURE_BOUND and 0, so a short tail starts the stream from 0.
+  task automatic build_restart();
+    longint stale;
+    longint zero;
+    build_first_phase();
+    restart_flush = 1'b1;
+    flush_block   = $urandom_range(1, 12);
+    flush_tail    = $urandom_range(2, 12);
+    // now stops at the first even value from the flush tick on, and the count's 0 lies at
+    // the next multiple of its turn
+    stale      = flush_tick + (flush_tick - now_abs) % 2;
+    zero       = (stale / WRAP + 1) * WRAP;
+    flush_jump = zero + 2 * $urandom_range(0, 12) - stale;
+    split_tick = flush_tick + 1 + flush_jump + 2 * flush_tail + 12;
+    add_second_phase();
+  endtask
+
+  // Second trains, delivered after the flush
+  task automatic add_second_phase();
     for (int c = 0; c < CHANNELS; c++) begin
       void'(add_train(
           c,
@@ -610,6 +652,11 @@ module tb_rbt_derandomizer;
     return now_abs - ((now_abs - longint'(value)) % WRAP + WRAP) % WRAP;
   endfunction
 
+  function automatic bit is_before(coarse_t a, coarse_t b);
+    coarse_t d = b - a;
+    return d != 0 && d < coarse_t'(1 << (COARSE_W - 1));
+  endfunction
+
   function automatic void fail(string text);
     errors++;
     $error("cycle %0d: %s", cycle, text);
@@ -622,7 +669,9 @@ module tb_rbt_derandomizer;
     longint  id;
     longint  wm;
     longint  oldest;
-    longint  restart;
+    coarse_t restart_key;
+    coarse_t bound_key;
+    bit      last_load;
     expect_t e;
     if (stream.hit_valid && stream.loss_valid) fail("hit and loss mark in one beat");
     // Nothing leaves while a flush is held in the fine-time stage or the merge output
@@ -692,13 +741,31 @@ module tb_rbt_derandomizer;
       end
     end
     wm = unwrap(stream.watermark);
-    // A flushed merge restarts the watermark from now - CAPTURE_BOUND, which then passes the
-    // fine-time stage with its fixed latency
-    if (flush_history[RESTART_LAG-1]) begin
-      restart = now_history[RESTART_LAG] - BOUND;
-      if (wm != restart) fail($sformatf("watermark %0d after a flush, expected %0d", wm, restart));
-      flush_restarts++;
-    end else if (watermark_seen && wm < watermark_abs) begin
+    // A flushed merge restarts the watermark from the later of now - CAPTURE_BOUND and the
+    // floor, in the count's own order, and the fine-time stage passes it on with its fixed
+    // latency. The last load of a flush is the stream's first watermark. A load in the unit's
+    // own flushed cycles after a reset is not checked unless it is the last, because the floor
+    // takes C only at the end of them and a flush held longer loads the merge again.
+    last_load = flush_history[RESTART_LAG-1] && !flush_history[RESTART_LAG-2];
+    if (flush_history[RESTART_LAG-1] && (last_load || cycle - RESTART_LAG + 1 > WARM_CYCLES)) begin
+      bound_key   = coarse_t'(now_history[RESTART_LAG] - BOUND);
+      restart_key = bound_key;
+      if (is_before(bound_key, floor_history[RESTART_LAG])) restart_key = floor_history[RESTART_LAG];
+      if (last_load) begin
+        $display("cycle %0d: first watermark %0d after the %s, expected the later of %0d and %0d",
+                 cycle, stream.watermark, flush_state == 0 ? "reset" : "flush", bound_key,
+                 floor_history[RESTART_LAG]);
+        if (restart_key != bound_key) floor_starts++;
+        if (flush_state == 0) reset_starts++;
+        else flush_restarts++;
+      end
+      if (stream.watermark != restart_key) begin
+        fail($sformatf("watermark %0d %s the %s, expected %0d", stream.watermark,
+                       last_load ? "after" : "during", flush_state == 0 ? "reset" : "flush",
+                       restart_key));
+      end
+      flush_beats++;
+    end else if (!flush_history[RESTART_LAG-1] && watermark_seen && wm < watermark_abs) begin
       fail($sformatf("watermark back from %0d to %0d", watermark_abs, wm));
     end
     // The watermark may pass now - CAPTURE_BOUND when every channel holds a queued hit, since
@@ -859,9 +926,23 @@ module tb_rbt_derandomizer;
           next_edge[c]++;
           continue;
         end
+        // Drop a first edge still queued when the flush begins, as a reset of capture does
+        if (flush && e.stamp / 32 < split_tick) begin
+          next_edge[c]++;
+          flushed_edges++;
+          continue;
+        end
         if (e.stamp / 32 < now_abs - BOUND) begin
           $fatal(1, "stimulus: channel %0d edge at tick %0d delivered past the bound at %0d", c,
                  e.stamp / 32, now_abs);
+        end
+        if (flush) begin
+          $fatal(1, "stimulus: channel %0d edge at tick %0d delivered during a flush", c,
+                 e.stamp / 32);
+        end
+        if (e.stamp / 32 < floor_tick) begin
+          $fatal(1, "stimulus: channel %0d edge at tick %0d before the floor at %0d", c,
+                 e.stamp / 32, floor_tick);
         end
         if (cfg_at(c, now_abs) != cfg_at(c, e.ready)) begin
           $fatal(1, "stimulus: channel %0d edge due at %0d delivered at %0d after a change", c,
@@ -890,6 +971,19 @@ module tb_rbt_derandomizer;
     end
   endfunction
 
+  // Note the earliest key the lanes can still carry after the coming core edge: C at the edge
+  // that ends a core reset, and 0 of the restarted count from an edge with restart_i up
+  function automatic void note_floor();
+    if (cycle == 1) begin
+      floor_tick = now_abs;
+      floor_key  = coarse_t'(now_abs);
+    end
+    if (restart) begin
+      floor_tick = (now_abs / WRAP + 1) * WRAP;
+      floor_key  = '0;
+    end
+  endfunction
+
   // Drop the first hits still expected when the flush starts
   function automatic void drop_first_phase();
     foreach (first_phase[id]) begin
@@ -900,16 +994,19 @@ module tb_rbt_derandomizer;
     end
   endfunction
 
-  // Advance now, and in the flush scenario hold the flush with now stale for the blocked
-  // cycles, then jump now as a restarted count does and hold the flush for the tail
+  // Advance now, and in the flush scenarios hold the flush with now stale for the blocked
+  // cycles, with restart_i up in the restart scenario, then jump now and hold the flush for
+  // the tail. The first core cycles after the reset are flushed as the group flushes them.
   function automatic void step_time();
+    if (cycle == reset_flush) flush = 1'b0;
     case (flush_state)
       0: begin
         now_abs += 2;
         if (flush_tick >= 0 && now_abs >= flush_tick) begin
-          $display("cycle %0d: flush for %0d + %0d cycles, now jumps by %0d", cycle, flush_block,
-                   flush_tail, flush_jump);
+          $display("cycle %0d: flush for %0d + %0d cycles, now jumps by %0d%s", cycle, flush_block,
+                   flush_tail, flush_jump, restart_flush ? ", restart_i up while blocked" : "");
           flush       = 1'b1;
+          restart     = restart_flush;
           flush_state = 1;
           flush_left  = flush_block;
           drop_first_phase();
@@ -919,8 +1016,13 @@ module tb_rbt_derandomizer;
         flush_left--;
         if (flush_left == 0) begin
           now_abs += flush_jump;
+          restart     = 1'b0;
           flush_state = 2;
           flush_left  = flush_tail;
+          if (restart_flush) begin
+            $display("cycle %0d: count restarted, now %0d", cycle, coarse_t'(now_abs));
+            if (now_abs % WRAP > 24) $fatal(1, "stimulus: count restarted at %0d", now_abs % WRAP);
+          end
         end
       end
       2: begin
@@ -942,6 +1044,9 @@ module tb_rbt_derandomizer;
 
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "random";
     if (!$value$plusargs("TIMEOUT=%d", timeout_ticks)) timeout_ticks = 100;
+    // +RESET_FLUSH holds flush_i for that many core cycles after the core reset, 9 by default
+    // as the group holds it for its flush tail
+    if (!$value$plusargs("RESET_FLUSH=%d", reset_flush)) reset_flush = 9;
     errors          = 0;
     allow_loss      = 1'b0;
     capture_loss    = 1'b0;
@@ -958,13 +1063,19 @@ module tb_rbt_derandomizer;
     split_tick      = -1;
     flushed_hits    = 0;
     flush_restarts  = 0;
+    restart_flush   = 1'b0;
+    reset_starts    = 0;
+    flushed_edges   = 0;
+    floor_starts    = 0;
+    flush_beats     = 0;
     flush_history   = '0;
     changes_made    = 0;
     split_pulses    = 0;
     last_tick       = 0;
     cfg             = '0;
     lanes           = '0;
-    flush           = 1'b0;
+    flush           = reset_flush != 0;
+    restart         = 1'b0;
     for (int c = 0; c < CHANNELS; c++) begin
       next_edge[c]      = 0;
       next_change[c]    = 0;
@@ -979,6 +1090,8 @@ module tb_rbt_derandomizer;
     now_abs    = 3 * WRAP - 200 - 2 * longint'($urandom_range(0, 50));
     start_tick = now_abs + 60;
     now        = coarse_t'(now_abs);
+    floor_tick = now_abs;
+    floor_key  = now;
     case (scenario)
       "random":     build_random();
       "burst":      build_burst();
@@ -989,6 +1102,7 @@ module tb_rbt_derandomizer;
       "coincident": build_coincident();
       "lossrun":    build_lossrun();
       "flush":      build_flush();
+      "restart":    build_restart();
       "capture_loss": build_capture_loss();
       "reconfig":   build_reconfig();
       default:      $fatal(1, "unknown scenario %s", scenario);
@@ -1012,6 +1126,7 @@ module tb_rbt_derandomizer;
     if (capture_loss) $display("%0d edges lost in capture", capture_lost_edges);
 
     // Reset
+    $display("core reset at C = %0d, flush held for %0d core cycles after it", now, reset_flush);
     rst_n = 1'b0;
     cycle = 0;
     repeat (4) @(negedge clk);
@@ -1023,10 +1138,15 @@ module tb_rbt_derandomizer;
       @(negedge clk);
       cycle++;
       if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
-      flush_history = {flush_history[RESTART_LAG-1:0], flush};
-      for (int k = RESTART_LAG; k > 0; k--) now_history[k] = now_history[k-1];
-      now_history[0] = now_abs;
-      if (cycle > 8) check_beat();
+      note_floor();
+      flush_history = {flush_history[RESTART_LAG-1:0], flush || cycle <= WARM_CYCLES};
+      for (int k = RESTART_LAG; k > 0; k--) begin
+        now_history[k]   = now_history[k-1];
+        floor_history[k] = floor_history[k-1];
+      end
+      now_history[0]   = now_abs;
+      floor_history[0] = floor_key;
+      if (cycle > RESTART_LAG) check_beat();
       step_time();
       apply_changes();
       drive_lanes();
@@ -1059,13 +1179,16 @@ module tb_rbt_derandomizer;
     check_losses();
     if (watermark_abs < last_tick) fail("watermark never passed the last edge");
     $display("watermark ahead of now - CAPTURE_BOUND in %0d beats", watermark_ahead);
+    $display("%0d first watermarks checked after the reset and %0d after a flush, %0d of them from the floor, %0d flushed beats checked",
+             reset_starts, flush_restarts, floor_starts, flush_beats);
+    if (reset_starts != 1) fail("first watermark after the reset not checked");
     if (flush_tick >= 0) begin
-      $display("flush: %0d of %0d first hits dropped, %0d restart beats checked", flushed_hits,
-               first_phase.size(), flush_restarts);
+      $display("flush: %0d of %0d first hits dropped, %0d edges not delivered", flushed_hits,
+               first_phase.size(), flushed_edges);
       if (flush_state != 3) fail("flush not done");
       if (flushed_hits == 0) fail("flush found no hit in the pipeline");
       if (flushed_hits == first_phase.size()) fail("no first hit left before the flush");
-      if (flush_restarts == 0) fail("no restarted watermark seen");
+      if (flush_restarts != 1) fail("first watermark after the flush not checked");
     end
     if (burst_key_limit >= 0) begin
       $display("burst: %0d hits left in %0d cycles", burst_hits, burst_last - burst_first + 1);
