@@ -213,6 +213,26 @@ module tb_rbt_l1_buffer;
     wm_seen = ring_wm;
   end
 
+  // The freed key starts at the ring's start key and age-out moves it forward only, to the
+  // start of a later bucket
+  coarse_t freed_seen;
+  bit freed_seen_valid;
+  int unsigned freed_moves;
+  int unsigned moves_from_start;
+
+  always @(negedge clk) begin
+    if (rst_n && started && freed_seen_valid && freed_key != freed_seen) begin
+      if (freed_key[BUCKET_SHIFT-1:0] != '0 || !is_before(freed_seen, freed_key)) begin
+        fail($sformatf("freed key moved from %0d to %0d, not to a later bucket start", freed_seen,
+                       freed_key));
+      end
+      freed_moves++;
+      if (freed_seen[BUCKET_SHIFT-1:0] != '0) moves_from_start++;
+    end
+    freed_seen_valid = rst_n && started && !flush;
+    freed_seen = freed_key;
+  end
+
   // Start from an empty ring
   task automatic reset_model();
     model.delete();
@@ -239,6 +259,8 @@ module tb_rbt_l1_buffer;
     reset_model();
     stream.watermark = gen_wm;
     repeat (2) @(posedge clk);
+    #1;
+    check_start(gen_wm, "flush");
   endtask
 
   // Mark every bucket from the key to key + span; a bucket is due when the watermark
@@ -351,7 +373,7 @@ module tb_rbt_l1_buffer;
   // Age-out invariants that hold every cycle
   task automatic check_invariants(bit hold_stable);
     if (!started) return;
-    if (bucket_lt(bucket_of(ring_wm), freed_bucket)) fail("freed bucket past the ring watermark");
+    if (is_before(ring_wm, freed_key)) fail("freed key past the ring watermark");
     if (bucket_lt(fill_bucket, freed_bucket)) fail("freed bucket past the index");
     if (hold_stable && hold_valid && bucket_lt(bucket_of(hold_start), freed_bucket))
       fail("age-out freed a bucket of the pending request");
@@ -535,15 +557,15 @@ module tb_rbt_l1_buffer;
     end
   endtask
 
-  // The ring starts from the first beat after a flush, never from one shown during it
+  // The ring starts from the first beat after a flush, never from one shown during it, and
+  // every key before that beat's watermark counts as freed
   task automatic check_start(coarse_t start_wm, string phase);
     if (!started) fail($sformatf("%s: ring not started", phase));
     if (ring_wm != start_wm) begin
       fail($sformatf("%s: ring watermark %0d, expected %0d", phase, ring_wm, start_wm));
     end
-    if (freed_bucket != bucket_of(start_wm)) begin
-      fail($sformatf("%s: freed bucket %0d, expected %0d", phase, freed_bucket, bucket_of(start_wm)
-           ));
+    if (freed_key != start_wm) begin
+      fail($sformatf("%s: freed key %0d, expected the start key %0d", phase, freed_key, start_wm));
     end
     if (head != '0 || tail != '0) fail($sformatf("%s: ring not empty", phase));
   endtask
@@ -747,6 +769,9 @@ module tb_rbt_l1_buffer;
     bit flush_restart;
     bit index_port;
     bit index_error_ageout;
+    bit start_key_only;
+    coarse_t start_key;
+    coarse_t bound;
     int unsigned before_count;
     bucket_t next;
     ptr_t want;
@@ -759,6 +784,7 @@ module tb_rbt_l1_buffer;
     flush_restart = $test$plusargs("FLUSH_RESTART_ONLY");
     index_port = $test$plusargs("INDEX_PORT_ONLY");
     index_error_ageout = $test$plusargs("INDEX_ERROR_AGEOUT_ONLY");
+    start_key_only = $test$plusargs("START_KEY_ONLY");
     index_port_check = 1'b0;
     index_outstanding = 0;
     index_results = 0;
@@ -793,6 +819,9 @@ module tb_rbt_l1_buffer;
     applies_dropped = 0;
     checks_queued = 0;
     max_span = 0;
+    freed_seen_valid = 1'b0;
+    freed_moves = 0;
+    moves_from_start = 0;
     spans_sent = 0;
     span_buckets_checked = 0;
     long_spans = 0;
@@ -830,6 +859,47 @@ module tb_rbt_l1_buffer;
       $display("[l1] watermark %0d during the flush, time restarted at %0d", stale, now);
       end_flush("flush restart", stale);
       finish_run("flush restart");
+    end
+
+    // +START_KEY_ONLY: the ring restarts from a watermark in the middle of a bucket. The freed
+    // key is that watermark, stays there while age-out's bound is in the same bucket, and then
+    // moves to bucket starts only.
+    if (start_key_only) begin
+      $display("[l1] ring start in the middle of a bucket, then age-out");
+      do_flush();
+      run_traffic(300, 300, 10, 1'b0);
+      @(negedge clk);
+      stream.hit_valid = 1'b0;
+      stream.loss_valid = 1'b0;
+      flush = 1'b1;
+      repeat (3) @(negedge clk);
+      start_key = {bucket_of(now) + bucket_t'(3), BUCKET_SHIFT'(37)};
+      now = start_key + coarse_t'(CAPTURE_BOUND);
+      flush = 1'b0;
+      reset_model();
+      stream.watermark = gen_wm;
+      $display("[l1] ring restarts at %0d, %0d ticks into bucket %0d", gen_wm,
+               gen_wm[BUCKET_SHIFT-1:0], bucket_of(gen_wm));
+      repeat (2) @(posedge clk);
+      #1;
+      check_start(start_key, "start key");
+      latency = 14'(LATENCY_MIN);
+      before_count = moves_from_start;
+      while (moves_from_start == before_count && is_before(now, start_key + coarse_t'(1000))) begin
+        run_traffic(1, 300, 10, 1'b0);
+        // two buckets of slack for the bound's pipeline
+        bound = now - coarse_t'(latency) - coarse_t'(TRIGGER_MARGIN + 2 * BUCKET_TICKS);
+        if (freed_key == start_key && bucket_lt(bucket_of(start_key), bucket_of(bound))) begin
+          fail($sformatf("freed key still at the start key %0d at now %0d", start_key, now));
+        end
+      end
+      $display("[l1] freed key %0d after age-out at now %0d", freed_key, now);
+      if (moves_from_start == before_count) fail("age-out never moved the freed key from the start");
+      run_traffic(600, 300, 10, 1'b0);
+      check_freed("start key");
+      check_contents();
+      $display("[l1] freed key moved %0d times", freed_moves);
+      finish_run("start key");
     end
 
     // +INDEX_PORT_ONLY: engine index reads while age-out reads the same index
