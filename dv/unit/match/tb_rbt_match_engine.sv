@@ -29,6 +29,7 @@ module tb_rbt_match_engine;
     coarse_t      made_at;
     bit           must_be_incomplete;
     bit           may_be_incomplete;
+    bit           before_ring;
     bit           before_reset;
     bit           after_reset;
     bit           check_reads;
@@ -249,6 +250,9 @@ module tb_rbt_match_engine;
   // watermark the ring starts from after a reset, while windows can still reach behind it
   bit ring_fresh;
   coarse_t ring_first;
+  // beats after a reset or flush that keep the watermark at the ring's start
+  int unsigned start_beats;
+  int unsigned before_ring_seen;
 
   function automatic bucket_t bucket_of(coarse_t t);
     return t[COARSE_W-1:BUCKET_SHIFT];
@@ -443,9 +447,9 @@ module tb_rbt_match_engine;
       if (planned.size() > 0 && is_before(planned[0].hit.key.coarse, target)) begin
         target = planned[0].hit.key.coarse;
       end
-      if (is_before(gen_wm, target)) gen_wm = target;
+      if (start_beats == 0 && is_before(gen_wm, target)) gen_wm = target;
     end else begin
-      if (is_before(gen_wm, now - coarse_t'(CAPTURE_BOUND))) begin
+      if (start_beats == 0 && is_before(gen_wm, now - coarse_t'(CAPTURE_BOUND))) begin
         gen_wm = now - coarse_t'(CAPTURE_BOUND);
       end
       want_hit  = $urandom_range(0, 999) < hit_permille;
@@ -479,6 +483,7 @@ module tb_rbt_match_engine;
       end
     end
     stream.watermark = gen_wm;
+    if (start_beats > 0) start_beats--;
     if (ring_fresh && coarse_t'(now - ring_first) > coarse_t'(LATENCY_MAX + 2 * BUCKET_TICKS)) begin
       ring_fresh = 1'b0;
     end
@@ -517,12 +522,23 @@ module tb_rbt_match_engine;
     p.check_reads = 1'b0;
     p.expected_reads = 0;
     p.reads = 0;
-    // A ring holds no hit keyed before the bucket of the watermark it started from, so a
-    // window that starts in an earlier bucket is behind the age-out bound from the start.
-    if (ring_fresh && !run && !time_invalid &&
-        is_before({bucket_of(p.req.window_start), BUCKET_SHIFT'(0)},
-                  {bucket_of(ring_first), BUCKET_SHIFT'(0)})) begin
+    p.before_ring = 1'b0;
+    p = placed(p);
+    next_event = next_event + event_num_t'(run ? 3 : 1);
+    fifo.push_back(p);
+  endtask
+
+  // Flags of a window from its start. A ring starts at the watermark of its first beat after a
+  // reset and counts every earlier key as freed, so a window that starts before that key is
+  // incomplete and still carries every hit the ring holds.
+  function automatic pending_t placed(pending_t p);
+    bit run;
+    bit time_invalid;
+    run = p.req.is_run;
+    time_invalid = p.req.flags.time_invalid;
+    if (ring_fresh && !run && !time_invalid && is_before(p.req.window_start, ring_first)) begin
       p.must_be_incomplete = 1'b1;
+      p.before_ring = 1'b1;
     end
     // otherwise only windows that start after a latency step may miss hits
     p.may_be_incomplete = p.must_be_incomplete || latency_stepped;
@@ -532,9 +548,8 @@ module tb_rbt_match_engine;
       if (is_before(p.req.window_start, stale_before)) p.may_be_incomplete = 1'b1;
       else stale_valid = 1'b0;
     end
-    next_event = next_event + event_num_t'(run ? 3 : 1);
-    fifo.push_back(p);
-  endtask
+    return p;
+  endfunction
 
   // Flip one stored bit of the status of issued[position], noting data bits for the check
   task automatic flip_status(int unsigned base, int unsigned position, int unsigned bit_index);
@@ -585,6 +600,11 @@ module tb_rbt_match_engine;
     if (st.truncated) truncated_seen++;
     if (st.incomplete) incomplete_seen++;
     if (p.must_be_incomplete) incomplete_required++;
+    if (p.before_ring) begin
+      before_ring_seen++;
+      $display("[match] event %0d from %0d, before the ring's start %0d: incomplete %0b, %0d hits",
+               p.req.event_num, p.req.window_start, ring_first, st.incomplete, st.hit_count);
+    end
     if (st.expired) expired_seen++;
     if (st.loss) loss_seen++;
 
@@ -671,7 +691,7 @@ module tb_rbt_match_engine;
           found = 1'b1;
           break;
         end
-        if (!st.incomplete && !st.ecc_error && drops == 0) break;
+        if ((!st.incomplete || p.before_ring) && !st.ecc_error && drops == 0) break;
       end
       if (!found) begin
         fail($sformatf(
@@ -701,7 +721,7 @@ module tb_rbt_match_engine;
       end
       return;
     end
-    if (st.expired || st.incomplete) return;
+    if (st.expired || st.incomplete && !p.before_ring) return;
     if (n > p.req.hit_limit) begin
       if (!st.truncated || st.hit_count != p.req.hit_limit) begin
         fail($sformatf(
@@ -852,6 +872,7 @@ module tb_rbt_match_engine;
     last_key_coarse = gen_wm;
     ring_fresh = 1'b1;
     ring_first = gen_wm;
+    start_beats = 2;
     // the first beat after the flush already carries the restarted watermark
     stream.watermark = gen_wm;
     flush = 1'b0;
@@ -929,6 +950,8 @@ module tb_rbt_match_engine;
     stream.watermark = gen_wm;
     ring_fresh = 1'b1;
     ring_first = gen_wm;
+    start_beats = 0;
+    before_ring_seen = 0;
     planned.delete();
     walk_off = $test$plusargs("WALK_OFF");
     reads_since_pop = 0;
@@ -938,10 +961,19 @@ module tb_rbt_match_engine;
     late_keys = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "overlap";
     if (walk_off) $display("[match] walk correction off in every hit");
-    // a falling edge resets every flop before the first clock edge
+    // a falling edge resets every flop before the first clock edge. The reset ends at a falling
+    // edge with the watermark the ring starts from, and holds it for the first beats.
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
+    @(negedge clk);
+    gen_wm = now - coarse_t'(CAPTURE_BOUND);
+    last_key_coarse = gen_wm;
+    stream.watermark = gen_wm;
+    ring_first = gen_wm;
+    start_beats = 2;
     rst_n = 1'b1;
+    $display("[match] ring starts at %0d, %0d ticks into bucket %0d", ring_first,
+             ring_first[BUCKET_SHIFT-1:0], bucket_of(ring_first));
 
     case (scenario)
       // Overlapping windows and run entries over several counter rollovers
@@ -961,7 +993,7 @@ module tb_rbt_match_engine;
 
       // Requests wait behind the current one and the head takes up to 24 cycles to refill
       // after each pop, so only the trigger FIFO's export holds age-out for them. Only the
-      // windows that reach behind the ring's first bucket may be incomplete.
+      // windows that start before the ring's start key may be incomplete.
       "queued": begin
         $display("[match] queued requests with slow head refill");
         refill_max = 24;
@@ -971,7 +1003,7 @@ module tb_rbt_match_engine;
           drain();
           report($sformatf("round %0d latency %0d", round, latency));
         end
-        $display("[match] %0d windows started behind the ring's first bucket", incomplete_required);
+        $display("[match] %0d windows started before the ring's start key", incomplete_required);
         if (incomplete_seen != incomplete_required) begin
           fail("windows flagged incomplete with their hits held");
         end
@@ -1149,6 +1181,40 @@ module tb_rbt_match_engine;
         run(4_000, 30, 400, 2047);
         drain();
         report("after restart");
+      end
+
+      // After a fast-domain reset the ring starts in the middle of a bucket. A window that
+      // starts one tick before that key is incomplete and carries every hit of the ring in it,
+      // and one that starts at the key is complete.
+      "ring_start": begin
+        int unsigned before_count;
+        $display("[match] windows at the ring's start key after a fast-domain reset");
+        latency = 14'd200;
+        run(2_000, 30, 300, 2047);
+        drain();
+        report("before reset");
+        before_count = before_ring_seen;
+        fast_reset();
+        $display("[match] ring restarts at %0d, %0d ticks into bucket %0d", ring_first,
+                 ring_first[BUCKET_SHIFT-1:0], bucket_of(ring_first));
+        if (ring_first[BUCKET_SHIFT-1:0] == '0) fail("ring restarts at a bucket start");
+        while (is_before(now - coarse_t'(latency), ring_first + coarse_t'(1))) beat();
+        for (int i = -1; i <= 0; i++) begin
+          trigger(window_t'(120), '1, 1'b0, 1'b0, 1'b0);
+          fifo[$].req.window_start = ring_first + coarse_t'(i);
+          fifo[$].must_be_incomplete = 1'b0;
+          fifo[$] = placed(fifo[$]);
+          $display("[match] window from %0d: incomplete %s", fifo[$].req.window_start,
+                   fifo[$].must_be_incomplete ? "required" :
+                   fifo[$].may_be_incomplete ? "allowed" : "refused");
+        end
+        if (!fifo[$-1].before_ring || fifo[$].may_be_incomplete) fail("windows placed wrongly");
+        drain();
+        report("ring start");
+        if (before_ring_seen != before_count + 1) fail("window before the ring's start not checked");
+        run(3_000, 30, 300, 2047);
+        drain();
+        report("after ring start");
       end
 
       // A double-bit error in a ring entry drops that hit and flags its event
@@ -1398,6 +1464,7 @@ module tb_rbt_match_engine;
     endcase
 
     $display("[match] %0d index reads checked against the ring watermark", waits_checked);
+    $display("[match] %0d windows started before the ring's start key", before_ring_seen);
     $display("[match] %0d hits of a window keyed at or after its end", late_keys);
     if (events_checked == 0) fail("no event checked");
     if (waits_checked == 0) fail("no index read checked");
