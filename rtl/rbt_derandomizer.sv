@@ -88,7 +88,8 @@ module rbt_derandomizer
   // reset, where the restarted count begins, and C at the core edge at which a core reset
   // ended. Every edge before it was dropped with the reset. Now is valid from the second
   // warm cycle on and has advanced one core cycle since that edge. A flush loads the merge
-  // with the later of this floor and now - CAPTURE_BOUND.
+  // with the later of this floor and now - CAPTURE_BOUND, taking the floor's next value,
+  // because the last warm cycle loads the merge before the floor has settled.
   localparam coarse_t CORE_STEP = coarse_t'(2);
 
   coarse_t floor_d;
@@ -115,7 +116,7 @@ module rbt_derandomizer
       .mismatch_o(floor_mismatch)
   );
 
-  assign restart_bound = time_before(now_bound_q, floor_q) ? floor_q : now_bound_q;
+  assign restart_bound = time_before(now_bound_q, floor_d) ? floor_d : now_bound_q;
 
   // One slice, one queue and one pending loss mark per channel
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_channel
@@ -425,8 +426,7 @@ module rbt_derandomizer
 
   assign tmr_error_o = tmr_error_q;
 
-  `RBT_COVER(RestartFromFloor, clear && !$isunknown(floor_q) && time_before(now_bound_q, floor_q),
-             clk_i, rst_ni)
+  `RBT_COVER(RestartFromFloor, clear && time_before(now_bound_q, floor_d), clk_i, rst_ni)
   `RBT_ASSERT(StreamOneKind, !(hit_valid_o && loss_valid_o), clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(CountersKnown, {orphan_o, unpaired_trailing_o, queue_loss_o}, clk_i, rst_ni)
 

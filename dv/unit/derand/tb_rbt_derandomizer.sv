@@ -745,16 +745,19 @@ module tb_rbt_derandomizer;
     // floor, in the count's own order, and the fine-time stage passes it on with its fixed
     // latency. The last load of a flush is the stream's first watermark. A load in the unit's
     // own flushed cycles after a reset is not checked unless it is the last, because the floor
-    // takes C only at the end of them and a flush held longer loads the merge again.
+    // takes C only in the last of them and a flush held longer loads the merge again. The
+    // merge takes the floor noted at the same edge.
     last_load = flush_history[RESTART_LAG-1] && !flush_history[RESTART_LAG-2];
     if (flush_history[RESTART_LAG-1] && (last_load || cycle - RESTART_LAG + 1 > WARM_CYCLES)) begin
       bound_key   = coarse_t'(now_history[RESTART_LAG] - BOUND);
       restart_key = bound_key;
-      if (is_before(bound_key, floor_history[RESTART_LAG])) restart_key = floor_history[RESTART_LAG];
+      if (is_before(bound_key, floor_history[RESTART_LAG-1])) begin
+        restart_key = floor_history[RESTART_LAG-1];
+      end
       if (last_load) begin
         $display("cycle %0d: first watermark %0d after the %s, expected the later of %0d and %0d",
                  cycle, stream.watermark, flush_state == 0 ? "reset" : "flush", bound_key,
-                 floor_history[RESTART_LAG]);
+                 floor_history[RESTART_LAG-1]);
         if (restart_key != bound_key) floor_starts++;
         if (flush_state == 0) reset_starts++;
         else flush_restarts++;
