@@ -1,5 +1,6 @@
 [tasks]
 prove
+prove_start
 bmc_request
 bmc_hit
 cover
@@ -10,6 +11,7 @@ bmc_export
 [options]
 timeout 7200
 prove: mode prove
+prove_start: mode prove
 bmc_request: mode bmc
 bmc_request: depth 20
 bmc_hit: mode bmc
@@ -25,6 +27,7 @@ bmc_export: depth 11
 
 [engines]
 prove: abc pdr
+prove_start: abc pdr
 bmc_request: abc bmc3
 bmc_hit: abc bmc3 -c
 cover: smtbmc yices
@@ -34,6 +37,7 @@ bmc_export: abc dc2; bmc3 -c
 
 [script]
 prove: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
+prove_start: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
 bmc_request: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
 bmc_hit: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
 cover: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_stream_env.sv rbt_l1_buffer_props.sv rbt_l1_ageout_fv.sv --top rbt_l1_ageout_fv
@@ -49,6 +53,8 @@ opt_merge -share_all
 opt_clean
 prove: select -set keep rbt_l1_ageout_fv/NoTmrError rbt_l1_ageout_fv/u_props.HeadStepsByOne rbt_l1_ageout_fv/u_props.TailInsideRing rbt_l1_ageout_fv/u_props.TailNotPastHead
 prove: chformal -assert -remove rbt_l1_ageout_fv/t:$check @keep %d
+prove_start: select -set keep rbt_l1_ageout_fv/u_props.FreedStartsAtFirstWatermark rbt_l1_ageout_fv/u_props.FreedNeverBack
+prove_start: chformal -assert -remove rbt_l1_ageout_fv/t:$check @keep %d
 bmc_request: select -set keep rbt_l1_ageout_fv/u_props.AgeoutSparesRequest rbt_l1_ageout_fv/u_props.FreedNotPastWatermark rbt_l1_ageout_fv/u_props.FreedNotPastIndex
 bmc_request: chformal -assert -remove rbt_l1_ageout_fv/t:$check @keep %d
 bmc_hit: select -set keep rbt_l1_ageout_fv/u_props.HeldHitInRing rbt_l1_ageout_fv/AgeoutEntryInRing rbt_l1_ageout_fv/SegmentNoOverflow rbt_l1_ageout_fv/FillWithinSegment

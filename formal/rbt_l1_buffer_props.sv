@@ -112,6 +112,32 @@ module rbt_l1_buffer_props
   `RBT_PROP(FreedNotPastWatermark, !started_o || !time_before(ring_wm_o, freed_key_o))
   `RBT_PROP(FreedNotPastIndex, !started_o || !bucket_before(fill_bucket_o, freed_bucket))
 
+  // Note the stream's first watermark after a reset or flush, the ring's start
+  logic    fresh_q;
+  logic    started_q;
+  coarse_t first_wm_q;
+  coarse_t freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q   <= 1'b1;
+      started_q <= 1'b0;
+    end else begin
+      fresh_q   <= flush_i;
+      started_q <= started_o && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fresh_q && !flush_i) first_wm_q <= stream_i.watermark;
+    freed_q <= freed_key_o;
+  end
+
+  // The ring starts at its first watermark, and its freed key never moves back
+  `RBT_PROP(FreedStartsAtFirstWatermark,
+            started_q || !started_o || (freed_key_o == first_wm_q && ring_wm_o == first_wm_q))
+  `RBT_PROP(FreedNeverBack, !started_q || !started_o || !time_before(freed_key_o, freed_q))
+
   // Keep the newest latency bound that age-out has been given since the start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
