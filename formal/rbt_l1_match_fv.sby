@@ -5,6 +5,7 @@ bmc_hit
 bmc_stop
 bmc_loss
 bmc_error
+bmc_start
 cover
 
 [options]
@@ -21,6 +22,8 @@ bmc_loss: mode bmc
 bmc_loss: depth 16
 bmc_error: mode bmc
 bmc_error: depth 14
+bmc_start: mode bmc
+bmc_start: depth 20
 cover: mode cover
 cover: depth 24
 
@@ -31,6 +34,7 @@ bmc_hit: abc bmc3 -c
 bmc_stop: abc bmc3 -c
 bmc_loss: abc bmc3 -c
 bmc_error: abc bmc3 -c
+bmc_start: abc bmc3 -c
 cover: smtbmc yices
 
 [script]
@@ -40,6 +44,7 @@ bmc_hit: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -D
 bmc_stop: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
 bmc_loss: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
 bmc_error: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
+bmc_start: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
 cover: read_slang -DSYNTHESIS -DFORMAL -DRBT_COARSE_W=11 -DRBT_RING_DEPTH=8 -DRBT_INDEX_DEPTH=8 -DRBT_EXPIRY_TICKS=256 -DRBT_TRIG_FIFO_DEPTH=4 -DRBT_FRAG_FIFO_DEPTH=4 -I. rbt_pkg.sv rbt_tmr_reg.sv rbt_fifo.sv rbt_ram_1p.sv rbt_ram_macro.sv rbt_secded_enc.sv rbt_secded_dec.sv rbt_l1_index.sv rbt_l1_ageout.sv rbt_l1_buffer.sv rbt_match_engine.sv rbt_stream_env.sv rbt_match_props.sv rbt_l1_match_fv.sv --top rbt_l1_match_fv
 setundef -undriven -anyseq
 prep -top rbt_l1_match_fv
@@ -60,6 +65,8 @@ bmc_loss: select -set keep rbt_l1_match_fv/u_props.LossInReachFlagged
 bmc_loss: chformal -assert -remove rbt_l1_match_fv/t:$check @keep %d
 bmc_error: select -set keep rbt_l1_match_fv/NoFalseError
 bmc_error: chformal -assert -remove rbt_l1_match_fv/t:$check @keep %d
+bmc_start: select -set keep rbt_l1_match_fv/BehindFreedFlagged rbt_l1_match_fv/HeldNotFlagged
+bmc_start: chformal -assert -remove rbt_l1_match_fv/t:$check @keep %d
 
 [files]
 rtl/rbt_assert.svh

@@ -319,6 +319,54 @@ module rbt_l1_match_fv
     end
   end
 
+  // Ring start after the reset: the stream's first watermark, before which every key counts
+  // as freed. It is retired a quarter turn later, before the compare could wrap.
+  logic    ring_start_live_q = 1'b0;
+  logic    ring_start_taken_q = 1'b0;
+  coarse_t ring_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !ring_start_taken_q) begin
+      ring_start_taken_q <= 1'b1;
+      ring_start_live_q  <= 1'b1;
+      ring_start_q       <= stream_i.watermark;
+    end else if (coarse_t'(now_i - ring_start_q) >= coarse_t'(1 << (COARSE_W - 2))) begin
+      ring_start_live_q <= 1'b0;
+    end
+  end
+
+  // Note whether the request's window start lay behind the ring's start or its freed key when
+  // the request arrived, and whether it did at any time while the request was pending
+  logic start_behind;
+  logic behind_at_arrival;
+  logic behind_ever;
+  logic req_seen_q = 1'b0;
+  logic behind_at_arrival_q;
+  logic behind_ever_q;
+  logic reads_ring;
+
+  assign start_behind = (ring_start_live_q && time_before(req_q.window_start, ring_start_q)) ||
+                        (started && time_before(req_q.window_start, freed_key));
+  assign behind_at_arrival = req_seen_q ? behind_at_arrival_q : start_behind;
+  assign behind_ever = (req_seen_q && behind_ever_q) || start_behind;
+  assign reads_ring = !req_q.is_run && !req_q.flags.time_invalid && !req_q.uncorrectable;
+
+  always_ff @(posedge clk_i) begin
+    req_seen_q          <= rst_ni && req_valid_q;
+    behind_at_arrival_q <= behind_at_arrival;
+    behind_ever_q       <= behind_ever;
+  end
+
+  // A window that starts behind the freed key leaves incomplete unless it expired first, and
+  // one whose start the ring held throughout leaves complete
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && u_engine.status_push && reads_ring) begin
+      BehindFreedFlagged :
+      assert (!behind_at_arrival || u_engine.status_in.incomplete || u_engine.status_in.expired);
+      HeldNotFlagged : assert (behind_ever || !u_engine.status_in.incomplete);
+    end
+  end
+
   // No error is reported without an upset
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -328,8 +376,9 @@ module rbt_l1_match_fv
   end
 
   // Reach a request that sends the watched hit without a flag, one that sends it from a key
-  // at or after the window end, a step back in corrected time, reads behind a stopping hit, and
-  // a loss keyed at or after the window end that sets the loss bit
+  // at or after the window end, a step back in corrected time, reads behind a stopping hit, a
+  // loss keyed at or after the window end that sets the loss bit, and windows that start in
+  // the bucket of a ring start off the bucket's first key, before it and at or after it
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       CleanHit :
@@ -349,6 +398,19 @@ module rbt_l1_match_fv
              u_props.loss_offset >= coarse_t'(req_q.window_len) &&
              u_props.loss_offset < coarse_t'(req_q.window_len) + coarse_t'(REACH_FV) &&
              u_engine.status_in.loss);
+      StartMidBucketFlagged :
+      cover (u_engine.status_push && reads_ring && ring_start_live_q &&
+             ring_start_q[BUCKET_SHIFT-1:0] != '0 &&
+             bucket_t'(req_q.window_start >> BUCKET_SHIFT) ==
+             bucket_t'(ring_start_q >> BUCKET_SHIFT) &&
+             time_before(req_q.window_start, ring_start_q) && u_engine.status_in.incomplete);
+      StartMidBucketHeld :
+      cover (u_engine.status_push && reads_ring && ring_start_live_q &&
+             ring_start_q[BUCKET_SHIFT-1:0] != '0 &&
+             bucket_t'(req_q.window_start >> BUCKET_SHIFT) ==
+             bucket_t'(ring_start_q >> BUCKET_SHIFT) &&
+             !time_before(req_q.window_start, ring_start_q) && u_props.clean &&
+             u_engine.status_in.hit_count != '0);
     end
   end
 
