@@ -86,28 +86,32 @@ module rbt_derandomizer
 
   // Start the stream after a reset from the earliest key that can still come: 0 after a fast
   // reset, where the restarted count begins, and C at the core edge at which a core reset
-  // ended. Every edge before it was dropped with the reset. Now is valid from the second
-  // warm cycle on and has advanced one core cycle since that edge. A flush loads the merge
-  // with the later of this floor and now - CAPTURE_BOUND, taking the floor's next value,
-  // because the last warm cycle loads the merge before the floor has settled.
-  localparam coarse_t CORE_STEP = coarse_t'(2);
+  // ended, which now shows in the second warm cycle. A flush loads the merge with the later
+  // of this floor and now - CAPTURE_BOUND, taking the floor's next value, because the last
+  // warm cycle loads the merge before the floor has settled.
+  typedef struct packed {
+    logic    live;
+    coarse_t key;
+  } floor_t;
 
-  coarse_t floor_d;
-  coarse_t floor_q;
+  floor_t  floor_d;
+  floor_t  floor_q;
   logic    floor_mismatch;
   coarse_t restart_bound;
 
   always_comb begin
     floor_d = floor_q;
     if (restart_i) begin
-      floor_d = '0;
+      floor_d = '{live: 1'b1, key: '0};
     end else if (warm_q == 2'b10) begin
-      floor_d = now_i - CORE_STEP;
+      floor_d = '{live: 1'b1, key: now_i};
+    end else if (!time_before(now_bound_d, floor_q.key)) begin
+      floor_d.live = 1'b0;
     end
   end
 
   rbt_tmr_reg #(
-      .WIDTH(COARSE_W)
+      .WIDTH($bits(floor_t))
   ) u_floor (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -116,7 +120,25 @@ module rbt_derandomizer
       .mismatch_o(floor_mismatch)
   );
 
-  assign restart_bound = time_before(now_bound_q, floor_d) ? floor_d : now_bound_q;
+  assign restart_bound = time_before(now_bound_q, floor_d.key) ? floor_d.key : now_bound_q;
+
+  // Drop the edges keyed before the floor. Capture can still judge a snapshot from before a
+  // core reset's end under a configuration copied just after it, and the reset ended every
+  // pulse open there. The floor stays live until now - CAPTURE_BOUND has reached it, so the
+  // compare never spans half a turn.
+  edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes;
+  logic       [GROUP_CHANNELS-1:0][1:0] lane_dropped;
+
+  always_comb begin
+    lanes = lanes_i;
+    for (int c = 0; c < GROUP_CHANNELS; c++) begin
+      for (int l = 0; l < 2; l++) begin
+        lane_dropped[c][l] = lanes_i[c][l].valid && floor_q.live &&
+            time_before(lanes_i[c][l].edge_data.coarse, floor_q.key);
+        if (lane_dropped[c][l]) lanes[c][l].valid = 1'b0;
+      end
+    end
+  end
 
   // One slice, one queue and one pending loss mark per channel
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_channel
@@ -194,7 +216,7 @@ module rbt_derandomizer
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .flush_i              (clear),
-        .lanes_i              (lanes_i[c]),
+        .lanes_i              (lanes[c]),
         .now_bound_i          (now_bound_q),
         .now_bound_next_i     (now_bound_d),
         .cfg_i                (slice_cfg),
@@ -426,7 +448,8 @@ module rbt_derandomizer
 
   assign tmr_error_o = tmr_error_q;
 
-  `RBT_COVER(RestartFromFloor, clear && time_before(now_bound_q, floor_d), clk_i, rst_ni)
+  `RBT_COVER(RestartFromFloor, clear && time_before(now_bound_q, floor_d.key), clk_i, rst_ni)
+  `RBT_COVER(EdgeBeforeFloor, |lane_dropped, clk_i, rst_ni)
   `RBT_ASSERT(StreamOneKind, !(hit_valid_o && loss_valid_o), clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(CountersKnown, {orphan_o, unpaired_trailing_o, queue_loss_o}, clk_i, rst_ni)
 

@@ -978,8 +978,8 @@ module tb_rbt_derandomizer;
   // that ends a core reset, and 0 of the restarted count from an edge with restart_i up
   function automatic void note_floor();
     if (cycle == 1) begin
-      floor_tick = now_abs;
-      floor_key  = coarse_t'(now_abs);
+      floor_tick = now_abs + 2;
+      floor_key  = coarse_t'(now_abs + 2);
     end
     if (restart) begin
       floor_tick = (now_abs / WRAP + 1) * WRAP;
