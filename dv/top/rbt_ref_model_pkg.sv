@@ -272,6 +272,8 @@ package rbt_ref_model_pkg;
     bit                 resolved;
     bit                 holds;
     longint             held_floor = FOREVER;
+    // first key the rings take after the last reset before it
+    longint             ring_start = -FOREVER;
   endclass
 
   // One event as seen on AXI4-Stream
@@ -1104,7 +1106,15 @@ package rbt_ref_model_pkg;
     longint                fast_release_tick;
     longint                fast_release_cycle;
     longint                core_fall_tick;
+    longint                core_end_tick = -FOREVER;
     longint                incomplete_floor;
+    // First key a ring can take after each domain's last reset, and the one a window must
+    // not start before without the incomplete flag. When the two resets overlap, the earlier
+    // start is required and the later one decides where the flag stops being allowed.
+    longint                ring_start_fast = -FOREVER;
+    longint                ring_start_core = -FOREVER;
+    longint                ring_start = -FOREVER;
+    longint                ring_start_events;
 
     // timing receiver state
     time_state_e           time_state;
@@ -1420,11 +1430,18 @@ package rbt_ref_model_pkg;
     endfunction
 
     function void fast_reset_end();
+      bit overlap;
       fast_in_reset      = 1'b0;
       fast_release_tick  = tick;
       fast_release_cycle = cycle;
-      incomplete_floor   = tick + FLOOR_MARGIN;
-      reset_floor        = tick + FLOOR_MARGIN;
+
+      // rings restart at C = 0, the period two before this edge
+      ring_start_fast = tick - 2;
+      overlap = core_in_reset || core_end_tick >= fast_fall_tick;
+      if (overlap && !core_in_reset && ring_start_core < ring_start_fast) ring_start = ring_start_core;
+      else ring_start = ring_start_fast;
+      incomplete_floor = overlap ? tick + FLOOR_MARGIN : ring_start_fast;
+      reset_floor      = incomplete_floor;
       foreach (channels[c]) channels[c].end_zone(tick + SOFT_ZONE);
 
       // the period before this edge is C = 1
@@ -1460,6 +1477,9 @@ package rbt_ref_model_pkg;
                "channel %0d tap_cycle %0d is not 1 to 8 periods back", channel, capture_tag));
         return;
       end
+
+      // a snapshot keyed before the count's first advance after a fast reset is not taken
+      if (period <= ring_start_fast) return;
 
       timeout = regs.active.orphan_timeout;
       channels[channel].stamp = cycle;
@@ -1764,6 +1784,7 @@ package rbt_ref_model_pkg;
         end
         core_reset_end();
         core_release_cycle = cycle - release_lag;
+        core_ring_start(tick - 2 * (release_lag + 1));
         if (window_waiting && release_lag == 2) note("core reset end taken from busy_o under a window access");
       end
       if (!core_started) return 1'b0;
@@ -1799,6 +1820,17 @@ package rbt_ref_model_pkg;
       holders.delete();
       freed_bound  = -FOREVER;
       apply_copy(1'b1);
+    endfunction
+
+    // The reset ended at the core edge before the first one that takes transfers, and the
+    // rings restart at that edge's key
+    function void core_ring_start(longint end_tick);
+      core_end_tick   = end_tick;
+      ring_start_core = end_tick;
+      if (fast_in_reset) ring_start = ring_start_core;
+      else if (fast_release_tick >= core_fall_tick && ring_start_fast < ring_start_core)
+        ring_start = ring_start_fast;
+      else ring_start = ring_start_core;
     endfunction
 
     function void core_reset_end();
@@ -2069,6 +2101,7 @@ package rbt_ref_model_pkg;
       trigger.hit_limit  = regs.active.hit_limit;
       trigger.pack       = regs.pack_active;
       trigger.start      = tick - trigger.latency;
+      trigger.ring_start = ring_start;
       trigger.cycle      = cycle;
       trigger.close_time = $realtime;
       trigger.bos_serial = bos_serial;
@@ -3212,6 +3245,23 @@ package rbt_ref_model_pkg;
       if (!header1.flags[FLAG_LOST] && trigger.start >= trigger.held_floor &&
           trigger.start >= reset_floor)
         held_checked++;
+
+      // a window that starts before the rings' first key after a reset must say so
+      if (!header1.flags[FLAG_LOST] && !header1.flags[FLAG_TIME_INVALID] &&
+          !trailer.flags[DATA_EXPIRED] && !trailer.flags[DATA_ECC] &&
+          !trailer.flags[DATA_STATUS] && !trailer.flags[DATA_FRAGMENT] &&
+          trigger.start < trigger.ring_start) begin
+        ring_start_events++;
+        if (!trailer.flags[DATA_INCOMPLETE])
+          fail($sformatf(
+               "event %0d: window start tick %0d (trigger %0d) is %0d ticks before the rings' first key after the reset, tick %0d, but the event is not flagged incomplete",
+               number,
+               trigger.start,
+               trigger.time_tick,
+               trigger.ring_start - trigger.start,
+               trigger.ring_start
+               ));
+      end
       if (trailer.flags[DATA_EXPIRED] && seen.end_tick - trigger.start <= EXPIRY)
         fail($sformatf(
              "event %0d: expired %0d ticks after its window start",
@@ -3927,6 +3977,9 @@ package rbt_ref_model_pkg;
             latency_over
         );
       $display("checker: events whose window was held at arrival %0d", held_checked);
+      if (ring_start_events > 0)
+        $display("checker: events whose window starts before the rings' first key after a reset %0d",
+                 ring_start_events);
       if (handoff_runs > 0 || handoff_flagged > 0 || overrun_hits > 0)
         $display("checker: capture hand-off loss runs %0d, group windows flagged over a loss span %0d, clean group windows checked %0d, hits missing around a channel near the highest edge rate %0d",
                  handoff_runs, handoff_flagged, handoff_spared, overrun_hits);
