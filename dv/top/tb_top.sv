@@ -1513,6 +1513,7 @@ module tb_top;
   `include "scn_counters.svh"
   `include "scn_config_edges.svh"
   `include "scn_trigger_stall.svh"
+  `include "scn_reset_core_start.svh"
   // The coverage build of this testbench runs no packed-format scenario, so they stay out of
   // it to keep its compile time down.
 `ifndef VERILATOR
@@ -1597,6 +1598,7 @@ module tb_top;
         if (!found) dispatch_counters(scenario, found);
         if (!found) dispatch_config_edges(scenario, found);
         if (!found) dispatch_trigger_stall(scenario, found);
+        if (!found) dispatch_reset_core_start(scenario, found);
 `ifndef VERILATOR
         if (!found) dispatch_pack(scenario, found);
         if (!found) dispatch_pack_review(scenario, found);
