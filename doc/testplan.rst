@@ -242,7 +242,9 @@ Features
        tests from X), ``capture_reset_wait`` and ``derand_capture_loss*`` (edges lost at a
        full hand-off queue after a fast reset), ``top_reset_capture_loss`` (the same at the
        ports), ``top_reset_core_cut`` (an event stalled on the output and cut by a core
-       reset), ``top_reset_fast_block_end*`` and ``trigger_unit_restart*`` (a trigger on every
+       reset), ``top_reset_core_ring_start`` (windows from 7 ticks before to 1 tick after the
+       end of a core reset, with a channel enabled by a write presented during the reset;
+       known issue), ``top_reset_fast_block_end*`` and ``trigger_unit_restart*`` (a trigger on every
        core edge as the core stops blocking the fast domain), the group boundary checks of
        every top-level test and ``reset_ctrl`` (each domain's receivers blocked before the
        other domain's reset asserts, and each group's count and latency of the same edge)

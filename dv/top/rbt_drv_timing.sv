@@ -54,6 +54,8 @@ module rbt_drv_timing
   int unsigned    jump_ppm;
   bit             obey_busy;
   bit             hold_until_ready;
+  // when not 0, a held message is taken from this many edges after the core pin rose
+  int unsigned    take_after_edges;
 
   // steady or Poisson trigger source
   real            trigger_mean_cycles;
@@ -156,6 +158,7 @@ module rbt_drv_timing
     jump_ppm = 0;
     obey_busy = 0;
     hold_until_ready = 0;
+    take_after_edges = 0;
     trigger_on = 0;
     trigger_poisson = 0;
     trigger_mean_cycles = 311.04;
@@ -196,7 +199,8 @@ module rbt_drv_timing
       released_edges = 0;
     end else if (!core_up) begin
       released_edges++;
-      core_up = busy_i === 1'b0 && released_edges > 2;
+      core_up = take_after_edges != 0 ? released_edges >= take_after_edges :
+          busy_i === 1'b0 && released_edges > 2;
     end
     taken = core_up;
     if (timing_valid_o && hold_until_ready && !taken) begin

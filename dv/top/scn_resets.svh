@@ -842,6 +842,155 @@
     foreach (resets_outcomes[key]) $display("free-order outcome %s seen %0d times", key, resets_outcomes[key]);
   endtask
 
+  //--------------------------------------------------------------------------------------
+  // Ring start after a core reset alone
+  //--------------------------------------------------------------------------------------
+
+  localparam int RingStartTrials = 12;
+  localparam int RingStartLatency = int'(LATENCY_RESET);
+
+  // A write presented during a core reset enables channel 0, which pulses every two ticks or
+  // so, and a begin-of-spill copies it at the edge at which busy_o falls (edge 3 after the
+  // reset ends) or once busy_o shows the end. Windows of the reset latency then start 7 and 1
+  // ticks before the edge at which the reset ends and 1 tick after it. Hit retention makes
+  // that edge's C the ring's start, so the first two leave incomplete, the third does not, and
+  // no event holds a hit keyed before it.
+  task automatic resets_ring_start_trial(int bos_edge, inout int busy_edges, output int failed);
+    int offsets[3] = '{-7, -1, 1};
+    event_num_t numbers[3];
+    apb_data_t rdata;
+    bit error;
+    int edges;
+    int edge_index;
+    int target;
+    int event_index;
+    int trigger;
+    longint reset_end;
+    longint start;
+    longint key;
+    longint earliest;
+    failed = 0;
+    u_macro.set_rate(0, 1, 400.0);
+    wait_ns(500.0);
+
+    // core reset, the write presented during it and the begin-of-spill held for the core
+    @(negedge clk_core_i);
+    rst_core_ni = 1'b0;
+    wait_core(20);
+    @(negedge clk_core_i);
+    fork
+      u_apb.transfer(1, ADDR_CHAN_CFG, chan_word(1, MODE_LEADING, 2, 0), 4'hF, rdata, error, 1);
+    join_none
+    u_timing.hold_until_ready = 1;
+    u_timing.take_after_edges = bos_edge == 0 ? 0 : busy_edges + bos_edge - 5;
+    u_timing.begin_spill();
+    @(posedge clk_core_i);
+    @(negedge clk_fast_i);
+    rst_core_ni = 1'b1;
+    last_core_release = $realtime;
+    events_at_reset = u_sink.events.size();
+
+    // busy_o falls two edges after the reset ends and shows low from the edge after
+    edges = 0;
+    do begin
+      @(posedge clk_core_i);
+      edges++;
+    end while (busy_o !== 1'b0 && edges < 64);
+    if (busy_edges == 0) busy_edges = edges;
+    check(edges == busy_edges, $sformatf("busy_o low %0d edges after the pin rose (%0d before)",
+                                         edges, busy_edges));
+    reset_end = period_at($realtime - 3 * CorePeriod);
+    edge_index = 4;
+
+    // Count spill time from the edge at which the held begin-of-spill was sampled, which the
+    // driver took as the edge after it was first driven during the reset
+    while (u_timing.hold_until_ready) begin
+      @(posedge clk_core_i);
+      edge_index++;
+    end
+    u_timing.take_after_edges = 0;
+    @(negedge clk_core_i);
+    if (u_timing.spill_log.size() > 0 && u_timing.spill_log[$].kind == MSG_BOS)
+      u_timing.bos_cycle = u_timing.cycle -
+          longint'($floor(($realtime - u_timing.spill_log[$].sampled) / CorePeriod));
+
+    // stop the pulses some 120 ticks after the reset ends
+    while (edge_index < 64) begin
+      @(posedge clk_core_i);
+      edge_index++;
+    end
+    u_macro.set_rate(0, 1, 0.0);
+
+    // triggers sampled at edge (offset + latency) / 2 + 1 after the reset ends
+    foreach (offsets[i]) begin
+      target = (offsets[i] + RingStartLatency) / 2 + 1;
+      while (edge_index < target - 2) begin
+        @(posedge clk_core_i);
+        edge_index++;
+      end
+      @(negedge clk_core_i);
+      numbers[i] = u_timing.next_number;
+      u_timing.trigger();
+    end
+    wait_ns(3000.0);
+
+    foreach (numbers[i]) begin
+      trigger = find_trigger(numbers[i]);
+      event_index = -1;
+      foreach (u_sink.events[e]) if (u_sink.events[e].number == numbers[i]) event_index = e;
+      if (trigger < 0 || event_index < 0) begin
+        check(0, $sformatf("trigger %0d left an event", numbers[i]));
+        failed++;
+        continue;
+      end
+      start = period_at(u_timing.sent[trigger].sampled) - longint'(RingStartLatency) - reset_end;
+      earliest = longint'(RingStartLatency);
+      for (int h = 0; h < u_sink.events[event_index].hit_count; h++) begin
+        key = start + longint'(u_sink.hits[u_sink.events[event_index].first_hit + h].rel_coarse);
+        if (key < earliest) earliest = key;
+      end
+      $display("[%0.0f ns] begin-of-spill %s: window %0d ticks from the reset end, %0d hits from tick %0d, flags 0x%02h/0x%02h",
+               $realtime / 1000.0, bos_edge == 0 ? "once busy_o shows the end" :
+               $sformatf("at edge %0d", bos_edge), start, u_sink.events[event_index].hit_count,
+               earliest, u_sink.events[event_index].request_flags, u_sink.events[event_index].data_flags);
+      if (u_sink.events[event_index].request_flags.time_invalid ||
+          (start < 0) != u_sink.events[event_index].data_flags.incomplete || earliest < 0) begin
+        failed++;
+      end
+      check(!u_sink.events[event_index].request_flags.time_invalid &&
+            (start < 0) == u_sink.events[event_index].data_flags.incomplete,
+            $sformatf("window %0d ticks from the core reset's end %s incomplete", start,
+                      start < 0 ? "leaves" : "does not leave"));
+      check(earliest >= 0, $sformatf("window %0d ticks from the core reset's end holds no hit keyed before that end (earliest %0d)",
+                                     start, earliest));
+    end
+  endtask
+
+  task automatic run_reset_core_ring_start();
+    int bos_edges[3] = '{0, 3, 3};
+    int busy_edges;
+    int failed;
+    int failed_trials;
+    bring_up(400, 300);
+    set_channels(0, 1, 1, MODE_LEADING, 2, 0);
+    start_run();
+    u_sink.keep_hits = 1;
+    u_macro.width_min_ns = 1.75;
+    u_macro.width_max_ns = 1.75;
+    u_macro.gap_min_ns = 1.75;
+    busy_edges = 0;
+    failed_trials = 0;
+    wait_ns(2_000.0);
+    for (int trial = 0; trial < RingStartTrials; trial++) begin
+      resets_ring_start_trial(bos_edges[trial % 3], busy_edges, failed);
+      if (failed != 0) failed_trials++;
+      wait_ns(2_000.0);
+    end
+    $display("%0d of %0d core resets left a window with a wrong flag or an early hit", failed_trials,
+             RingStartTrials);
+    drain(40.0);
+  endtask
+
   task automatic dispatch_resets(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -850,6 +999,7 @@
       "reset_fast_first_hits": run_reset_fast_first_hits();
       "reset_core_cut": run_reset_core_cut();
       "reset_capture_loss": run_reset_capture_loss();
+      "reset_core_ring_start": run_reset_core_ring_start();
       default: found = 1'b0;
     endcase
   endtask

@@ -157,7 +157,7 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 
 ## Regression
 
-`make regress` runs all 326 tests of `dv/lists/` at full length, outside CI. It is run and
+`make regress` runs all 327 tests of `dv/lists/` at full length, outside CI. It is run and
 must pass, apart from the listed known issues, before every release and at the end of each
 feature. Its last full run, on the current RTL and testbench (before the rewrite of the core
 phase tracker under Layout, which changed no logic), passed 323 of the 326 tests and failed
