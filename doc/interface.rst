@@ -311,7 +311,10 @@ bucket back. After a reset a group's ring starts at the earliest key it can stil
 core cycles after the reset ends, and every earlier key counts as freed, because hits keyed
 there were dropped with the reset. After a fast-domain reset that key is 0, where the
 restarted count begins. After a core-domain reset alone it is ``C`` at the core edge at which
-the reset ends, two core cycles before ``busy_o`` falls (see Resets).
+the reset ends, two core cycles before ``busy_o`` falls (see Resets). When resets of both
+domains overlap, it is 0 if the fast domain is still blocked at that core edge and ``C`` at
+that edge otherwise. No hit is lost between the two, because the core reset disables every
+channel.
 
 ``B`` is kept per group. A group that has read a request's window no longer counts its start,
 even while other groups are still reading it, so a group with no hits near a window frees it
@@ -1302,7 +1305,9 @@ is emptied: pending requests, hits and events are dropped, and an event in progr
 AXI4-Stream is cut off without ``tlast``. A sink must discard a partial event when the next
 word is header word 0. Capture keeps decoding, so tracked levels stay correct, but it
 delivers nothing until the reset ends. A pulse that spans a core reset gives no hit after
-the reset, and whether its falling edge counts in ``UNPAIRED_TRAILING`` is free. The first
+the reset, and whether its falling edge counts in ``UNPAIRED_TRAILING`` is free. No edge
+keyed before ``C`` at the core edge at which the reset ends is taken, also when a
+configuration copied within 32 ticks after that edge enables its channel. The first
 APB access and the first timing message that the core domain takes after the reset are
 handled normally. The mode returns to triggered, and calibration and walk correction state
 are cleared as their sections describe. Time is invalid from a core reset until the next
