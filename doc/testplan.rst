@@ -118,6 +118,17 @@ Features
        trigger 20 core cycles later that must be incomplete and hold every hit from the first
        bucket the bound had not passed), and every top-level scenario through the checker
      - ``ApplyDropped``, ``PushedOutOfOrder``
+   * - Ring start after a reset: a window that starts before key 0 of the restarted count, or
+       before ``C`` at the core edge at which a core reset ends, is incomplete and keeps the
+       hits still held, one that starts there is complete, and no edge keyed before that
+       ``C`` is taken after a core reset, also with a channel enabled by a write presented
+       during the reset and copied at the first edges after it
+     - ``derand_restart*``, ``derand_reset_warm``, ``l1_start_key``, ``match_ring_start``;
+       ``rbt_l1_ageout_fv`` (task ``prove_start``), ``rbt_l1_match_fv`` (task ``bmc_start``);
+       ``top_reset_start_fast*``, ``top_reset_start_walk`` (walk-corrected hits keyed just
+       after the restart), ``top_reset_core_start_*`` (core reset alone, spill open and
+       closed, and both pins together), ``top_reset_core_ring_start``
+     - ``RestartFromFloor``, ``StartMidBucket``, ``EdgeBeforeFloor``
    * - Requests taken before a fast-domain reset end at the reset
      - ``match_restart``, ``match_restart_2``, ``match_reset_expiry``; ``top_reset_fast``
        , ``top_reset_fast_cr4``, ``top_reset_fast_cr4_expiry`` (regress)
@@ -242,9 +253,7 @@ Features
        tests from X), ``capture_reset_wait`` and ``derand_capture_loss*`` (edges lost at a
        full hand-off queue after a fast reset), ``top_reset_capture_loss`` (the same at the
        ports), ``top_reset_core_cut`` (an event stalled on the output and cut by a core
-       reset), ``top_reset_core_ring_start`` (windows from 7 ticks before to 1 tick after the
-       end of a core reset, with a channel enabled by a write presented during the reset;
-       known issue), ``top_reset_fast_block_end*`` and ``trigger_unit_restart*`` (a trigger on every
+       reset), ``top_reset_fast_block_end*`` and ``trigger_unit_restart*`` (a trigger on every
        core edge as the core stops blocking the fast domain), the group boundary checks of
        every top-level test and ``reset_ctrl`` (each domain's receivers blocked before the
        other domain's reset asserts, and each group's count and latency of the same edge)
