@@ -88,7 +88,9 @@ module rbt_derandomizer
   // reset, where the restarted count begins, and C at the core edge at which a core reset
   // ended, which now shows in the second warm cycle. A flush loads the merge with the later
   // of this floor and now - CAPTURE_BOUND, taking the floor's next value, because the last
-  // warm cycle loads the merge before the floor has settled.
+  // warm cycle loads the merge before the floor has settled. The pair slices drop the edges
+  // keyed before the floor while it is live, until now - CAPTURE_BOUND has reached it, so
+  // their compare never spans half a turn.
   typedef struct packed {
     logic    live;
     coarse_t key;
@@ -121,24 +123,6 @@ module rbt_derandomizer
   );
 
   assign restart_bound = time_before(now_bound_q, floor_d.key) ? floor_d.key : now_bound_q;
-
-  // Drop the edges keyed before the floor. Capture can still judge a snapshot from before a
-  // core reset's end under a configuration copied just after it, and the reset ended every
-  // pulse open there. The floor stays live until now - CAPTURE_BOUND has reached it, so the
-  // compare never spans half a turn.
-  edge_lane_t [GROUP_CHANNELS-1:0][1:0] lanes;
-  logic       [GROUP_CHANNELS-1:0][1:0] lane_dropped;
-
-  always_comb begin
-    lanes = lanes_i;
-    for (int c = 0; c < GROUP_CHANNELS; c++) begin
-      for (int l = 0; l < 2; l++) begin
-        lane_dropped[c][l] = lanes_i[c][l].valid && floor_q.live &&
-            time_before(lanes_i[c][l].edge_data.coarse, floor_q.key);
-        if (lane_dropped[c][l]) lanes[c][l].valid = 1'b0;
-      end
-    end
-  end
 
   // One slice, one queue and one pending loss mark per channel
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_channel
@@ -216,9 +200,11 @@ module rbt_derandomizer
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .flush_i              (clear),
-        .lanes_i              (lanes[c]),
+        .lanes_i              (lanes_i[c]),
         .now_bound_i          (now_bound_q),
         .now_bound_next_i     (now_bound_d),
+        .floor_live_i         (floor_q.live),
+        .floor_key_i          (floor_q.key),
         .cfg_i                (slice_cfg),
         .orphan_timeout_i     (cfg_q.orphan_timeout),
         .orphan_timeout_next_i(orphan_timeout_i),
@@ -449,7 +435,6 @@ module rbt_derandomizer
   assign tmr_error_o = tmr_error_q;
 
   `RBT_COVER(RestartFromFloor, clear && time_before(now_bound_q, floor_d.key), clk_i, rst_ni)
-  `RBT_COVER(EdgeBeforeFloor, |lane_dropped, clk_i, rst_ni)
   `RBT_ASSERT(StreamOneKind, !(hit_valid_o && loss_valid_o), clk_i, rst_ni)
   `RBT_ASSERT_KNOWN(CountersKnown, {orphan_o, unpaired_trailing_o, queue_loss_o}, clk_i, rst_ni)
 

@@ -13,6 +13,9 @@ module rbt_pair_slice
     input  edge_lane_t [1:0] lanes_i,
     input  coarse_t          now_bound_i,
     input  coarse_t          now_bound_next_i,
+    // edges keyed before the floor were ended by a reset
+    input  logic             floor_live_i,
+    input  coarse_t          floor_key_i,
     input  chan_cfg_t        cfg_i,
     input  orphan_t          orphan_timeout_i,
     input  orphan_t          orphan_timeout_next_i,
@@ -39,6 +42,8 @@ module rbt_pair_slice
   } fall_e;
 
   edge_lane_t [LANES-1:0] lanes_q;
+  logic       [LANES-1:0] lane_valid;
+  logic       [LANES-1:0] lane_dropped;
   logic                   open_valid_d;
   logic                   open_valid_q;
   key_t                   open_key_d;
@@ -72,6 +77,16 @@ module rbt_pair_slice
     end else begin
       lanes_q <= lanes_i;
     end
+  end
+
+  // Drop the edges keyed before the floor. Capture can still judge a snapshot from before a
+  // core reset's end under a configuration copied just after it, and the reset ended every
+  // pulse open there. The compare sits behind the lane registers, off the crossing.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_floor
+    assign lane_dropped[lane] = lanes_q[lane].valid && floor_live_i && time_before(
+        lanes_q[lane].edge_data.coarse, floor_key_i
+    );
+    assign lane_valid[lane] = lanes_q[lane].valid && !lane_dropped[lane];
   end
 
   // Check the open edge against the timeout a cycle ahead, from the open edge, the bound and
@@ -133,7 +148,7 @@ module rbt_pair_slice
       hit      = '0;
       edge_key = '{coarse: lanes_q[lane].edge_data.coarse, pos: lanes_q[lane].edge_data.pos};
       span     = lanes_q[lane].edge_data.coarse - open_key_d.coarse;
-      if (lanes_q[lane].valid) begin
+      if (lane_valid[lane]) begin
         if (lanes_q[lane].edge_data.rising) begin
           // Take the pulse's enable and mode here, so that its falling edge follows them
           fall_d = FALL_IGNORE;
@@ -188,7 +203,7 @@ module rbt_pair_slice
       // falling edge before the next rising one ends a pulse whose leading edge was lost, so
       // it is taken in the mode in force at the loss and is no error in PAIRED mode. The loss
       // starts at the first hit of the cycle, which the derandomizer puts into it.
-      if (lanes_q[lane].valid && lanes_q[lane].loss_after) begin
+      if (lane_valid[lane] && lanes_q[lane].loss_after) begin
         if (!loss_valid) begin
           loss_key = hit_count != '0 ? hits[0].key : open_valid_d ? open_key_d : edge_key;
         end
@@ -247,6 +262,7 @@ module rbt_pair_slice
     `RBT_ASSERT_KNOWN(LaneValidKnown, lanes_q[lane].valid, clk_i, rst_ni)
   end
 
+  `RBT_COVER(EdgeBeforeFloor, |lane_dropped, clk_i, rst_ni)
   `RBT_ASSERT(LanesInOrder, lanes_q[0].valid && lanes_q[1].valid |-> key_before(
                             {lanes_q[0].edge_data.coarse, lanes_q[0].edge_data.pos}, {
                             lanes_q[1].edge_data.coarse, lanes_q[1].edge_data.pos}), clk_i, rst_ni)
