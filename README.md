@@ -157,7 +157,7 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 
 ## Regression
 
-`make regress` runs all 327 tests of `dv/lists/` at full length, outside CI. It is run and
+`make regress` runs all 342 tests of `dv/lists/` at full length, outside CI. It is run and
 must pass, apart from the listed known issues, before every release and at the end of each
 feature. Its last full run, on the current RTL and testbench (before the rewrite of the core
 phase tracker under Layout, which changed no logic), passed 323 of the 326 tests and failed
@@ -212,16 +212,16 @@ the run before walk correction), and `dv/lists/regress.txt` gives the reason for
 | two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make regress` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | clk_fast +157.3 ps, clk_core +158.5 ps; the tool's estimate of a layout meets the clock with 24 ps to spare | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast -24.8 ps and clk_core -178.1 ps, both missed, and the tool's estimate of a layout misses by 357 ps (see Known issues) | `make synth` |
-| size of the whole design | | 2,198,151 cells, 393,195 of them registers, 391,758 µm²; 109,743 triplicated register bits, none merged | `make synth` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast -52.9 ps and clk_core -377.3 ps, both missed, and the tool's estimate of a layout misses by 215 ps (see Known issues) | `make synth` |
+| size of the whole design | | 2,254,579 cells, 393,747 of them registers, 398,722 µm²; 110,295 triplicated register bits, none merged | `make synth` |
 | layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 14 of 14 units; worst setup +98.3 ps (`rbt_trigger_unit`, WC), hold +6.1 ps (`rbt_capture_group`, BC), recovery +616.5 ps (`rbt_capture_group`, WC), removal +21.0 ps (`rbt_throttle`, WC) | `make pnr` |
 | routed unit netlists proved equal to their RTL | every unit | 14 of 14 routed netlists of the layout table | `make equiv` |
-| triplicated copies kept in the routed unit netlists | all | 30,594 of 30,594 in 14 units | `make gate-check` |
-| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,692 upsets over the 13 routed units that hold triplicated registers, every one corrected; 1,689 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
+| triplicated copies kept in the routed unit netlists | all | 30,663 of 30,663 in 14 units | `make gate-check` |
+| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,695 upsets over the 13 routed units that hold triplicated registers, every one corrected; 1,692 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 218.6 ns, mean 90.1 ns; control outputs known at 46,983 of 46,983 core edges | `make netlist-test` |
-| deliberate test bugs killed by their tests | every row, at most two waived | 68 of 73 killed, 3 proved equivalent by a SymbiYosys miter (M67, M69, M75, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
+| deliberate test bugs killed by their tests | every row, at most two waived | 72 of 77 killed, 3 proved equivalent by a SymbiYosys miter (M67, M69, M75, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
 | RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (694 of 699, Verilator's line points folded per source location) and 99.0% of branches (1,087 of 1,098) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 102 of 103 cover points, `CountCarried` missed (Known issues) | `make coverage` |
-| proof tasks decided at their depths | every task | 24 of 24 passed: 6 by induction (the packer's among them), 12 bounded at the depths under Known issues, 6 covers; 624 s of wall time in the last CI run, beside the other stages | `make formal` |
+| proof tasks decided at their depths | every task | 26 of 26 passed: 7 by induction (the packer's and the ring's start among them), 13 bounded at the depths under Known issues, 6 covers; 743 s of wall time in the last CI run, beside the other stages | `make formal` |
 
 In `top_target_rated` the first-word worst case falls on the last of four triggers that
 arrive within 80 ns, whose first word waits while the three events ahead of it leave at one
@@ -289,11 +289,11 @@ DRC); the group was not laid out as a block again.
 | `rbt_reset_ctrl` | 80 | 13.7 | 315.0 | 53.7 | - | - | 468.5 | 12.0 | - | - | 0/26 | 0 | 0 | 0/0 | yes |
 | `rbt_time_base` | 8,752 | 1,226.7 | 301.7 | 51.6 | 834.4 | 71.1 | 452.9 | 23.5 | 968.1 | 41.5 | 1392/1392 | 0 | 0 | 1008/1008 | yes |
 | `rbt_capture_group` | 80,354 | 11,312.2 | 285.4 | 30.6 | 616.5 | 139.9 | 734.8 | 6.1 | 871.4 | 62.3 | 3973/3973 | 0 | 0 | 1890/1890 | yes |
-| `rbt_derandomizer` | 77,127 | 9,634.5 | 1190.8 | 34.2 | 1328.4 | 81.2 | 1731.7 | 23.2 | 1793.4 | 50.4 | 3536/3536 | 0 | 0 | 654/654 | yes |
+| `rbt_derandomizer` | 85,939 | 10,684.5 | 1012.3 | 57.0 | 1644.6 | 72.3 | 1664.7 | 23.6 | 1955.4 | 47.7 | 3587/3587 | 0 | 0 | 705/705 | yes |
 | `rbt_calib` | 55,084 | 8,595.5 | 462.0 | 36.1 | 1652.6 | 132.4 | 1040.4 | 8.3 | 1941.4 | 74.6 | 5932/5932 | 0 | 0 | 5472/5472 | yes |
 | `rbt_walk` | 12,383 | 3,185.0 | 935.0 | 29.6 | 1813.5 | 97.7 | 1106.2 | 18.5 | 2023.5 | 67.6 | 1225/1225 | 0 | 0 | 549/549 | yes |
-| `rbt_l1_buffer` | 16,883 | 9,429.4 | 531.4 | 43.3 | 1796.9 | 129.4 | 910.5 | 16.1 | 2021.8 | 77.0 | 967/967 | 0 | 0 | 402/402 | yes |
-| `rbt_match_engine` | 27,033 | 3,766.8 | 370.0 | 36.2 | 1839.0 | 116.5 | 815.5 | 9.9 | 2055.0 | 65.9 | 841/841 | 0 | 0 | 822/822 | yes |
+| `rbt_l1_buffer` | 16,715 | 9,416.7 | 556.9 | 51.9 | 1823.6 | 181.3 | 905.8 | 16.5 | 2045.6 | 98.4 | 985/985 | 0 | 0 | 420/420 | yes |
+| `rbt_match_engine` | 26,994 | 3,769.8 | 363.0 | 37.4 | 1396.5 | 75.6 | 813.3 | 9.8 | 1825.8 | 48.6 | 841/841 | 0 | 0 | 822/822 | yes |
 | `rbt_trigger_unit` | 50,493 | 7,015.6 | 98.3 | 58.9 | 1455.8 | 98.8 | 701.7 | 15.6 | 1856.6 | 58.6 | 4960/4960 | 0 | 0 | 2826/2826 | yes |
 | `rbt_event_builder` | 8,687 | 1,134.4 | 423.0 | 19.9 | 2017.7 | 31.7 | 856.4 | 9.3 | 2128.4 | 34.2 | 583/583 | 0 | 0 | 348/348 | yes |
 | `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 101/101 | 0 | 0 | 84/84 | yes |
@@ -313,8 +313,8 @@ proved equal to its RTL, and the routed netlists keep every triplicated copy and
 every upset forced into one. In the register block the gate check's probe does not see 3 of
 them flagged. The netlist test passes from X on the current RTL, and `make regress` passes apart from its
 three listed known issues. `make synth`
-misses clk_core by 178.1 ps and clk_fast by 24.8 ps, and its estimate of a layout misses by
-357 ps, while every unit meets both corners in layout (Known issues). No hang is known, and
+misses clk_core by 377.3 ps and clk_fast by 52.9 ps, and its estimate of a layout misses by
+215 ps, while every unit meets both corners in layout (Known issues). No hang is known, and
 no hit is lost or changed unflagged within the protection that doc/interface.rst (Errors,
 Upsets) states.
 
@@ -384,23 +384,23 @@ Failing tests and missed targets:
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
   about 1,640 hits and none is lost.
-- `make synth` of the whole design misses clk_core by 178.1 ps and clk_fast by 24.8 ps in
-  the synthesis tool's own timing, and its estimate of a layout misses by 357 ps. The
-  clk_core path runs from a group's calibration table control through the change selection
-  for the hit's key, the lookup's claim of the RAM and the write-back grant to the write-back
-  register. The clk_fast path runs in a capture hand-off queue, from its pointer to its
-  storage, whose RTL has not changed since clk_fast was met with 3.1 ps: the tool relaxes a
-  clock that it cannot meet, so other paths move with it. The estimate's path runs in the
-  register block from the apply guard to the active configuration. The APB response from
-  flops, the boundary registers of every group, the fresh-count flag per set of channels and
-  the pipelined walk select moved the clk_core miss from 471.9 ps to 150.7 ps, a flush per
-  unit of the group and the SECDED encoder off the lookup path gave 335.9 ps, and the
-  group's latency and capture mask taken from the next values of their sources give these
-  figures. One group synthesized alone meets both clocks
-  (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`, clk_fast +157.3 ps, clk_core
-  +158.5 ps, estimate met with 24 ps, before those two boundary changes), and every unit
-  meets both corners in layout. The change selection wants a stage of its own ahead of the
-  lookup. `make synth` fails on a negative worst slack, so it fails on the current RTL.
+- `make synth` of the whole design misses clk_core by 377.3 ps and clk_fast by 52.9 ps in
+  the synthesis tool's own timing, and its estimate of a layout misses by 215 ps. The
+  clk_core path runs from a group's derandomizer merge output register to the calibration
+  table's write-back register. The clk_fast path runs in a capture slice, from its flush copy
+  to its stage-6 edge register, whose RTL has not changed since clk_fast was met with
+  3.1 ps: the tool relaxes a clock that it cannot meet, so other paths move with it. The
+  estimate's path runs in the register block from the apply guard to the counters. The APB
+  response from flops, the boundary registers of every group, the fresh-count flag per set
+  of channels and the pipelined walk select moved the clk_core miss from 471.9 ps to
+  150.7 ps, a flush per unit of the group and the SECDED encoder off the lookup path gave
+  335.9 ps, and the group's latency and capture mask taken from the next values of their
+  sources gave 178.1 ps with clk_fast at -24.8 ps. The ring's start after a reset changed
+  none of these paths' RTL, and the run on it gives the figures above. One group
+  synthesized alone meets both clocks (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`,
+  clk_fast +157.3 ps, clk_core +158.5 ps, estimate met with 24 ps, before the two boundary
+  changes), and every unit meets both corners in layout. `make synth` fails on a negative
+  worst slack, so it fails on the current RTL.
 - `make gate-check` fails on the register block: 3 of 792 configuration upsets are corrected
   but the harness's probe of `TMR_DISAGREE` does not see them flagged. The probe and the
   harness's random APB traffic date from the response without wait states and were not
