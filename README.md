@@ -125,13 +125,15 @@ and a mutant run builds and runs that test alone.
 CI must finish within 120 minutes on a machine of as few as two cores, with 20% to spare,
 and aims at half an hour on eight. Both figures were measured on a clean clone with an empty
 HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`). On the 8 cores, on
-the current RTL and testbench, the run took 1,643 s (27 minutes) with 7,871 s (131 minutes)
-of processor time, and each stage passed: lint 67 s, elab 2 s, test 866 s, mutants 764 s,
-proofs 624 s and coverage 1,642 s, the stages running side by side. Coverage is the longest
-path, with 245 s to verilate and 979 s to compile its top-level model and 401 s for its
-longest run (`calib_ecc_saturate`). The coverage build leaves out the packed-format
-scenarios, which its list does not run. The run was not measured on two cores for the
-current RTL. The last two-core run, before walk correction (`taskset -c 0,1` in front of the
+the current RTL and testbench, the run took 2,342 s (39 minutes) with 10,979 s (183 minutes)
+of processor time, and each stage passed: lint 68 s, elab 31 s, test 1,136 s, mutants
+1,078 s, proofs 483 s and coverage 2,341 s, the stages running side by side. Coverage is the
+longest path, with 283 s to verilate and 1,449 s to compile its top-level model and 522 s
+for its longest run (`top_reset_core_ring_start`). The coverage build leaves out the
+packed-format scenarios, which its list does not run. The run was not measured on two cores
+for the current RTL. Its processor time alone gives at least 92 minutes there, which leaves
+less than the 20% to spare, so the two-core figure is open (Known issues). The last
+two-core run, before walk correction (`taskset -c 0,1` in front of the
 same command), took 3,343 s (56 minutes) with 6,633 s of processor time.
 
 | command | what it does |
@@ -159,11 +161,10 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 
 `make regress` runs all 342 tests of `dv/lists/` at full length, outside CI. It is run and
 must pass, apart from the listed known issues, before every release and at the end of each
-feature. Its last full run, on the current RTL and testbench (before the rewrite of the core
-phase tracker under Layout, which changed no logic), passed 323 of the 326 tests and failed
-the three listed known issues (`top_calib_target`, `top_review_calib_ecc`,
-`top_stream_spill_run_dense`), in 3,150 s on 4 jobs beside two CI runs, at a lower priority
-than they; its processor time was not measured. The tests that left CI, or run shorter
+feature. Its last full run, on the current RTL and testbench, passed 339 of the 342 tests
+and failed the three listed known issues (`top_calib_target`, `top_review_calib_ecc`,
+`top_stream_spill_run_dense`), in about 80 minutes on 3 jobs beside two CI runs and a
+whole-design synthesis, at a lower priority than they; its processor time was not measured. The tests that left CI, or run shorter
 there, are below with their seconds from earlier runs on 4 jobs (the packed tests from the
 run before the timing rework, the walk tests from the run before that and the others from
 the run before walk correction), and `dv/lists/regress.txt` gives the reason for each one.
@@ -220,7 +221,7 @@ the run before walk correction), and `dv/lists/regress.txt` gives the reason for
 | upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,695 upsets over the 13 routed units that hold triplicated registers, every one corrected; 1,692 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 218.6 ns, mean 90.1 ns; control outputs known at 46,983 of 46,983 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 72 of 77 killed, 3 proved equivalent by a SymbiYosys miter (M67, M69, M75, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (694 of 699, Verilator's line points folded per source location) and 99.0% of branches (1,087 of 1,098) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 102 of 103 cover points, `CountCarried` missed (Known issues) | `make coverage` |
+| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (697 of 702, Verilator's line points folded per source location) and 99.0% of branches (1,091 of 1,102) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 105 of 106 cover points, `CountCarried` missed (Known issues) | `make coverage` |
 | proof tasks decided at their depths | every task | 26 of 26 passed: 7 by induction (the packer's and the ring's start among them), 13 bounded at the depths under Known issues, 6 covers; 743 s of wall time in the last CI run, beside the other stages | `make formal` |
 
 In `top_target_rated` the first-word worst case falls on the last of four triggers that
@@ -307,7 +308,7 @@ This is release 1.0. README and the `VERSION` register (0x00010000, `RBT_VERSION
 sw/rbt_regs.h) name it. Every feature of the specification is built and runs in a top-level
 test against one reference model, and constrained-random runs (`top_random_*`) draw every
 configuration register and channel field within the register map's ranges. In the last
-`.ci/run`, on the current RTL and testbench, every stage passed (1,643 s on 8 cores, see Build and test). `make pnr` passes
+`.ci/run`, on the current RTL and testbench, every stage passed (2,342 s on 8 cores, see Build and test). `make pnr` passes
 all 14 units at both corners with reset recovery and removal timed, every routed netlist is
 proved equal to its RTL, and the routed netlists keep every triplicated copy and correct
 every upset forced into one. In the register block the gate check's probe does not see 3 of
@@ -363,6 +364,11 @@ alone, and `top_calib_target` also in `make test`.
 
 Failing tests and missed targets:
 
+- `.ci/run` was not measured on two cores for the current RTL. On 8 cores it took 10,979 s
+  of processor time, so on two cores it takes at least 92 minutes, inside the 120-minute
+  limit but with less than the 20% to spare that the limit asks for. The processor time
+  grew from 7,871 s with the ring-start tests and the longer coverage build of the
+  top-level model.
 - The residual-INL target of 0.1 bin is missed with 2^16 edges per channel
   (`top_calib_target`): counting statistics alone put about half the channels over it
   (design-review finding DR-10), and the design's histograms and centers equal the
