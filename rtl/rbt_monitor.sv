@@ -64,8 +64,10 @@ module rbt_monitor
         shown_d[c]   = running_d[c];
         running_d[c] = '0;
       end
+      // clear_i comes one edge after the clear was taken, so the losses start again from this
+      // cycle's pulses, as after a clear at that edge
       if (clear_i) begin
-        losses_d[c] = '0;
+        losses_d[c] = apb_data_t'(queue_loss_q[c]) + apb_data_t'(ring_loss_q[c]);
       end
     end
   end

@@ -220,7 +220,8 @@ module rbt_regs
   logic [1:0] run_index;
   logic pack_index;
   apb_data_t strobe_mask, old_word, merged;
-  logic apply, clear_counters, copy;
+  logic apply, clear_counters, cleared, copy;
+  logic clear_mismatch;
   global_cfg_t shadow_written;
   chan_cfg_t chan_written;
   run_cfg_t run_written;
@@ -587,8 +588,8 @@ module rbt_regs
   assign tmr_mismatch = shadow_mismatch || active_mismatch || irq_mask_mismatch ||
       rate_gate_mismatch || (|chan_shadow_mismatch) || (|chan_active_mismatch) ||
       run_shadow_mismatch || run_active_mismatch || pack_shadow_mismatch || pack_active_mismatch ||
-      apply_guard_mismatch || status_mismatch || calib_tmr_error || walk_tmr_error ||
-      monitor_tmr_error;
+      apply_guard_mismatch || clear_mismatch || status_mismatch || calib_tmr_error ||
+      walk_tmr_error || monitor_tmr_error;
 
   // Calibration controls and the window onto the groups' tables and histograms
   rbt_regs_calib u_calib (
@@ -662,6 +663,21 @@ module rbt_regs
       .tmr_error_o       (walk_tmr_error)
   );
 
+  // The counters and monitors take a clear from flops of their own, as its net reaches every
+  // counter bit. A clear taken at edge n is carried out at n + 1 with the state that a clear
+  // at n leaves there, so each count drops the same increments. No read sees a count between
+  // the two edges, because the clearing write's response takes that cycle.
+  rbt_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_clear (
+      .clk_i,
+      .rst_ni,
+      .d_i       (clear_counters),
+      .q_o       (cleared),
+      .mismatch_o(clear_mismatch)
+  );
+
   // Count; a disagreement anywhere counts once per cycle
   always_comb begin
     pulse = cnt_pulse_i;
@@ -674,7 +690,7 @@ module rbt_regs
       .clk_i,
       .rst_ni,
       .pulse_i(pulse),
-      .clear_i(clear_counters),
+      .clear_i(cleared),
       .count_o(count),
       .event_o(count_event)
   );
@@ -689,7 +705,7 @@ module rbt_regs
       .chan_hit_i,
       .chan_queue_loss_i(loss_first),
       .chan_ring_loss_i (loss_second),
-      .clear_i          (clear_counters),
+      .clear_i          (cleared),
       .hits_o           (chan_hits),
       .losses_o         (chan_losses),
       .tmr_error_o      (monitor_tmr_error)

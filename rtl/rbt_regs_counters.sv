@@ -59,7 +59,9 @@ module rbt_regs_counters
     end
   end
 
-  // A clear also drops the increments in flight, so a pulse in the clear cycle is lost
+  // clear_i comes one edge after the clear was taken. It leaves the state that a clear at that
+  // edge and a count at this one leave: the count and the sum at zero, and the slices with
+  // this cycle's pulses. The increments of the two cycles before the clear are lost.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_q  <= '0;
@@ -67,7 +69,7 @@ module rbt_regs_counters
       event_q <= '0;
       count_q <= '0;
     end else if (clear_i) begin
-      part_q  <= '0;
+      part_q  <= part_d;
       sum_q   <= '0;
       event_q <= event_d;
       count_q <= '0;
