@@ -22,10 +22,21 @@ module rbt_regs_counters
   typedef logic [PART_SUM_W-1:0] part_sum_t;
   typedef logic [SUM_W-1:0] sum_t;
 
+  logic [NUM_COUNTERS-1:0][NUM_CHANNELS-1:0] pulse_q;
   part_sum_t [NUM_COUNTERS-1:0][PARTS-1:0] part_d, part_q;
   sum_t [NUM_COUNTERS-1:0] sum_d, sum_q;
   logic [NUM_COUNTERS-1:0] event_d, event_q;
   apb_data_t [NUM_COUNTERS-1:0] count_d, count_q;
+
+  // The pulses come over wires from every group and shared unit, so they are taken into flops
+  // before they are added
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_q <= '0;
+    end else begin
+      pulse_q <= pulse_i;
+    end
+  end
 
   // Count the pulses of each eight-source slice
   always_comb begin
@@ -34,7 +45,7 @@ module rbt_regs_counters
       for (int unsigned p = 0; p < PARTS; p++) begin
         part_d[n][p] = '0;
         for (int unsigned b = 0; b < PART_BITS; b++) begin
-          part_d[n][p] += part_sum_t'(pulse_i[n][p*PART_BITS+b]);
+          part_d[n][p] += part_sum_t'(pulse_q[n][p*PART_BITS+b]);
         end
       end
     end
@@ -61,7 +72,8 @@ module rbt_regs_counters
 
   // clear_i comes one edge after the clear was taken. It leaves the state that a clear at that
   // edge and a count at this one leave: the count and the sum at zero, and the slices with
-  // this cycle's pulses. The increments of the two cycles before the clear are lost.
+  // the pulses taken at the clear's edge. Increments that would show up to two edges after
+  // the clear's edge are lost.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_q  <= '0;
