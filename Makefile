@@ -7,9 +7,10 @@ TESTS ?= .
 JOBS ?= $(shell nproc)
 NUM_CORES ?= 3
 PNR_JOBS ?= 2
-PNR_UNITS ?= rbt_reset_ctrl rbt_time_base rbt_group_inputs rbt_capture_group rbt_derandomizer \
-	rbt_calib rbt_walk rbt_l1_buffer rbt_match_engine rbt_trigger_unit rbt_event_builder \
-	rbt_readout rbt_throttle rbt_regs
+# Start the whole group, the largest layout, first
+PNR_UNITS ?= rbt_group rbt_reset_ctrl rbt_time_base rbt_group_inputs rbt_capture_group \
+	rbt_derandomizer rbt_calib rbt_walk rbt_l1_buffer rbt_match_engine rbt_trigger_unit \
+	rbt_event_builder rbt_readout rbt_throttle rbt_regs
 
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
@@ -47,12 +48,12 @@ elab:
 synth:
 	$(SYNTH)
 
-# Lay out every unit at both corners from syn/pnr and print the sign-off table
+# Lay out every unit and the whole group at both corners from syn/pnr and print the sign-off table
 pnr:
 	$(PNR)
 
-# Count the triplicated copies in the routed unit netlists of PNR_DIR, and upset each copy of
-# every triplicated register in the unit netlists and in the FIFO
+# Count the triplicated copies in the routed netlists of PNR_DIR, and upset each copy of every
+# triplicated register in the unit netlists and in the FIFO; the group's netlist is counted only
 PNR_DIR ?= $(BUILD_DIR)/pnr
 gate-check:
 	BUILD_DIR=$(BUILD_DIR)/gatecheck PNR_DIR=$(PNR_DIR) dv/gate/run_gate_check.sh

@@ -7,11 +7,15 @@
 # PNR_UNITS names the routed netlists to take, each of which must be there; without it every
 # routed netlist of PNR_DIR is taken. Naming GATE_UNITS makes a partial run, in which a
 # required kind that none of the checked units holds is reported and not failed.
+# The group netlist (COUNT_ONLY_UNITS) has its copies counted but is not upset. It holds only
+# the registers of its units, which are upset in their own routed netlists, and an upset run on
+# it would repeat those upsets on a netlist several times larger.
 set -euo pipefail
 build=${BUILD_DIR:-build/gatecheck}
 pnr=${PNR_DIR:-build/pnr}
 gate_units=${GATE_UNITS:-rbt_regs rbt_time_base rbt_event_builder rbt_readout rbt_calib rbt_trigger_unit
   rbt_group_inputs}
+count_only=${COUNT_ONLY_UNITS-rbt_group}
 partial=$([ -n "${GATE_UNITS:-}" ] && echo 1 || echo 0)
 required_kinds=("configuration" "state machines" "pointers" "time counters"
   "calibration bank and table control" "calibration change queue" "framer frame state"
@@ -179,9 +183,18 @@ done
 # Unit netlists: one upset in each copy of every triplicated register
 #----------------------------------------------------------------------------------------------
 
+# Leave out the count-only netlists, whose registers are upset in their units' own netlists
+for unit in $(printf '%s\n' "${!routed[@]}" | sort); do
+  if [[ " $count_only " == *" $unit "* ]]; then
+    echo "gate check: $unit routed netlist is counted only, its units' netlists take the upsets"
+    printf '%s\trouted\tupsets\tnot run: counted only, its registers are upset in their units\n' \
+      "$unit" >>"$summary"
+  fi
+done
 upset_units=$(
   printf '%s\n' $gate_units
   for unit in "${!routed[@]}"; do
+    [[ " $count_only " == *" $unit "* ]] && continue
     if [ -s "$build/routed/$unit/copies.tsv" ]; then echo "$unit"; fi
   done
 )
