@@ -146,10 +146,10 @@ same command), took 3,343 s (56 minutes) with 6,633 s of processor time.
 | `make coverage` | RTL line and branch coverage in Verilator of the tests in `dv/coverage/tests.txt`, against 90% per file, with the RTL cover points |
 | `make formal` | SymbiYosys proofs of age-out, matching, the trigger FIFO, the streaming framer, the calibration bank swap and the packer at small sizes, tasks in parallel |
 | `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, with a check that no triplicated copy was merged |
-| `make pnr` | synthesis and layout of every unit under the stock OpenROAD flow at both corners, with the sign-off table (see Layout) |
+| `make pnr` | synthesis and layout of every unit, and of the whole group as one block, under the stock OpenROAD flow at both corners, with the sign-off table (see Layout) |
 | `make equiv UNIT=module NETLIST=file` | proves a unit's routed or synthesized netlist equal to its RTL, with the RAM macros compared at their pins |
 | `make netlist-test` | runs `top_target_rated` at 100 events with group 0 and every shared unit as synthesized netlists from X, and asserts that the control outputs are known from reset on |
-| `make gate-check` | counts the triplicated copies in the routed unit netlists of `build/pnr`, and forces an upset into each copy of every triplicated register of those netlists and of the FIFO |
+| `make gate-check` | counts the triplicated copies in the routed netlists of `build/pnr`, and forces an upset into each copy of every triplicated register of the unit netlists and of the FIFO (the group's netlist is counted only, see Layout) |
 
 `make test TESTS=regex` and `make regress TESTS=regex` run a subset. Tests are listed in `dv/lists/`, known issues in
 `dv/known_issues.list`, and doc/testplan.rst maps every feature, corner case and
@@ -218,6 +218,9 @@ the run before walk correction), and `dv/lists/regress.txt` gives the reason for
 | layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 14 of 14 units; worst setup +98.3 ps (`rbt_trigger_unit`, WC), hold +6.1 ps (`rbt_capture_group`, BC), recovery +616.5 ps (`rbt_capture_group`, WC), removal +21.0 ps (`rbt_throttle`, WC) | `make pnr` |
 | routed unit netlists proved equal to their RTL | every unit | 14 of 14 routed netlists of the layout table | `make equiv` |
 | triplicated copies kept in the routed unit netlists | all | 30,663 of 30,663 in 14 units | `make gate-check` |
+| layout of the whole group as one block at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none; 283,141 cells, setup +166.2 ps (WC), hold +7.2 ps (BC), recovery +290.4 ps (WC), removal +117.1 ps (BC) | `make pnr PNR_UNITS=rbt_group` |
+| routed group netlist proved equal to its RTL | yes | equal, in 411 s with a peak of 6.6 GB; x of array reads past the end taken as don't care (tools/README.rst) | `make equiv UNIT=rbt_group NETLIST=...` |
+| triplicated copies kept in the routed group netlist | all | 11,376 of 11,376 | `make gate-check PNR_UNITS=rbt_group GATE_UNITS=rbt_throttle` |
 | upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,695 upsets over the 13 routed units that hold triplicated registers, every one corrected; 1,692 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 218.6 ns, mean 90.1 ns; control outputs known at 46,983 of 46,983 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 72 of 77 killed, 3 proved equivalent by a SymbiYosys miter (M67, M69, M75, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
@@ -249,9 +252,13 @@ it is laid out unit by unit. Every unit that `rbt_group` and `rbt_top` instantia
 out at full size, and none is reduced. `rbt_group_inputs` holds every register of a group
 outside its other units (the boundary copies of the shared units' signals, the capture mask,
 the flush and the core-taking flag), so `rbt_group` and `rbt_top` keep only instances,
-wiring and combinational glue (the capture masks, the group's status and the error flags),
-which no layout holds. RAMs are the platform's fakeram macros, placed with a
-2 µm halo. Each unit is timed at the slow (WC) and fast (BC) corners, with clk_fast at
+wiring and combinational glue (the capture masks, the group's status and the error flags).
+`make pnr` also lays out `rbt_group` whole, as one block, so the group's glue is placed,
+routed and timed there: the capture-mask gating of the lanes between capture and
+derandomizer, `calib_state_o`, the OR of the triplication error flags and
+`walk_swap_requested_o`, together with every path that runs from one unit through the glue
+into the next. The glue of `rbt_top` lies in no layout. RAMs are the platform's fakeram
+macros, placed with a 2 µm halo. Each unit is timed at the slow (WC) and fast (BC) corners, with clk_fast at
 1,607.5 ps and clk_core at 3,215 ps. The clock uncertainty is 40 ps for setup and 10 ps for
 hold. Every port except the clocks has a maximum delay of 30% and a minimum of 2% of its
 clock's period. Reset ports are included, because each unit's resets come from the
@@ -281,9 +288,18 @@ RTL after that change. `core_taking_o` of `rbt_group_inputs` is timed against
 clk_fast (`syn/pnr/rbt_pnr.sdc`), because capture takes it at the fast edge in the middle of
 the core cycle. The trigger FIFO's 190-bit word takes five 32 × 46 macros (design-review
 finding PR-2). The gate check figures under Results come from one run over these 14 layouts.
-An earlier run, before walk correction, also passed the whole group as one block
-(`make pnr PNR_UNITS=rbt_group`: 243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC, no
-DRC); the group was not laid out as a block again.
+
+The `rbt_group` row comes from a later run on the current RTL,
+`make pnr PNR_UNITS=rbt_group NUM_CORES=3`, which took 13 minutes of wall time, 613 s of it in the
+layout stages, with a peak of 4.7 GB in detailed routing. The group
+was not laid out in the same pass as the units. Its routed netlist was proved equal to the
+RTL with `make equiv UNIT=rbt_group NETLIST=...` in 411 s. It holds the copies of its
+seven units again, so `make gate-check` counts them there but forces no upset into it. The
+group adds no triplicated register of its own, and each of its triplicated registers is upset in the
+routed netlist of its unit, where a run on the 283,141-cell group would repeat the same
+upsets. Counting the group adds its synthesis for the expected copy list, 132 s on two
+threads, to the gate check. `COUNT_ONLY_UNITS` names the netlists that are counted only
+(`rbt_group` unless given).
 
 | unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | reset pins timed | DRC | unrouted | copies kept | equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -301,6 +317,7 @@ DRC); the group was not laid out as a block again.
 | `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 0 | 0 | 9/9 | yes |
 | `rbt_regs` | 185,583 | 25,848.6 | 320.7 | 69.0 | 940.1 | 165.8 | 795.3 | 25.3 | 1617.1 | 92.5 | 30891/30891 | 0 | 0 | 15012/15012 | yes |
 | `rbt_group_inputs` | 9,377 | 1,320.7 | 794.0 | 33.1 | 1933.1 | 41.7 | 928.6 | 23.3 | 2086.6 | 29.9 | 1716/1716 | 0 | 0 | 1518/1518 | yes |
+| `rbt_group` (whole) | 283,141 | 48,230.2 | 166.2 | 27.8 | 290.4 | 256.6 | 350.5 | 7.2 | 721.4 | 117.1 | 18117/18117 | 0 | 0 | 11376/11376 | yes |
 
 ## Release
 
@@ -309,8 +326,8 @@ sw/rbt_regs.h) name it. Every feature of the specification is built and runs in 
 test against one reference model, and constrained-random runs (`top_random_*`) draw every
 configuration register and channel field within the register map's ranges. In the last
 `.ci/run`, on the current RTL and testbench, every stage passed (2,342 s on 8 cores, see Build and test). `make pnr` passes
-all 14 units at both corners with reset recovery and removal timed, every routed netlist is
-proved equal to its RTL, and the routed netlists keep every triplicated copy and correct
+all 14 units, and the whole group as one block, at both corners with reset recovery and
+removal timed, every routed netlist is proved equal to its RTL, and the routed netlists keep every triplicated copy and correct
 every upset forced into one. In the register block the gate check's probe does not see 3 of
 them flagged. The netlist test passes from X on the current RTL, and `make regress` passes apart from its
 three listed known issues. `make synth`
@@ -346,7 +363,7 @@ never expires; each domain stops taking the other domain's signals before that d
 reset asserts; and every register of a group lies in a laid-out unit (`rbt_group_inputs`).
 
 It does not contain the rest of the planned later work (a redundant output lane, a coincidence trigger primitive, buffer scrubbing), a layout of the
-whole design or of one group as a block on the final RTL, or a netlist test of the whole
+whole design, or a netlist test of the whole
 design. The residual-INL target of 0.1 bin at 2^16 edges per channel is missed, for the
 statistical reason under Known issues, and it was measured on 16 of the 128 channels. Some
 ranges and review findings are tested below the top level only: histogram stops of 2^18 to
