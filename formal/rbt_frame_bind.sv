@@ -4,7 +4,7 @@ bind rbt_time_base rbt_frame_props u_frame_props (
     .clk_core_i        (clk_core_i),
     .rst_core_ni       (rst_core_ni),
     .fast_in_reset_i   (fast_in_reset_i),
-    .timing_valid_i    (timing_valid_i),
+    .timing_valid_i    (timing_valid_o),
     .timing_msg_i      (timing_msg_i),
     .run_cfg_i         (run_cfg_i),
     .now_o             (now_o),

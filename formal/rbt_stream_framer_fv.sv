@@ -135,6 +135,7 @@ module rbt_stream_framer_fv
       .clk_core_i        (clk_i),
       .rst_core_ni       (rst_ni),
       .fast_in_reset_i   (fast_in_reset_i),
+      .core_ready_i      (1'b1),
       .timing_valid_i    (timing_valid_i),
       .timing_msg_i      (timing_msg),
       .coarse_tag_o      (coarse_tag),

@@ -12,11 +12,13 @@ module rbt_time_base
     input  logic                         rst_core_ni,
     input  logic                         fast_in_reset_i,
     input  logic                         core_in_reset_i,
+    input  logic                         core_ready_i,
     input  logic                         timing_valid_i,
     // Only the kind is decoded here; the trigger unit reads the other fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input  timing_msg_t                  timing_msg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         timing_valid_o,
     output tap_cycle_t                   coarse_tag_o,
     output coarse_t     [NUM_GROUPS-1:0] now_fast_o,
     output logic                         core_toggle_o,
@@ -156,10 +158,19 @@ module rbt_time_base
     end
   end
 
+  // Take timing messages from the first edge at which the register block takes APB transfers
+  // after a core reset, so both core-side ports leave reset together. pready_o is low outside
+  // the access phase, so the gate takes the register block's own ready flag. The trigger unit
+  // takes the gated valid from here.
+  logic timing_valid;
+
+  assign timing_valid   = timing_valid_i && core_ready_i;
+  assign timing_valid_o = timing_valid;
+
   // Begin-of-spill, well-formed kinds only
   logic bos;
 
-  assign bos = timing_valid_i && timing_msg_i.kind == MSG_BOS;
+  assign bos = timing_valid && timing_msg_i.kind == MSG_BOS;
 
   // Core state: now loads C of the coming fast period; fast signals are ignored during a fast
   // reset, because that reset asserts without regard to the core clock.
@@ -261,7 +272,7 @@ module rbt_time_base
   coarse_t      elapsed;
   window_t      length;
 
-  assign eos = timing_valid_i && timing_msg_i.kind == MSG_EOS;
+  assign eos = timing_valid && timing_msg_i.kind == MSG_EOS;
 
   // Register spill boundaries, and whether the fast domain was blocked when they were taken
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin

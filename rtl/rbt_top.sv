@@ -73,16 +73,10 @@ module rbt_top
   frame_mark_t frame_mark;
   logic frame_open;
   coarse_t frame_open_start;
-
-  assign timing_msg = timing_msg_t'(timing_msg_i);
-
-  // Take timing messages from the first edge at which the register block takes APB
-  // transfers after a core reset, so both core-side ports leave reset together. pready_o is
-  // low outside the access phase, so the gate takes the register block's reset state.
   logic core_ready;
   logic timing_valid;
 
-  assign timing_valid = timing_valid_i && core_ready;
+  assign timing_msg = timing_msg_t'(timing_msg_i);
 
   rbt_time_base u_time_base (
       .clk_fast_i        (clk_fast_i),
@@ -91,8 +85,10 @@ module rbt_top
       .rst_core_ni       (rst_core_n),
       .fast_in_reset_i   (fast_in_reset),
       .core_in_reset_i   (core_in_reset),
-      .timing_valid_i    (timing_valid),
+      .core_ready_i      (core_ready),
+      .timing_valid_i    (timing_valid_i),
       .timing_msg_i      (timing_msg),
+      .timing_valid_o    (timing_valid),
       .coarse_tag_o      (coarse_tag_o),
       .now_fast_o        (now_fast),
       .core_toggle_o     (core_toggle),
@@ -372,8 +368,13 @@ module rbt_top
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+1] = trigger_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][3*NUM_GROUPS+2+:NUM_GROUPS] = calib_ecc_uncorrectable;
     cnt_pulse[CNT_ECC_UNCORRECTABLE][4*NUM_GROUPS+2+:NUM_GROUPS] = walk_ecc_uncorrectable;
-    cnt_pulse[CNT_TMR_DISAGREE][0] = time_tmr_error || trigger_tmr_error ||
-        (|group_tmr_error) || builder_tmr_error || readout_tmr_error || throttle_tmr_error;
+    // One bit per source, because the register block counts the row once a cycle
+    cnt_pulse[CNT_TMR_DISAGREE][0] = time_tmr_error;
+    cnt_pulse[CNT_TMR_DISAGREE][1] = trigger_tmr_error;
+    cnt_pulse[CNT_TMR_DISAGREE][2+:NUM_GROUPS] = group_tmr_error;
+    cnt_pulse[CNT_TMR_DISAGREE][NUM_GROUPS+2] = builder_tmr_error;
+    cnt_pulse[CNT_TMR_DISAGREE][NUM_GROUPS+3] = readout_tmr_error;
+    cnt_pulse[CNT_TMR_DISAGREE][NUM_GROUPS+4] = throttle_tmr_error;
     cnt_pulse[CNT_EVENTS][0] = count_event;
     cnt_pulse[CNT_TRUNCATED][0] = count_truncated;
     cnt_pulse[CNT_STATUS_ERRORS][0] = count_status_error;

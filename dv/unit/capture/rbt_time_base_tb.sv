@@ -32,6 +32,7 @@ module rbt_time_base_tb;
 
   logic                         timing_valid = 1'b0;
   timing_msg_t                  timing_msg = '0;
+  logic                         timing_taken;
   tap_cycle_t                   coarse_tag;
   coarse_t     [NUM_GROUPS-1:0] now_fast;
   logic                         core_toggle;
@@ -54,8 +55,10 @@ module rbt_time_base_tb;
       .rst_core_ni       (rst_core_n),
       .fast_in_reset_i   (fast_in_reset),
       .core_in_reset_i   (core_in_reset),
+      .core_ready_i      (core_ready),
       .timing_valid_i    (timing_valid),
       .timing_msg_i      (timing_msg),
+      .timing_valid_o    (timing_taken),
       .coarse_tag_o      (coarse_tag),
       .now_fast_o        (now_fast),
       .core_toggle_o     (core_toggle),
@@ -71,6 +74,16 @@ module rbt_time_base_tb;
       .frame_open_start_o(frame_open_start),
       .tmr_error_o       (tmr_error)
   );
+
+  // Register block's ready flag: low in a core reset and high from the first edge after it,
+  // unless the stimulus holds it low
+  logic core_ready = 1'b0;
+  bit   hold_not_ready = 0;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) core_ready <= 1'b0;
+    else core_ready <= !hold_not_ready;
+  end
 
   int      errors = 0;
   int      tmr_errors_seen = 0;
@@ -126,8 +139,8 @@ module rbt_time_base_tb;
       copy_next <= 1'b0;
     end else begin
       if (copy_next) run_cfg <= copy_value;
-      copy_next <= timing_valid && timing_msg.kind == MSG_BOS;
-      if (timing_valid && timing_msg.kind == MSG_BOS) copy_value <= shadow;
+      copy_next <= timing_valid && core_ready && timing_msg.kind == MSG_BOS;
+      if (timing_valid && core_ready && timing_msg.kind == MSG_BOS) copy_value <= shadow;
     end
   end
 
@@ -321,8 +334,12 @@ module rbt_time_base_tb;
     bit error_at_edge;
     coarse_t [NUM_GROUPS-1:0] group_next;
     group_next = now_next_group;
-    bos_now = timing_valid && timing_msg.kind == MSG_BOS && rst_core_n;
-    eos_now = timing_valid && timing_msg.kind == MSG_EOS && rst_core_n;
+    bos_now = timing_valid && core_ready && timing_msg.kind == MSG_BOS && rst_core_n;
+    eos_now = timing_valid && core_ready && timing_msg.kind == MSG_EOS && rst_core_n;
+    if (timing_taken !== (timing_valid && core_ready)) begin
+      fail($sformatf("timing_valid_o %b with timing_valid_i %b and core_ready_i %b", timing_taken,
+                     timing_valid, core_ready));
+    end
     fast_reset_now = fast_in_reset;
     core_running = rst_core_n;
     error_at_edge = tmr_error;
@@ -686,6 +703,17 @@ module rbt_time_base_tb;
     $display("[%0t] core-domain reset in a frame", $time);
     reset_and_watch(1'b0);
     if (frame_open) fail("frame open after a core reset");
+
+    $display("[%0t] messages ignored while the register block is not ready", $time);
+    hold_not_ready = 1;
+    core_cycles(2);
+    send(MSG_BOS);
+    core_cycles(2);
+    send(MSG_EOS);
+    core_cycles(20);
+    if (time_valid) fail("begin-of-spill taken while the register block was not ready");
+    hold_not_ready = 0;
+    core_cycles(2);
     set_triggered();
     send(MSG_BOS);
     core_cycles(20);
