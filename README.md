@@ -248,10 +248,12 @@ OpenROAD flow, from one configuration (`syn/pnr/config.mk`) and one constraint f
 it is laid out unit by unit. Every unit that `rbt_group` and `rbt_top` instantiate is laid
 out at full size, and none is reduced. `rbt_group_inputs` holds every register of a group
 outside its other units (the boundary copies of the shared units' signals, the capture mask,
-the flush and the core-taking flag), so `rbt_group` and `rbt_top` keep only instances,
-wiring and combinational glue (the capture masks, the group's status and the error flags),
-which no layout holds. RAMs are the platform's fakeram macros, placed with a
-2 µm halo. Each unit is timed at the slow (WC) and fast (BC) corners, with clk_fast at
+the flush and the core-taking flag), so `rbt_group` keeps only instances, wiring and
+combinational glue (the capture masks, the group's status and the error flags), which no
+layout holds. `rbt_top` holds only instances and wiring. Because the design is laid out unit
+by unit, the wires between the laid-out units at the top are not laid out. RAMs are the
+platform's fakeram macros, placed with a 2 µm halo. Each unit is timed at the slow (WC) and
+fast (BC) corners, with clk_fast at
 1,607.5 ps and clk_core at 3,215 ps. The clock uncertainty is 40 ps for setup and 10 ps for
 hold. Every port except the clocks has a maximum delay of 30% and a minimum of 2% of its
 clock's period. Reset ports are included, because each unit's resets come from the
@@ -277,10 +279,15 @@ routed netlist was proved equal to the current RTL with `make equiv UNIT=... NET
 The pass ran before the core phase tracker, which the time base and capture group
 instantiate, lost a parameter that every instance set alike and had its next state written
 as one block. The logic did not change, and both routed netlists were proved equal to the
-RTL after that change. `core_taking_o` of `rbt_group_inputs` is timed against
+RTL after that change. The `rbt_time_base` row comes from a later layout of that unit alone
+(`make pnr PNR_UNITS=rbt_time_base`), after it took over from the top level the gate that
+holds off timing messages until the register block is ready, and that routed netlist was
+proved equal to the RTL. `core_taking_o` of `rbt_group_inputs` is timed against
 clk_fast (`syn/pnr/rbt_pnr.sdc`), because capture takes it at the fast edge in the middle of
 the core cycle. The trigger FIFO's 190-bit word takes five 32 × 46 macros (design-review
 finding PR-2). The gate check figures under Results come from one run over these 14 layouts.
+The later time base layout was checked again alone. It keeps all 1,008 copy flip-flops, and
+each of the 45 upsets forced into it was corrected and flagged.
 An earlier run, before walk correction, also passed the whole group as one block
 (`make pnr PNR_UNITS=rbt_group`: 243,637 cells, setup +55.8 ps at WC, hold +8.9 ps at BC, no
 DRC); the group was not laid out as a block again.
@@ -288,7 +295,7 @@ DRC); the group was not laid out as a block again.
 | unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | reset pins timed | DRC | unrouted | copies kept | equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `rbt_reset_ctrl` | 80 | 13.7 | 315.0 | 53.7 | - | - | 468.5 | 12.0 | - | - | 0/26 | 0 | 0 | 0/0 | yes |
-| `rbt_time_base` | 8,752 | 1,226.7 | 301.7 | 51.6 | 834.4 | 71.1 | 452.9 | 23.5 | 968.1 | 41.5 | 1392/1392 | 0 | 0 | 1008/1008 | yes |
+| `rbt_time_base` | 8,790 | 1,225.0 | 304.8 | 53.6 | 823.5 | 66.5 | 456.6 | 19.8 | 965.1 | 38.4 | 1392/1392 | 0 | 0 | 1008/1008 | yes |
 | `rbt_capture_group` | 80,354 | 11,312.2 | 285.4 | 30.6 | 616.5 | 139.9 | 734.8 | 6.1 | 871.4 | 62.3 | 3973/3973 | 0 | 0 | 1890/1890 | yes |
 | `rbt_derandomizer` | 85,939 | 10,684.5 | 1012.3 | 57.0 | 1644.6 | 72.3 | 1664.7 | 23.6 | 1955.4 | 47.7 | 3587/3587 | 0 | 0 | 705/705 | yes |
 | `rbt_calib` | 55,084 | 8,595.5 | 462.0 | 36.1 | 1652.6 | 132.4 | 1040.4 | 8.3 | 1941.4 | 74.6 | 5932/5932 | 0 | 0 | 5472/5472 | yes |
@@ -544,9 +551,10 @@ Proofs, layout and netlists:
   15 GB. The trigger unit's head, grant, index and message registers now have a reset, and
   `trigger_unit_x` and `regs_x` run their unit tests from X, checking that every output is
   known from reset on.
-- The combinational glue of `rbt_group` and `rbt_top` (the capture masks, the group's status
-  and the error flags) lies outside every laid-out unit, so no layout times it. It holds no
-  register.
+- The combinational glue of `rbt_group` (the capture masks, the group's status and the error
+  flags) lies outside every laid-out unit, so no layout times it. It holds no register.
+  `rbt_top` holds only instances and wiring, and its wires between the laid-out units are
+  neither laid out nor timed, because the design is laid out unit by unit.
 - The gate check starts the RAM models of both copies from the same known contents, because
   a RAM holds some value at power-up and an X read from it would reach the voters of the
   register that latches it.
