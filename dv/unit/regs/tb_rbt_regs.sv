@@ -144,6 +144,50 @@ module tb_rbt_regs;
   int unsigned last_waits;
   bit held_in_reset;
 
+  // Sources, stimulus kinds and write forms of the clear tests
+  localparam int unsigned SOURCE_QUEUE = SPEC_COUNTERS;
+  localparam int unsigned SOURCE_RING = SPEC_COUNTERS + 1;
+  localparam int unsigned SOURCE_WALK = SPEC_COUNTERS + 2;
+  localparam int unsigned SOURCES = SPEC_COUNTERS + 3;
+  localparam int unsigned TARGETS = SPEC_COUNTERS + NUM_CHANNELS;
+  localparam int unsigned LATENCY_LIMIT = 12;
+  localparam int unsigned CLEAR_REACH = 8;
+  localparam int unsigned CLEAR_SLOTS = 2 * CLEAR_REACH + 1;
+  localparam int unsigned SHOW_SPAN = 48;
+  localparam int unsigned SPAN_CLEAR = 16;
+  localparam int KIND_ONE = 0;
+  localparam int KIND_SUM = 1;
+  localparam int KIND_CYCLE = 2;
+  localparam int KIND_LOSS = 3;
+  localparam int KIND_ALL = 4;
+  localparam int KINDS = 5;
+  localparam int CLEAR_PLAIN = 0;
+  localparam int CLEAR_IN_SPILL = 1;
+  localparam int CLEAR_APPLY = 2;
+  localparam int CLEAR_APPLY_REFUSED = 3;
+  localparam int CLEAR_NO_STROBE = 4;
+  localparam int CLEAR_TWICE = 5;
+  localparam int CLEAR_MODES = 6;
+
+  // Clear model. It holds the measured latency of every source and, for each counter and
+  // CHAN_LOSSES register, the value before the span and the increments by show edge. Edges
+  // count from the start of the span.
+  int unsigned source_latency[SOURCES];
+  bit source_measured[SOURCES];
+  longint unsigned clear_base[TARGETS];
+  longint unsigned clear_inc[TARGETS][SHOW_SPAN];
+  int clear_at[$];
+  string clear_name;
+  bit clear_trace;
+
+  // The drop of increments that show at n + 1 or n + 2 is given for counters only. For
+  // CHAN_LOSSES either the drop applies or the clear only zeroes it at edge n, and a run is
+  // held to whichever it shows first.
+  localparam int LOSSES_UNKNOWN = 0;
+  localparam int LOSSES_DROP = 1;
+  localparam int LOSSES_KEEP = 2;
+  int losses_reading;
+
   rbt_regs dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -1208,6 +1252,424 @@ module tb_rbt_regs;
     read_check(12'h004, 32'h0001_0000, 1'b0);
     check_all();
     for (int c = 0; c < NUM_CHANNELS; c++) read_check(12'(12'h600 + 4 * c), 32'd0, 1'b0);
+  endtask
+
+  // Wait until just after core edge e of the cycle count
+  task automatic wait_edge(int unsigned e);
+    if (cycle > e) fail($sformatf("%s: schedule missed edge %0d", clear_name, e));
+    while (cycle < e) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  function automatic logic [NUM_CHANNELS-1:0] random_bits();
+    logic [NUM_CHANNELS-1:0] bits;
+    bits = {$urandom, $urandom, $urandom, $urandom};
+    if (bits == '0) bits[$urandom_range(0, NUM_CHANNELS - 1)] = 1'b1;
+    return bits;
+  endfunction
+
+  function automatic logic [11:0] target_addr(int target);
+    if (target < SPEC_COUNTERS) return 12'(12'h200 + 4 * target);
+    return 12'(12'h800 + 4 * (target - SPEC_COUNTERS));
+  endfunction
+
+  function automatic string source_text(int source);
+    case (source)
+      SOURCE_QUEUE: return "queue loss";
+      SOURCE_RING: return "ring loss";
+      SOURCE_WALK: return "walk loss";
+      CNT_TRIGGERS: return "TRIGGERS";
+      CNT_GLITCHES: return "GLITCHES";
+      CNT_TMR_DISAGREE: return "TMR_DISAGREE";
+      default: return $sformatf("counter %0d", source);
+    endcase
+  endfunction
+
+  // Drive one source's pulse inputs for the cycle that ends at the next edge
+  function automatic void drive_source(int source, logic [NUM_CHANNELS-1:0] bits);
+    case (source)
+      SOURCE_QUEUE: chan_queue_loss = bits;
+      SOURCE_RING: chan_ring_loss = bits;
+      SOURCE_WALK: chan_walk_loss = bits;
+      default: cnt_pulse[source] = bits;
+    endcase
+  endfunction
+
+  function automatic void drive_none();
+    cnt_pulse = '0;
+    chan_queue_loss = '0;
+    chan_ring_loss = '0;
+    chan_walk_loss = '0;
+  endfunction
+
+  // Model: the increments of one cycle of a source, added at once or logged at their show edge
+  function automatic void add_pulse(int source, logic [NUM_CHANNELS-1:0] bits, int show = -1);
+    if (bits == '0) return;
+    if (show >= int'(SHOW_SPAN)) begin
+      fail($sformatf("%s: increment shows past the span", clear_name));
+      return;
+    end
+    if (source < SPEC_COUNTERS) begin
+      longint unsigned amount;
+      amount = source == CNT_TMR_DISAGREE ? 1 : $countones(bits);
+      if (show < 0) m_count[source] += amount;
+      else clear_inc[source][show] += amount;
+      m_sticky |= sticky_of(source);
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!bits[c]) continue;
+        if (show < 0) m_losses[c]++;
+        else clear_inc[SPEC_COUNTERS+c][show]++;
+      end
+      m_sticky |= 32'h20;
+    end
+  endfunction
+
+  // Model: a counter or CHAN_LOSSES at edge m of the span. A clear at edge n zeroes it and
+  // drops every increment that shows at n + 1 or n + 2, or with keep only those up to n.
+  function automatic longint unsigned clear_expect(int target, int m, bit keep = 1'b0);
+    int last;
+    longint unsigned value;
+    last = -1;
+    foreach (clear_at[k]) if (clear_at[k] <= m && clear_at[k] > last) last = clear_at[k];
+    value = last < 0 ? clear_base[target] : 0;
+    for (int s = 0; s <= m && s < int'(SHOW_SPAN); s++) begin
+      if (last < 0 || s >= last + (keep ? 1 : 3)) value += clear_inc[target][s];
+    end
+    return value > 32'hFFFF_FFFF ? 32'hFFFF_FFFF : value;
+  endfunction
+
+  function automatic longint unsigned clear_final(int target);
+    if (target < SPEC_COUNTERS) return clear_expect(target, SHOW_SPAN);
+    if (losses_reading == LOSSES_UNKNOWN &&
+        clear_expect(target, SHOW_SPAN) != clear_expect(target, SHOW_SPAN, 1'b1)) begin
+      fail($sformatf("%s: reading of the clear for CHAN_LOSSES not known yet", clear_name));
+    end
+    return clear_expect(target, SHOW_SPAN, losses_reading == LOSSES_KEEP);
+  endfunction
+
+  function automatic string edge_text(int m);
+    int offset;
+    offset = m - int'(SPAN_CLEAR);
+    return offset < 0 ? $sformatf("n - %0d", -offset) : $sformatf("n + %0d", offset);
+  endfunction
+
+  // Read a counter or CHAN_LOSSES whose setup phase begins at edge m of the span
+  task automatic clear_read(int target, int m);
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic [31:0] kept;
+    logic err;
+    expected = 32'(clear_expect(target, m));
+    kept = 32'(clear_expect(target, m, 1'b1));
+    apb(1'b0, target_addr(target), '0, '0, rdata, err);
+    if (clear_trace) begin
+      $display("tb_rbt_regs: %s: read 0x%03h at edge %s: 0x%08h", clear_name, target_addr(target),
+               edge_text(m), rdata);
+    end
+
+    // Take the reading of CHAN_LOSSES from the first read that tells them apart
+    if (target >= SPEC_COUNTERS && kept != expected && err === 1'b0) begin
+      if (losses_reading == LOSSES_UNKNOWN && rdata === kept) begin
+        losses_reading = LOSSES_KEEP;
+        $display("tb_rbt_regs: %s: CHAN_LOSSES keeps increments that show after the clear's edge",
+                 clear_name);
+      end else if (losses_reading == LOSSES_UNKNOWN && rdata === expected) begin
+        losses_reading = LOSSES_DROP;
+        $display("tb_rbt_regs: %s: CHAN_LOSSES drops increments that show at n + 1 and n + 2",
+                 clear_name);
+      end
+      if (losses_reading == LOSSES_KEEP) expected = kept;
+    end
+    if (err !== 1'b0) begin
+      fail($sformatf("%s: read 0x%03h at edge %s: pslverr", clear_name, target_addr(target),
+                     edge_text(m)));
+    end else if (rdata !== expected) begin
+      fail($sformatf("%s: read 0x%03h at edge %s: 0x%08h, expected 0x%08h", clear_name,
+                     target_addr(target), edge_text(m), rdata, expected));
+    end
+  endtask
+
+  // Measure the edges from a pulse to the first read that shows it, without a clear
+  task automatic measure_latency(int source, logic [NUM_CHANNELS-1:0] bits, int target);
+    logic [31:0] rdata;
+    logic [31:0] earlier;
+    logic [31:0] later;
+    logic err;
+    bit mapped;
+    bit modelled;
+    int unsigned pulse_edge;
+    int latency;
+    latency = -1;
+    clear_name = $sformatf("latency of %s", source_text(source));
+    for (int d = 0; d <= int'(LATENCY_LIMIT) && latency < 0; d++) begin
+      cycles(LATENCY_LIMIT + 2);
+      earlier = model_read(target_addr(target), mapped, modelled);
+      add_pulse(source, bits);
+      later = model_read(target_addr(target), mapped, modelled);
+      pulse_edge = cycle + 2;
+      fork
+        begin
+          wait_edge(pulse_edge - 1);
+          drive_source(source, bits);
+          wait_edge(pulse_edge);
+          drive_none();
+        end
+        begin
+          wait_edge(pulse_edge + d);
+          apb(1'b0, target_addr(target), '0, '0, rdata, err);
+        end
+      join
+      if (err !== 1'b0) fail($sformatf("%s: pslverr", clear_name));
+      else if (rdata === later) latency = d;
+      else if (rdata !== earlier) begin
+        fail($sformatf("%s: read %0d edges after the pulse: 0x%08h, expected 0x%08h or 0x%08h",
+                       clear_name, d, rdata, earlier, later));
+      end
+    end
+    cycles(LATENCY_LIMIT + 2);
+    check_addr(target_addr(target));
+    if (latency < 0) begin
+      fail($sformatf("%s: no read within %0d edges shows the pulse", clear_name, LATENCY_LIMIT));
+      latency = LATENCY_LIMIT;
+    end
+    if (source_measured[source] && source_latency[source] != latency) begin
+      fail($sformatf("%s: %0d edges at 0x%03h, %0d edges before", clear_name, latency,
+                     target_addr(target), source_latency[source]));
+    end
+    source_latency[source] = latency;
+    source_measured[source] = 1'b1;
+  endtask
+
+  // Load every counter and CHAN_LOSSES with one value
+  task automatic preload_counts(logic [31:0] value);
+    apb_data_t [NUM_COUNTERS-1:0] counts;
+    apb_data_t [NUM_CHANNELS-1:0] losses;
+    for (int n = 0; n < SPEC_COUNTERS; n++) begin
+      counts[n]  = value;
+      m_count[n] = value;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      losses[c]   = value;
+      m_losses[c] = value;
+    end
+    force dut.u_counters.count_q = counts;
+    force dut.u_monitor.losses_q = losses;
+    #1;
+    release dut.u_counters.count_q;
+    release dut.u_monitor.losses_q;
+  endtask
+
+  // Pulses of a stimulus kind in the cycle ending at edge slot of the span
+  function automatic void drive_kind(int kind, int channel, int slot);
+    logic [NUM_CHANNELS-1:0] lane;
+    if (kind == KIND_ONE || kind == KIND_ALL) begin
+      cnt_pulse[CNT_TRIGGERS] = 128'h1;
+      add_pulse(CNT_TRIGGERS, 128'h1, slot + int'(source_latency[CNT_TRIGGERS]));
+    end
+    if (kind == KIND_SUM || kind == KIND_ALL) begin
+      lane = random_bits();
+      cnt_pulse[CNT_GLITCHES] = lane;
+      add_pulse(CNT_GLITCHES, lane, slot + int'(source_latency[CNT_GLITCHES]));
+    end
+    if (kind == KIND_CYCLE || kind == KIND_ALL) begin
+      lane = random_bits();
+      cnt_pulse[CNT_TMR_DISAGREE] = lane;
+      add_pulse(CNT_TMR_DISAGREE, lane, slot + int'(source_latency[CNT_TMR_DISAGREE]));
+    end
+    if (kind == KIND_LOSS || kind == KIND_ALL) begin
+      // Pulse both lanes of the read channel and others at random. A walk loss goes only to
+      // a channel with at most one other loss, because a third loss of a channel in one cycle
+      // shows an edge later.
+      chan_queue_loss = random_bits();
+      chan_queue_loss[channel] = 1'b1;
+      add_pulse(SOURCE_QUEUE, chan_queue_loss, slot + int'(source_latency[SOURCE_QUEUE]));
+      chan_ring_loss = random_bits();
+      chan_ring_loss[channel] = 1'b1;
+      add_pulse(SOURCE_RING, chan_ring_loss, slot + int'(source_latency[SOURCE_RING]));
+      lane = random_bits() & random_bits() & ~(chan_queue_loss & chan_ring_loss);
+      chan_walk_loss = lane;
+      add_pulse(SOURCE_WALK, lane, slot + int'(source_latency[SOURCE_WALK]));
+    end
+  endfunction
+
+  // One clearing write at edge n with pulses sampled at the edges of mask (bit 0 at n - 8),
+  // reads before it, from edge n + 1 + first (the earliest after the write) and at the end
+  task automatic clear_case(int kind, logic [CLEAR_SLOTS-1:0] mask, int mode, int first,
+                            int saturate, int target);
+    int unsigned n;
+    int unsigned span_start;
+    int unsigned read_edge;
+    int unsigned copies;
+    logic [31:0] data;
+    logic [3:0] strb;
+    logic expect_err;
+    int channel;
+    clear_name = $sformatf("clear %0d kind %0d pulses 0x%05h first read %0d saturate %0d", mode,
+                           kind, mask, first, saturate);
+    channel = target >= SPEC_COUNTERS ? target - SPEC_COUNTERS : $urandom_range(0, NUM_CHANNELS - 1);
+    cycles(LATENCY_LIMIT + 2);
+    spill_open = mode == CLEAR_IN_SPILL || mode == CLEAR_APPLY_REFUSED;
+    if (saturate == 1) preload_counts(32'hFFFF_FFFF);
+    if (saturate == 2) preload_counts(32'hFFFF_FFFF - 32'($urandom_range(0, 200)));
+    for (int t = 0; t < TARGETS; t++) begin
+      clear_base[t] = t < SPEC_COUNTERS ? m_count[t] : m_losses[t-SPEC_COUNTERS];
+      for (int s = 0; s < SHOW_SPAN; s++) clear_inc[t][s] = 0;
+    end
+    clear_at.delete();
+    data = mode == CLEAR_APPLY || mode == CLEAR_APPLY_REFUSED ? 32'h3 : 32'h2;
+    strb = mode == CLEAR_NO_STROBE ? 4'b1110 : 4'b1111;
+    expect_err = mode == CLEAR_APPLY_REFUSED;
+    if (mode != CLEAR_APPLY_REFUSED && mode != CLEAR_NO_STROBE) clear_at.push_back(SPAN_CLEAR);
+    if (mode == CLEAR_TWICE) clear_at.push_back(SPAN_CLEAR + 3);
+    if (mode == CLEAR_APPLY) model_copy();
+    cycles(2);
+    n = cycle + 12;
+    span_start = n - SPAN_CLEAR;
+    copies = copy_count;
+    fork
+      begin
+        for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+          wait_edge(n - CLEAR_REACH + slot - 1);
+          drive_none();
+          if (mask[slot]) drive_kind(kind, channel, int'(n - CLEAR_REACH + slot - span_start));
+        end
+        wait_edge(n + CLEAR_REACH);
+        drive_none();
+      end
+      begin
+        logic [31:0] rdata;
+        logic err;
+        wait_edge(n - 5);
+        clear_read(target, n - 5 - span_start);
+        apb(1'b1, 12'h008, data, strb, rdata, err);
+        if (err !== expect_err) begin
+          fail($sformatf("%s: clearing write pslverr %b, expected %b", clear_name, err, expect_err));
+        end
+        read_edge = n + 1 + first;
+        if (mode == CLEAR_TWICE) begin
+          apb(1'b1, 12'h008, 32'h2, 4'hF, rdata, err);
+          if (err !== 1'b0) fail($sformatf("%s: second clear refused", clear_name));
+          read_edge += 3;
+        end
+        for (int r = 0; r < 4; r++) begin
+          wait_edge(read_edge);
+          clear_read(target, read_edge - span_start);
+          read_edge += 3;
+        end
+        wait_edge(n + CLEAR_REACH + LATENCY_LIMIT + 3);
+        clear_read(target, n + CLEAR_REACH + LATENCY_LIMIT + 3 - span_start);
+      end
+    join
+    if (copy_count - copies != (mode == CLEAR_APPLY ? 1 : 0)) begin
+      fail($sformatf("%s: %0d copies", clear_name, copy_count - copies));
+    end
+    spill_open = 1'b0;
+    for (int t = 0; t < TARGETS; t++) begin
+      if (t < SPEC_COUNTERS) m_count[t] = clear_final(t);
+      else m_losses[t-SPEC_COUNTERS] = clear_final(t);
+    end
+  endtask
+
+  // The counter or CHAN_LOSSES read in case number k of a kind
+  function automatic int kind_target(int kind, int k);
+    int choice;
+    choice = kind == KIND_ALL ? k % 4 : kind;
+    case (choice)
+      KIND_ONE: return CNT_TRIGGERS;
+      KIND_SUM: return CNT_GLITCHES;
+      KIND_CYCLE: return CNT_TMR_DISAGREE;
+      default: begin
+        case (k % 5)
+          0: return SPEC_COUNTERS;
+          1: return SPEC_COUNTERS + 5;
+          2: return SPEC_COUNTERS + 64;
+          3: return SPEC_COUNTERS + NUM_CHANNELS - 1;
+          default: return SPEC_COUNTERS + $urandom_range(0, NUM_CHANNELS - 1);
+        endcase
+      end
+    endcase
+  endfunction
+
+  // Every pulse offset, trains, write forms and saturation for one stimulus kind
+  task automatic clear_kind(int kind);
+    logic [CLEAR_SLOTS-1:0] trains[5];
+    int k;
+    k = 0;
+    trains[0] = '1;
+    trains[1] = 17'h15555;
+    trains[2] = 17'h0AAAA;
+    trains[3] = CLEAR_SLOTS'($urandom);
+    trains[4] = CLEAR_SLOTS'($urandom) | 17'h00F80;
+
+    // Pulse once at every offset, with every early read
+    for (int slot = 0; slot < CLEAR_SLOTS; slot++) begin
+      for (int first = 0; first < 3; first++) begin
+        clear_case(kind, CLEAR_SLOTS'(1) << slot, CLEAR_PLAIN, first, 0, kind_target(kind, k++));
+      end
+      for (int mode = 1; mode < CLEAR_MODES; mode++) begin
+        clear_case(kind, CLEAR_SLOTS'(1) << slot, mode, (slot + mode) % 3, 0, kind_target(kind, k++));
+      end
+    end
+
+    // Run trains over every write form
+    foreach (trains[t]) begin
+      for (int mode = 0; mode < CLEAR_MODES; mode++) begin
+        clear_case(kind, trains[t], mode, (t + mode) % 3, 0, kind_target(kind, k++));
+      end
+    end
+    for (int first = 0; first < 3; first++) begin
+      clear_case(kind, trains[0], CLEAR_PLAIN, first, 0, kind_target(kind, k++));
+    end
+
+    // Clear saturated counters, and counters that saturate just before the clear
+    for (int saturate = 1; saturate <= 2; saturate++) begin
+      foreach (trains[t]) begin
+        clear_case(kind, trains[t], t % 2 ? CLEAR_APPLY_REFUSED : CLEAR_PLAIN, t % 3, saturate,
+                   kind_target(kind, k++));
+      end
+      clear_case(kind, trains[0], CLEAR_TWICE, 0, saturate, kind_target(kind, k++));
+    end
+    cycles(LATENCY_LIMIT + 2);
+    check_all();
+  endtask
+
+  // A clear taken at edge offset of a fresh gate keeps the per-channel hit counts
+  task automatic clear_gate_case(int offset, int unsigned gate);
+    int unsigned start;
+    int unsigned hits[NUM_CHANNELS];
+    clear_name = $sformatf("clear at edge %0d of a %0d-cycle gate", offset, gate);
+    foreach (hits[c]) hits[c] = 0;
+    write(12'h018, gate);
+    start = take_edge;
+    fork
+      begin
+        for (int unsigned e = start + 10; e < start + gate - 20; e++) begin
+          wait_edge(e - 1);
+          chan_hit = random_bits() & random_bits();
+          for (int c = 0; c < NUM_CHANNELS; c++) hits[c] += chan_hit[c];
+        end
+        wait_edge(start + gate - 21);
+        chan_hit = '0;
+      end
+      begin
+        wait_edge(start + offset - 2);
+        write(12'h008, 32'h2);
+      end
+    join
+    wait_edge(start + gate + 8);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic [31:0] rdata;
+      logic err;
+      apb(1'b0, 12'(12'h600 + 4 * c), '0, '0, rdata, err);
+      if (err !== 1'b0 || rdata !== hits[c]) begin
+        fail($sformatf("%s: CHAN_HITS[%0d] 0x%08h pslverr %b, expected %0d", clear_name, c, rdata,
+                       err, hits[c]));
+      end
+    end
+    if (cycle >= start + 2 * gate) fail($sformatf("%s: reads ran into the next gate", clear_name));
   endtask
 
   initial begin
@@ -2299,6 +2761,41 @@ module tb_rbt_regs;
     check_windows();
     check_all();
     write(12'h008, 32'h2);
+
+    // Latency of every counter and loss source, measured without a clear, then clears with
+    // pulses around them. A clear taken at edge n drops increments that show at n + 1 or n + 2.
+    $display("tb_rbt_regs: latency of counter and loss increments");
+    write(12'h008, 32'h2);
+    foreach (source_measured[s]) source_measured[s] = 1'b0;
+    clear_trace = $test$plusargs("clear_trace");
+    losses_reading = $test$plusargs("clear_strict") ? LOSSES_DROP : LOSSES_UNKNOWN;
+    measure_latency(CNT_TRIGGERS, 128'h1, CNT_TRIGGERS);
+    measure_latency(CNT_GLITCHES, 128'h1, CNT_GLITCHES);
+    measure_latency(CNT_GLITCHES, 128'h1 << (NUM_CHANNELS - 1), CNT_GLITCHES);
+    measure_latency(CNT_GLITCHES, '1, CNT_GLITCHES);
+    measure_latency(CNT_TMR_DISAGREE, 128'h8, CNT_TMR_DISAGREE);
+    measure_latency(CNT_TMR_DISAGREE, '1, CNT_TMR_DISAGREE);
+    for (int source = SOURCE_QUEUE; source <= SOURCE_WALK; source++) begin
+      measure_latency(source, 128'h1, SPEC_COUNTERS);
+      measure_latency(source, 128'h1 << 93, SPEC_COUNTERS + 93);
+      measure_latency(source, '1, SPEC_COUNTERS + NUM_CHANNELS - 1);
+    end
+    $display("tb_rbt_regs: edges from pulse to first read: TRIGGERS %0d, GLITCHES %0d, TMR_DISAGREE %0d, queue loss %0d, ring loss %0d, walk loss %0d",
+             source_latency[CNT_TRIGGERS], source_latency[CNT_GLITCHES],
+             source_latency[CNT_TMR_DISAGREE], source_latency[SOURCE_QUEUE],
+             source_latency[SOURCE_RING], source_latency[SOURCE_WALK]);
+    check_all();
+    for (int kind = 0; kind < KINDS; kind++) begin
+      $display("tb_rbt_regs: clears around pulses of kind %0d", kind);
+      clear_kind(kind);
+    end
+
+    // A clear keeps the gate and the per-channel hit counts
+    $display("tb_rbt_regs: clears during the rate gate");
+    clear_gate_case(200, 420);
+    for (int offset = -4; offset <= 4; offset++) clear_gate_case(420 + offset, 420);
+    write(12'h018, m_rate_gate == 420 ? RATE_RESET : m_rate_gate);
+    check_all();
 
     // A window read whose access phase spans a core reset asks its group once the reset ends
     $display("tb_rbt_regs: window reads held through a core reset");
