@@ -135,6 +135,13 @@ module rbt_calib_table
     fine_t data;
   } writeback_t;
 
+  // The write-back queue after one pattern of grants, and whether a lookup's candidate found no
+  // place
+  typedef struct packed {
+    writeback_t [WRITEBACKS-1:0] entries;
+    logic                        dropped;
+  } writeback_next_t;
+
   // window read in flight and the answer to the access
   typedef struct packed {
     logic  read;
@@ -165,78 +172,79 @@ module rbt_calib_table
     fine_t  lead_fine;
   } trail_stage_t;
 
-  control_t                          control_d;
-  control_t                          control_q;
-  logic                              control_mismatch;
-  apb_pending_t                      apb_d;
-  apb_pending_t                      apb_q;
-  logic                              apb_mismatch;
-  writeback_t   [    WRITEBACKS-1:0] writeback_d;
-  writeback_t   [    WRITEBACKS-1:0] writeback_q;
-  logic                              writeback_mismatch;
-  window_t                           window_d;
-  window_t                           window_q;
-  logic                              window_mismatch;
+  control_t                             control_d;
+  control_t                             control_q;
+  logic                                 control_mismatch;
+  apb_pending_t                         apb_d;
+  apb_pending_t                         apb_q;
+  logic                                 apb_mismatch;
+  writeback_t      [    WRITEBACKS-1:0] writeback_d;
+  writeback_next_t [ 2**WRITEBACKS-1:0] writeback_option;
+  writeback_t      [    WRITEBACKS-1:0] writeback_q;
+  logic                                 writeback_mismatch;
+  window_t                              window_d;
+  window_t                              window_q;
+  logic                                 window_mismatch;
 
   // The newest enable only matters to the lookup, through the changes
   /* verilator lint_off UNUSEDSIGNAL */
-  look_state_t                       newest;
+  look_state_t                          newest;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              in_flight;
-  logic         [GROUP_CHANNELS-1:0] done_left;
-  logic                              swap_now;
-  look_state_t                       selected;
-  logic                              calibrated;
-  logic                              newest_walk_bank;
-  logic         [GROUP_CHANNELS-1:0] newest_walk_valid;
-  logic                              walk_swap_now;
-  walk_shift_t                       shift_in_range;
-  logic                              floor_expired;
-  walk_look_t                        selected_walk;
-  coarse_t                           selected_floor_time;
+  logic                                 in_flight;
+  logic            [GROUP_CHANNELS-1:0] done_left;
+  logic                                 swap_now;
+  look_state_t                          selected;
+  logic                                 calibrated;
+  logic                                 newest_walk_bank;
+  logic            [GROUP_CHANNELS-1:0] newest_walk_valid;
+  logic                                 walk_swap_now;
+  walk_shift_t                          shift_in_range;
+  logic                                 floor_expired;
+  walk_look_t                           selected_walk;
+  coarse_t                              selected_floor_time;
 
-  lead_stage_t                       lead_q;
-  trail_stage_t                      trail_q;
-  fine_t                             out_lead_q;
-  fine_t                             out_trail_q;
-  logic                              trail_read_due;
+  lead_stage_t                          lead_q;
+  trail_stage_t                         trail_q;
+  fine_t                                out_lead_q;
+  fine_t                                out_trail_q;
+  logic                                 trail_read_due;
 
-  logic         [               1:0] lead_read;
-  logic         [               1:0] trail_read;
-  logic         [               1:0] lookup_read;
-  logic         [               1:0] engine_write;
-  logic         [               1:0] apb_port;
-  logic         [               1:0] writeback_port;
-  logic         [    WRITEBACKS-1:0] writeback_go;
-  logic         [    WRITEBACKS-1:0] writeback_pending;
-  logic                              apb_refused;
-  logic                              apb_go;
-  logic         [               1:0] ram_req;
-  logic         [               1:0] ram_we;
-  addr_t        [               1:0] ram_addr;
-  fine_t        [               1:0] ram_data;
-  code_t                             engine_code;
-  code_t        [               1:0] ram_code;
-  code_t        [               1:0] ram_wdata;
-  code_t        [               1:0] ram_rdata;
-  fine_t        [               1:0] decoded;
-  logic         [               1:0] decoded_corrected;
-  logic         [               1:0] decoded_uncorrectable;
+  logic            [               1:0] lead_read;
+  logic            [               1:0] trail_read;
+  logic            [               1:0] lookup_read;
+  logic            [               1:0] engine_write;
+  logic            [               1:0] apb_port;
+  logic            [               1:0] writeback_port;
+  logic            [    WRITEBACKS-1:0] writeback_go;
+  logic            [    WRITEBACKS-1:0] writeback_pending;
+  logic                                 apb_refused;
+  logic                                 apb_go;
+  logic            [               1:0] ram_req;
+  logic            [               1:0] ram_we;
+  addr_t           [               1:0] ram_addr;
+  fine_t           [               1:0] ram_data;
+  code_t                                engine_code;
+  code_t           [               1:0] ram_code;
+  code_t           [               1:0] ram_wdata;
+  code_t           [               1:0] ram_rdata;
+  fine_t           [               1:0] decoded;
+  logic            [               1:0] decoded_corrected;
+  logic            [               1:0] decoded_uncorrectable;
 
-  logic                              apb_checked;
+  logic                                 apb_checked;
 
-  fine_t                             lead_fine;
-  fine_t                             trail_fine;
-  logic                              lead_corrected;
-  logic                              lead_uncorrectable;
-  logic                              trail_corrected;
-  logic                              trail_uncorrectable;
-  logic                              apb_corrected;
-  logic                              apb_uncorrectable;
-  writeback_t                        lookup_candidate;
-  writeback_t                        window_candidate;
-  logic                              lookup_dropped;
-  logic                              fold;
+  fine_t                                lead_fine;
+  fine_t                                trail_fine;
+  logic                                 lead_corrected;
+  logic                                 lead_uncorrectable;
+  logic                                 trail_corrected;
+  logic                                 trail_uncorrectable;
+  logic                                 apb_corrected;
+  logic                                 apb_uncorrectable;
+  writeback_t                           lookup_candidate;
+  writeback_t                           window_candidate;
+  logic                                 lookup_dropped;
+  logic                                 fold;
 
   // State the newest change leaves, and whether a swap still waits for the hit stream
   always_comb begin
@@ -707,38 +715,50 @@ module rbt_calib_table
 
   // Free the written entries, then hold a lookup's candidate in the first free place. A window
   // read's candidate is held only in an otherwise empty queue, to keep a place for the lookups
-  // still under way, and is dropped otherwise.
-  always_comb begin
+  // still under way, and is dropped otherwise. The grants wait for the lookup's bank choice,
+  // which waits for the hit's key, so the next queue is made for every pattern of grants and
+  // the grants only pick one of them.
+  function automatic writeback_next_t writeback_next(logic [WRITEBACKS-1:0] go);
     logic placed;
     logic empty;
-    writeback_d = writeback_q;
+    writeback_next_t next;
+    next.entries = writeback_q;
     for (int i = 0; i < WRITEBACKS; i++) begin
-      if (writeback_go[i] || overwritten(writeback_q[i].bank, writeback_q[i].addr)) begin
-        writeback_d[i].valid = 1'b0;
+      if (go[i] || overwritten(writeback_q[i].bank, writeback_q[i].addr)) begin
+        next.entries[i].valid = 1'b0;
       end
     end
 
     placed = !lookup_candidate.valid || overwritten(lookup_candidate.bank, lookup_candidate.addr) ||
         held(lookup_candidate.bank, lookup_candidate.addr);
     for (int i = 0; i < WRITEBACKS; i++) begin
-      if (!placed && !writeback_d[i].valid) begin
-        writeback_d[i] = lookup_candidate;
+      if (!placed && !next.entries[i].valid) begin
+        next.entries[i] = lookup_candidate;
         placed = 1'b1;
       end
     end
-    lookup_dropped = !placed;
+    next.dropped = !placed;
 
     empty = 1'b1;
     for (int i = 0; i < WRITEBACKS; i++) begin
-      if (writeback_d[i].valid) empty = 1'b0;
+      if (next.entries[i].valid) empty = 1'b0;
     end
     if (empty && window_candidate.valid && !overwritten(
             window_candidate.bank, window_candidate.addr
         ) && !held(
             window_candidate.bank, window_candidate.addr
         )) begin
-      writeback_d[0] = window_candidate;
+      next.entries[0] = window_candidate;
     end
+    return next;
+  endfunction
+
+  always_comb begin
+    for (int g = 0; g < 2 ** WRITEBACKS; g++) begin
+      writeback_option[g] = writeback_next(WRITEBACKS'(g));
+    end
+    writeback_d = writeback_option[writeback_go].entries;
+    lookup_dropped = writeback_option[writeback_go].dropped;
   end
 
   rbt_tmr_reg #(
