@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+"""Write the floorplan of the whole design as DEF, for the layout estimate of make synth.
+
+The die is a grid of three by three tiles of 400 um, the size of one group's own layout. The
+shared units, the register block and the reset control sit in the middle tile, so that every
+group lies next to them, and the eight groups take the tiles round it, each with its tap-latch
+macros beside it; the tap ports and coarse_tag_o are left for placement to put next to their
+logic. The chip's digital ports (clocks, resets, timing receiver, APB, AXI4-Stream, busy,
+irq) are placed along the bottom edge under the middle tile. Each region draws its unit's
+registers and macros to its middle, and their logic follows; it is no fence.
+
+usage: rbt_top_floorplan.py RTL_DIR > floorplan.def
+"""
+
+import re
+import sys
+from pathlib import Path
+
+TILE = 400_000  # DEF units, 1000 per um
+GROUP_TILES = [(0, 0), (1, 0), (2, 0), (0, 1), (2, 1), (0, 2), (1, 2), (2, 2)]
+SHARED_TILE = (1, 1)
+SHARED_UNITS = ["u_time_base", "u_trigger_unit", "u_event_builder", "u_readout", "u_throttle",
+                "u_regs", "u_reset_ctrl"]
+PIN_HALF = 20  # pin shape half width, DEF units
+
+
+def widths(rtl_dir):
+    """Port widths of the digital ports, from the packages' named widths."""
+    text = (rtl_dir / "rbt_pkg.sv").read_text() + (rtl_dir / "rbt_reg_pkg.sv").read_text()
+    value = {name: int(number) for name, number in
+             re.findall(r"localparam int unsigned (\w+) = (\d+);", text)}
+    return [
+        ("clk_fast_i", 1, "INPUT"), ("rst_fast_ni", 1, "INPUT"),
+        ("clk_core_i", 1, "INPUT"), ("rst_core_ni", 1, "INPUT"),
+        ("timing_valid_i", 1, "INPUT"), ("timing_msg_i", value["DATA_W"], "INPUT"),
+        ("busy_o", 1, "OUTPUT"),
+        ("m_axis_tdata_o", value["DATA_W"], "OUTPUT"), ("m_axis_tvalid_o", 1, "OUTPUT"),
+        ("m_axis_tready_i", 1, "INPUT"), ("m_axis_tlast_o", 1, "OUTPUT"),
+        ("psel_i", 1, "INPUT"), ("penable_i", 1, "INPUT"), ("pwrite_i", 1, "INPUT"),
+        ("paddr_i", value["APB_ADDR_W"], "INPUT"), ("pwdata_i", value["APB_DATA_W"], "INPUT"),
+        ("pstrb_i", 4, "INPUT"), ("pprot_i", 3, "INPUT"),
+        ("prdata_o", value["APB_DATA_W"], "OUTPUT"), ("pready_o", 1, "OUTPUT"),
+        ("pslverr_o", 1, "OUTPUT"), ("irq_o", 1, "OUTPUT"),
+    ]
+
+
+def rect(tile, bottom=0.0, top=1.0):
+    """A tile, or the band of it between two shares of its height."""
+    x, y = tile
+    return (f"( {x * TILE} {int((y + bottom) * TILE)} )"
+            f" ( {(x + 1) * TILE} {int((y + top) * TILE)} )")
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit("usage: rbt_top_floorplan.py RTL_DIR")
+    ports = widths(Path(sys.argv[1]))
+    bits = [(f"{name}[{bit}]" if width > 1 else name, direction)
+            for name, width, direction in ports for bit in range(width)]
+    out = ["VERSION 5.8 ;", 'DIVIDERCHAR "/" ;', 'BUSBITCHARS "[]" ;', "DESIGN rbt_top ;",
+           "UNITS DISTANCE MICRONS 1000 ;", f"DIEAREA ( 0 0 ) ( {3 * TILE} {3 * TILE} ) ;"]
+    regions = [(f"group{g}", rect(tile)) for g, tile in enumerate(GROUP_TILES)]
+    regions.append(("shared", rect(SHARED_TILE)))
+    out.append(f"REGIONS {len(regions)} ;")
+    out += [f"- {name}_area {box} ;" for name, box in regions]
+    out.append("END REGIONS")
+    # Digital ports spread evenly along the bottom edge, under the shared tile
+    out.append(f"PINS {len(bits)} ;")
+    step = TILE // (len(bits) + 1)
+    for index, (name, direction) in enumerate(bits):
+        x = SHARED_TILE[0] * TILE + (index + 1) * step
+        out.append(f"- {name} + NET {name} + DIRECTION {direction} + USE SIGNAL"
+                   f" + LAYER M4 ( {-PIN_HALF} 0 ) ( {PIN_HALF} {2 * PIN_HALF} )"
+                   f" + PLACED ( {x} 0 ) N ;")
+    out.append("END PINS")
+    groups = [(f"group{g}", [f"gen_group[{g}].u_group.*"]) for g in range(len(GROUP_TILES))]
+    groups.append(("shared", [f"{unit}.*" for unit in SHARED_UNITS]))
+    out.append(f"GROUPS {len(groups)} ;")
+    out += [f"- {name} {' '.join(patterns)} + REGION {name}_area ;" for name, patterns in groups]
+    out.append("END GROUPS")
+    out.append("END DESIGN")
+    print("\n".join(out))
+
+
+if __name__ == "__main__":
+    main()
