@@ -2,7 +2,10 @@
 
 set report_file $::env(REPORTS_DIR)/6_unit.rpt
 set path_file $::env(REPORTS_DIR)/6_unit_paths.rpt
+set sdc_file $::env(REPORTS_DIR)/6_unit.sdc
+set check_file $::env(REPORTS_DIR)/6_unit_checks.rpt
 set block [ord::get_db_block]
+file delete -force $report_file $sdc_file $check_file
 
 # Count the logic cells and their area, leaving out fill, decap and tap cells
 set cells 0
@@ -124,6 +127,41 @@ if {[catch {async_paths max [lindex $::env(CORNERS) 0] [dict size $async_pins]} 
   set timed [dict size $timed]
 }
 
+# Write back the constraints that the timer holds, for the port delays, clocks and exceptions
+write_sdc $sdc_file
+
+# Let the timer look for register clock pins without a clock and endpoints without a check
+proc setup_check {flag file append} {
+  if {$append} {
+    set clean [check_setup -verbose $flag >> $file]
+  } else {
+    set clean [check_setup -verbose $flag > $file]
+  }
+  return [expr {$clean ? "clean" : "warning"}]
+}
+if {[catch {setup_check -no_clock $check_file 0} unclocked_check]} {
+  set unclocked_check "unreadable"
+}
+if {[catch {setup_check -unconstrained_endpoints $check_file 1} unconstrained_check]} {
+  set unconstrained_check "unreadable"
+}
+
+# Count the register clock pins that a clock reaches, and the flip-flops of each triplicated
+# copy by the timer's own names
+set clock_pins [all_registers -clock_pins]
+set clocked 0
+foreach pin $clock_pins {
+  if {[llength [get_property $pin clocks]] > 0} {
+    incr clocked
+  }
+}
+set copies {0 0 0}
+foreach register [all_registers -cells -edge_triggered] {
+  if {[regexp {.*copy([012])_q} [get_full_name $register] -> index]} {
+    lset copies $index [expr {[lindex $copies $index] + 1}]
+  }
+}
+
 # Take the worst slack over every path group, and apart from that over the asynchronous one
 proc worst_slack {paths} {
   set worst ""
@@ -141,17 +179,27 @@ proc worst_slack {paths} {
 
 # Write one line per figure
 set out [open $report_file w]
-puts $out "unit $::env(DESIGN_NAME)"
+puts $out "unit [$block getName]"
 puts $out "cells $cells"
 puts $out [format "area %.2f" $area]
 puts $out "recovery_checks [expr {$::sta_recovery_removal_checks_enabled ? "on" : "off"}]"
 puts $out "async_pins [dict size $async_pins]"
 puts $out "async_exempt [dict size $exempt]"
 puts $out "async_timed $timed"
+puts $out "registers [llength $clock_pins]"
+puts $out "registers_clocked $clocked"
+puts $out "unclocked_check $unclocked_check"
+puts $out "unconstrained_check $unconstrained_check"
+foreach index {0 1 2} {
+  puts $out "copy$index [lindex $copies $index]"
+}
 foreach corner $::env(CORNERS) {
   foreach {check kind async_kind} {max setup recovery min hold removal} {
-    set paths [find_timing_paths -path_delay $check -corner $corner -group_path_count 1]
-    puts $out "$kind $corner [worst_slack $paths]"
+    if {[catch {find_timing_paths -path_delay $check -corner $corner -group_path_count 1} paths]} {
+      puts $out "$kind $corner unreadable"
+    } else {
+      puts $out "$kind $corner [worst_slack $paths]"
+    }
     if {[catch {async_paths $check $corner [expr {min(1, [dict size $async_pins])}]} paths]} {
       puts $out "$async_kind $corner unreadable"
     } else {
@@ -160,6 +208,15 @@ foreach corner $::env(CORNERS) {
   }
 }
 puts $out "unrouted $unrouted"
+
+# List every port, then close the report with a line of its own so that a cut report shows
+foreach port [all_inputs] {
+  puts $out "port in [get_full_name $port]"
+}
+foreach port [all_outputs] {
+  puts $out "port out [get_full_name $port]"
+}
+puts $out "end"
 close $out
 
 # Keep the worst paths of each corner for the record
