@@ -270,19 +270,47 @@ reset pins of `rbt_reset_ctrl` are the one exception and are false paths: they a
 asynchronous to both clocks, each pin's release is caught by its own synchronizer, and a
 flip-flop that both pins clear together has its reset value at D when it is released.
 
-A unit passes when every net is routed, the router reports no DRC violation, setup, hold,
-recovery and removal slack are zero or more at both corners, every set and reset pin that
-is not tied off has a recovery check (except those behind the chip reset pins), and the
-routed netlist keeps every flip-flop of the three copies of each triplicated register. The
-setup and hold columns are the worst over every path group, recovery and removal included,
-and the recovery and removal columns show the asynchronous paths alone. `make pnr` prints
-one row per unit and fails if a unit fails, if recovery and removal checks are off, or if a
-report is missing or unreadable. `PNR_UNITS` chooses a subset, `PNR_JOBS` (2) the layouts
+After the final stage the router writes the unit's figures to `6_unit.rpt`, the constraints
+that the timer holds to `6_unit.sdc` (read back by `write_sdc`) and the timer's own findings
+of `check_setup` to `6_unit_checks.rpt`, in `build/pnr/<unit>/reports/asap7/<unit>/base/`.
+`syn/pnr/report_units.py` compares them with its own copy of the figures above, so a change
+to the constraint file cannot loosen the check. A unit passes when all of these hold:
+
+- Setup, hold, recovery and removal slack are zero or more at both corners, and each corner
+  has a setup and a hold path.
+- Every set and reset pin that is not tied off has a recovery check, except those behind the
+  chip reset pins of `rbt_reset_ctrl`, and recovery and removal checks are on.
+- A clock reaches every register clock pin, and `check_setup` finds no clock pin without a
+  clock and no unconstrained endpoint.
+- The only clocks are clk_fast and clk_core, each with its period, the default waveform and
+  the setup and hold uncertainty given above. The clock on `clk_fast_i` is clk_fast and the
+  clock on `clk_core_i` is clk_core.
+- Every port except the clock pins has a minimum and a maximum delay, for both edges, against
+  clk_fast or clk_core. The maximum is 30% of that clock's period and the minimum 2% (on an
+  output it is written as -2%, the neighbour's hold time).
+- The only timing exception is a false path from the chip reset pins of `rbt_reset_ctrl`, and
+  the constraints hold no command that the check does not know.
+- Every net is routed and the router reports no DRC violation.
+- The routed netlist keeps every flip-flop of the three copies of each triplicated register,
+  the three copies are equal in number and match the synthesized netlist, and the count read
+  from the routed netlist matches the timer's count of the same flip-flops.
+
+A unit also fails when one of these reports or netlists is missing, ends early (the report
+ends with an `end` line and each netlist with `endmodule`), belongs to another unit, or holds
+a figure that cannot be parsed or that the router could not read. `make pnr` prints one row
+per unit, followed by a line that names each cause where the unit fails, and fails if any
+unit fails. The setup and hold columns are the worst over every path group, recovery and
+removal included, and the recovery and removal columns show the asynchronous paths alone.
+The clocked column counts the register clock pins that a clock reaches, and the ports column
+the data ports with all four delays. `PNR_UNITS` chooses a subset, `PNR_JOBS` (2) the layouts
 run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
 `build/pnr/<unit>/results/asap7/<unit>/base/`.
 
 The table comes from one `make pnr` pass over all 14 units, with slack in ps, and each
 routed netlist was proved equal to the current RTL with `make equiv UNIT=... NETLIST=...`.
+The checks of the clocks, port delays, exceptions, clock reach, unconstrained endpoints and
+copy counts came later than that pass, so the table has no clocked or ports column. They have
+been run on new layouts of `rbt_reset_ctrl` and `rbt_readout` only, which both pass.
 The pass ran before the core phase tracker, which the time base and capture group
 instantiate, lost a parameter that every instance set alike and had its next state written
 as one block. The logic did not change, and both routed netlists were proved equal to the
