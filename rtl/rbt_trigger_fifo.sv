@@ -116,6 +116,9 @@ module rbt_trigger_fifo
   pointers_t                 pointers_q;
   logic                      pointers_tmr_error;
   pointer_t                  fill;
+  logic                      full_d;
+  logic                      full_q;
+  logic                      full_tmr_error;
   logic      [CONSUMERS-1:0] passed_tail;
   logic                      free;
   logic      [   IndexW-1:0] write_index;
@@ -193,7 +196,7 @@ module rbt_trigger_fifo
 
   assign write_index = pointers_q.write[IndexW-1:0];
   assign fill = pointers_q.write - pointers_q.tail;
-  assign full_o = fill == pointer_t'(DEPTH);
+  assign full_o = full_q;
   assign fill_o = fill_t'(fill);
 
   // free the tail entry once every consumer has passed it
@@ -234,6 +237,21 @@ module rbt_trigger_fifo
       .d_i(pointers_d),
       .q_o(pointers_q),
       .mismatch_o(pointers_tmr_error)
+  );
+
+  // Register the full flag from the next pointers. It equals a compare of the current ones,
+  // but the trigger's push decision then starts at a flop instead of behind the subtraction.
+  assign full_d = pointer_t'(pointers_d.write - pointers_d.tail) == pointer_t'(DEPTH);
+
+  rbt_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_full (
+      .clk_i,
+      .rst_ni,
+      .d_i(full_d),
+      .q_o(full_q),
+      .mismatch_o(full_tmr_error)
   );
 
   // pick one consumer to refill in round-robin order; writes go first
@@ -656,12 +674,13 @@ module rbt_trigger_fifo
     end
   end
 
-  assign tmr_error_o = pointers_tmr_error || sweep_tmr_error || stale_tmr_error
+  assign tmr_error_o = pointers_tmr_error || full_tmr_error || sweep_tmr_error || stale_tmr_error
       || heads_tmr_error || order_tmr_error || restart_tmr_error || steps_tmr_error
       || marks_tmr_error || export_tmr_error;
 
   // assertions
   `RBT_ASSERT(NoPushWhenFull, push_i |-> !full_o, clk_i, rst_ni)
+  `RBT_ASSERT(FullMatchesFill, full_o == (fill == pointer_t'(DEPTH)), clk_i, rst_ni)
   `RBT_ASSERT(PushUnmarked, push_i |-> !push_entry_i.uncorrectable, clk_i, rst_ni)
   `RBT_ASSERT(FillBounded, fill <= pointer_t'(DEPTH), clk_i, rst_ni)
   `RBT_ASSERT(PopOnlyValid, (req_pop_i & ~req_valid_o) == '0, clk_i, rst_ni)
