@@ -119,6 +119,12 @@ module rbt_calib_table
     logic [GROUP_CHANNELS-1:0] done;
   } control_t;
 
+  // The next control state after one number of retired changes, and whether a change folded
+  typedef struct packed {
+    control_t control;
+    logic     fold;
+  } control_next_t;
+
   typedef struct packed {
     logic   valid;
     logic   write;
@@ -245,6 +251,8 @@ module rbt_calib_table
   writeback_t                           window_candidate;
   logic                                 lookup_dropped;
   logic                                 fold;
+  change_count_t                        retire;
+  control_next_t                        control_option        [CHANGES+1];
 
   // State the newest change leaves, and whether a swap still waits for the hit stream
   always_comb begin
@@ -281,68 +289,72 @@ module rbt_calib_table
 
   assign floor_expired = !time_before(watermark_i, control_q.floor_time + coarse_t'(WALK_REACH));
 
-  // Advance the changes, the configuration of the last copy, the clamp and the complete
-  // channels
+  // Retire the leading changes that the watermark has passed, or every change in a flush
   always_comb begin
-    change_count_t retire;
+    logic ahead;
+    ahead  = 1'b1;
+    retire = '0;
+    for (int i = 0; i < CHANGES; i++) begin
+      ahead = ahead && change_count_t'(i) < control_q.count &&
+          (flush_i || !time_before(watermark_i, control_q.pending[i].key_time));
+      if (ahead) retire = change_count_t'(i + 1);
+    end
+  end
+
+  // Advance the changes, the configuration of the last copy, the clamp and the complete
+  // channels. The watermark compares come last, so the next state is made for every number
+  // of retired changes and the count only picks one.
+  function automatic control_next_t control_next(change_count_t retired);
+    control_next_t next;
     change_t       change;
     logic          merge;
     logic          spill_retired;
+    control_t      state;
 
-    control_d = control_q;
+    state = control_q;
 
-    // Retire the changes that the watermark has passed, or every change in a flush
-    retire = '0;
-    for (int i = 0; i < CHANGES; i++) begin
-      if (change_count_t'(i) == retire && change_count_t'(i) < control_q.count &&
-          (flush_i || !time_before(
-              watermark_i, control_q.pending[i].key_time
-          ))) begin
-        retire = retire + change_count_t'(1);
-      end
-    end
     spill_retired = 1'b0;
     for (int i = 0; i < CHANGES; i++) begin
-      if (change_count_t'(i) + change_count_t'(1) == retire) begin
-        control_d.current = control_q.pending[i].state;
-        control_d.walk    = control_q.pending[i].walk;
+      if (change_count_t'(i) + change_count_t'(1) == retired) begin
+        state.current = control_q.pending[i].state;
+        state.walk    = control_q.pending[i].walk;
       end
-      if (change_count_t'(i) < retire && control_q.pending[i].spill) begin
-        control_d.floor_time = control_q.pending[i].key_time;
+      if (change_count_t'(i) < retired && control_q.pending[i].spill) begin
+        state.floor_time = control_q.pending[i].key_time;
         spill_retired = 1'b1;
       end
     end
     for (int i = 0; i < CHANGES; i++) begin
-      control_d.pending[i] = '0;
+      state.pending[i] = '0;
       for (int k = 0; k < CHANGES; k++) begin
-        if (change_count_t'(k) == change_count_t'(i) + retire) begin
-          control_d.pending[i] = control_q.pending[k];
+        if (change_count_t'(k) == change_count_t'(i) + retired) begin
+          state.pending[i] = control_q.pending[k];
         end
       end
     end
-    control_d.count = control_q.count - retire;
+    state.count = control_q.count - retired;
 
     // Disarm the clamp once no later hit can reach back past it, and in a flush. A clamp that
     // moves in this cycle is checked in the next, to keep one compare in the path.
-    if (flush_i || (floor_expired && !spill_retired)) control_d.walk.floor = 1'b0;
+    if (flush_i || (floor_expired && !spill_retired)) state.walk.floor = 1'b0;
 
     // The active configuration shows the copy's values one cycle after the copy
     if (control_q.fix_enable) begin
-      if (control_d.count == '0) begin
-        control_d.current.enable  = calib_enable_i;
-        control_d.walk.cfg.enable = walk_cfg_i.enable;
-        control_d.walk.cfg.shift  = shift_in_range;
+      if (state.count == '0) begin
+        state.current.enable  = calib_enable_i;
+        state.walk.cfg.enable = walk_cfg_i.enable;
+        state.walk.cfg.shift  = shift_in_range;
       end else begin
         for (int i = 0; i < CHANGES; i++) begin
-          if (change_count_t'(i) + change_count_t'(1) == control_d.count) begin
-            control_d.pending[i].state.enable = calib_enable_i;
-            control_d.pending[i].walk.cfg.enable = walk_cfg_i.enable;
-            control_d.pending[i].walk.cfg.shift = shift_in_range;
+          if (change_count_t'(i) + change_count_t'(1) == state.count) begin
+            state.pending[i].state.enable = calib_enable_i;
+            state.pending[i].walk.cfg.enable = walk_cfg_i.enable;
+            state.pending[i].walk.cfg.shift = shift_in_range;
           end
         end
       end
     end
-    control_d.fix_enable = cfg_copy_i;
+    state.fix_enable = cfg_copy_i;
 
     // Queue a change at every copy. A full queue folds it into its last entry, which then
     // takes effect at the new change's time, and the fold is counted. A folded begin-of-spill
@@ -350,12 +362,12 @@ module rbt_calib_table
     // a begin-of-spill itself.
     change.key_time = bos_i ? bos_time_i : cfg_time_i;
     change.spill = bos_i;
-    change.state = control_d.current;
-    change.walk = control_d.walk;
+    change.state = state.current;
+    change.walk = state.walk;
     for (int i = 0; i < CHANGES; i++) begin
-      if (change_count_t'(i) < control_d.count) begin
-        change.state = control_d.pending[i].state;
-        change.walk  = control_d.pending[i].walk;
+      if (change_count_t'(i) < state.count) begin
+        change.state = state.pending[i].state;
+        change.walk  = state.pending[i].walk;
       end
     end
     if (swap_now) begin
@@ -366,30 +378,40 @@ module rbt_calib_table
       change.walk.bank  = !change.walk.bank;
       change.walk.valid = walk_loaded_i;
     end
-    merge = control_d.count == change_count_t'(CHANGES);
-    fold  = (cfg_copy_i || bos_i) && merge;
-    if (merge) change.walk.floor = control_d.pending[CHANGES-2].walk.floor;
+    merge = state.count == change_count_t'(CHANGES);
+    next.fold = (cfg_copy_i || bos_i) && merge;
+    if (merge) change.walk.floor = state.pending[CHANGES-2].walk.floor;
     if (bos_i) change.walk.floor = 1'b1;
     if (cfg_copy_i || bos_i) begin
       for (int i = 0; i < CHANGES; i++) begin
-        if ((merge && i == CHANGES - 1) || (!merge && change_count_t'(i) == control_d.count)) begin
-          control_d.pending[i] = change;
+        if ((merge && i == CHANGES - 1) || (!merge && change_count_t'(i) == state.count)) begin
+          state.pending[i] = change;
         end
       end
-      if (!merge) control_d.count = control_d.count + change_count_t'(1);
+      if (!merge) state.count = state.count + change_count_t'(1);
     end
 
     // Complete channels
     if (engine_done_i && !swap_now) begin
-      control_d.done[engine_slice_i] = 1'b1;
+      state.done[engine_slice_i] = 1'b1;
     end
     if (apb_port[apb_q.bank] && apb_q.write && apb_q.bin == LAST_BIN) begin
-      control_d.done[apb_q.slice] = 1'b1;
+      state.done[apb_q.slice] = 1'b1;
     end
-    control_d.done = control_d.done & ~start_i;
+    state.done = state.done & ~start_i;
     if (swap_now) begin
-      control_d.done = '0;
+      state.done = '0;
     end
+    next.control = state;
+    return next;
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r <= CHANGES; r++) begin
+      control_option[r] = control_next(change_count_t'(r));
+    end
+    control_d = control_option[retire].control;
+    fold = control_option[retire].fold;
   end
 
   rbt_tmr_reg #(
