@@ -252,6 +252,11 @@ module rbt_time_base
     spill_time_t start_spill_time;
   } frame_state_t;
 
+  typedef struct packed {
+    frame_state_t frame;
+    frame_mark_t  mark;
+  } frame_next_t;
+
   logic         eos;
   logic         bos_seen_q;
   logic         eos_seen_q;
@@ -261,6 +266,7 @@ module rbt_time_base
   logic         frame_mismatch;
   frame_mark_t  mark_d;
   frame_mark_t  mark_q;
+  frame_next_t  frame_option   [2];
   logic         streaming;
   logic         kept;
   logic         placed;
@@ -312,81 +318,94 @@ module rbt_time_base
   coarse_t     finish_back;
 
   assign resume_spill_time = core_q.spill_time + SPILL_STEP;
-  assign recent = bos || resume_spill_time < spill_time_t'(FRAME_MIN / 2);
+  assign recent = resume_spill_time < spill_time_t'(FRAME_MIN / 2);
   assign resume_back = core_d.now - coarse_t'(resume_spill_time);
   assign finish_now = core_d.now + coarse_t'(length);
   assign finish_back = resume_back + coarse_t'(length);
 
-  always_comb begin
-    frame_d = frame_q;
-    mark_d  = '0;
-    if (bos) frame_d.bos_time = core_d.now;
+  // Make the next frame state both with and without a begin-of-spill in this cycle, so that
+  // the message only picks one. The mark does not depend on the message.
+  function automatic frame_next_t frame_next(logic bos_now);
+    frame_state_t frame;
+    frame_mark_t  mark;
+    frame = frame_q;
+    mark  = '0;
+    if (bos_now) frame.bos_time = core_d.now;
 
     // Keep or drop the frame opened by the last begin-of-spill
     if (frame_q.confirm) begin
-      frame_d.confirm = 1'b0;
-      frame_d.open = streaming;
-      frame_d.length = run_cfg_i.frame_length;
-      frame_d.finish = frame_q.start + coarse_t'(run_cfg_i.frame_length);
+      frame.confirm = 1'b0;
+      frame.open = streaming;
+      frame.length = run_cfg_i.frame_length;
+      frame.finish = frame_q.start + coarse_t'(run_cfg_i.frame_length);
     end
 
     // Common fields of the frame that ends
-    mark_d.number = frame_q.number;
-    mark_d.start = frame_q.start;
-    mark_d.start_spill_time = frame_q.start_spill_time;
-    mark_d.time_invalid = frame_q.invalid;
+    mark.number = frame_q.number;
+    mark.start = frame_q.start;
+    mark.start_spill_time = frame_q.start_spill_time;
+    mark.time_invalid = frame_q.invalid;
 
     if (fast_in_reset_i) begin
       // End a placed frame at once, flagged and without hits
-      mark_d.valid = placed;
-      mark_d.short_frame = 1'b1;
-      mark_d.time_invalid = 1'b1;
+      mark.valid = placed;
+      mark.short_frame = 1'b1;
+      mark.time_invalid = 1'b1;
       if (!frame_q.waiting) begin
-        frame_d.open = 1'b0;
-        frame_d.confirm = 1'b0;
+        frame.open = 1'b0;
+        frame.confirm = 1'b0;
       end
     end else if (frame_q.waiting) begin
       // Place frame 0 now that the count runs
-      frame_d.waiting = 1'b0;
-      if (recent && !bos) begin
-        frame_d.start = resume_back;
-        frame_d.finish = finish_back;
-        frame_d.start_spill_time = '0;
+      frame.waiting = 1'b0;
+      if (recent && !bos_now) begin
+        frame.start = resume_back;
+        frame.finish = finish_back;
+        frame.start_spill_time = '0;
       end else begin
-        frame_d.start = core_d.now;
-        frame_d.finish = finish_now;
-        frame_d.start_spill_time = bos ? '0 : resume_spill_time;
+        frame.start = core_d.now;
+        frame.finish = finish_now;
+        frame.start_spill_time = bos_now ? '0 : resume_spill_time;
       end
     end else if (whole) begin
       // Send the whole frame and open the next one at its end
-      mark_d.valid = 1'b1;
-      mark_d.length = frame_q.length;
-      frame_d.number = frame_q.number + 1'b1;
-      frame_d.start = frame_q.finish;
-      frame_d.finish = frame_q.finish + coarse_t'(frame_q.length);
-      frame_d.start_spill_time = frame_q.start_spill_time + spill_time_t'(frame_q.length);
+      mark.valid = 1'b1;
+      mark.length = frame_q.length;
+      frame.number = frame_q.number + 1'b1;
+      frame.start = frame_q.finish;
+      frame.finish = frame_q.finish + coarse_t'(frame_q.length);
+      frame.start_spill_time = frame_q.start_spill_time + spill_time_t'(frame_q.length);
     end else if (cut && placed) begin
       // Send the part before the boundary
-      mark_d.valid = 1'b1;
-      mark_d.short_frame = 1'b1;
-      mark_d.length = window_t'(elapsed);
+      mark.valid = 1'b1;
+      mark.short_frame = 1'b1;
+      mark.length = window_t'(elapsed);
     end
 
     // Close at end-of-spill, open frame 0 at begin-of-spill
     if (eos_seen_q) begin
-      frame_d.open = 1'b0;
-      frame_d.confirm = 1'b0;
-      frame_d.waiting = 1'b0;
+      frame.open = 1'b0;
+      frame.confirm = 1'b0;
+      frame.waiting = 1'b0;
     end
     if (bos_seen_q) begin
-      frame_d.open = 1'b1;
-      frame_d.confirm = 1'b1;
-      frame_d.waiting = blocked_seen_q || fast_in_reset_i;
-      frame_d.invalid = blocked_seen_q || fast_in_reset_i;
-      frame_d.number = '0;
-      frame_d.start = core_q.now;
-      frame_d.start_spill_time = '0;
+      frame.open = 1'b1;
+      frame.confirm = 1'b1;
+      frame.waiting = blocked_seen_q || fast_in_reset_i;
+      frame.invalid = blocked_seen_q || fast_in_reset_i;
+      frame.number = '0;
+      frame.start = core_q.now;
+      frame.start_spill_time = '0;
     end
+    return '{frame: frame, mark: mark};
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      frame_option[k] = frame_next(k[0]);
+    end
+    frame_d = frame_option[bos].frame;
+    mark_d  = frame_option[0].mark;
   end
 
   rbt_tmr_reg #(
