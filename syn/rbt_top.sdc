@@ -8,6 +8,10 @@ create_clock -name clk_fast -period $fast_period [get_ports clk_fast_i]
 create_clock -name clk_core -period $core_period [get_ports clk_core_i]
 set_clock_uncertainty 40 [all_clocks]
 
+# Buffer every net to 200 ps, below the cells' limit of 320 ps, so that synthesis builds the
+# wide nets' trees itself instead of leaving them to layout
+set_max_transition 200 [current_design]
+
 # Macro-side ports: the tap-latch macros launch and capture on clk_fast
 set fast_inputs [get_ports {tap_valid_i* tap_snapshot_i* tap_cycle_i*}]
 set_input_delay -clock clk_fast -max [expr {0.30 * $fast_period}] $fast_inputs

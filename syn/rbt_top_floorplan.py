@@ -2,12 +2,14 @@
 """Write the floorplan of the whole design as DEF, for the layout estimate of make synth.
 
 The die is a grid of three by three tiles of 400 um, the size of one group's own layout. The
-shared units, the register block and the reset control sit in the middle tile, so that every
-group lies next to them, and the eight groups take the tiles round it, each with its tap-latch
-macros beside it; the tap ports and coarse_tag_o are left for placement to put next to their
-logic. The chip's digital ports (clocks, resets, timing receiver, APB, AXI4-Stream, busy,
-irq) are placed along the bottom edge under the middle tile. Each region draws its unit's
-registers and macros to its middle, and their logic follows; it is no fence.
+shared units sit in the middle tile of the bottom row, beside the chip's digital ports
+(clocks, resets, timing receiver, APB, AXI4-Stream, busy, irq), which are placed along that
+part of the bottom edge. The register block, the readout and the throttle, which serve the
+APB, AXI4-Stream and busy ports, take the lower half of that tile, and the units that talk
+mostly to the groups take the upper half. The eight groups take the other tiles, each with
+its tap-latch macros beside it, so the tap ports and coarse_tag_o are left for placement to
+put next to their logic. Each region draws its unit's registers and macros to its middle,
+and their logic follows; it is no fence.
 
 usage: rbt_top_floorplan.py RTL_DIR > floorplan.def
 """
@@ -17,10 +19,11 @@ import sys
 from pathlib import Path
 
 TILE = 400_000  # DEF units, 1000 per um
-GROUP_TILES = [(0, 0), (1, 0), (2, 0), (0, 1), (2, 1), (0, 2), (1, 2), (2, 2)]
-SHARED_TILE = (1, 1)
-SHARED_UNITS = ["u_time_base", "u_trigger_unit", "u_event_builder", "u_readout", "u_throttle",
-                "u_regs", "u_reset_ctrl"]
+GROUP_TILES = [(0, 0), (2, 0), (0, 1), (1, 1), (2, 1), (0, 2), (1, 2), (2, 2)]
+SHARED_TILE = (1, 0)
+# Units in the upper and the lower half of the shared tile
+CORE_UNITS = ["u_time_base", "u_trigger_unit", "u_event_builder", "u_reset_ctrl"]
+PORT_UNITS = ["u_regs", "u_readout", "u_throttle"]
 PIN_HALF = 20  # pin shape half width, DEF units
 
 
@@ -60,11 +63,12 @@ def main():
     out = ["VERSION 5.8 ;", 'DIVIDERCHAR "/" ;', 'BUSBITCHARS "[]" ;', "DESIGN rbt_top ;",
            "UNITS DISTANCE MICRONS 1000 ;", f"DIEAREA ( 0 0 ) ( {3 * TILE} {3 * TILE} ) ;"]
     regions = [(f"group{g}", rect(tile)) for g, tile in enumerate(GROUP_TILES)]
-    regions.append(("shared", rect(SHARED_TILE)))
+    regions.append(("core", rect(SHARED_TILE, 0.5, 1.0)))
+    regions.append(("ports", rect(SHARED_TILE, 0.0, 0.5)))
     out.append(f"REGIONS {len(regions)} ;")
     out += [f"- {name}_area {box} ;" for name, box in regions]
     out.append("END REGIONS")
-    # Digital ports spread evenly along the bottom edge, under the shared tile
+    # Digital ports spread evenly along the bottom edge of the shared tile
     out.append(f"PINS {len(bits)} ;")
     step = TILE // (len(bits) + 1)
     for index, (name, direction) in enumerate(bits):
@@ -74,7 +78,8 @@ def main():
                    f" + PLACED ( {x} 0 ) N ;")
     out.append("END PINS")
     groups = [(f"group{g}", [f"gen_group[{g}].u_group.*"]) for g in range(len(GROUP_TILES))]
-    groups.append(("shared", [f"{unit}.*" for unit in SHARED_UNITS]))
+    groups.append(("core", [f"{unit}.*" for unit in CORE_UNITS]))
+    groups.append(("ports", [f"{unit}.*" for unit in PORT_UNITS]))
     out.append(f"GROUPS {len(groups)} ;")
     out += [f"- {name} {' '.join(patterns)} + REGION {name}_area ;" for name, patterns in groups]
     out.append("END GROUPS")
