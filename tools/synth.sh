@@ -7,7 +7,15 @@ top=$1
 filelist=$2
 out=$3
 mkdir -p "$out"
-gatesyn tools/synth.tcl "$top" "$filelist" "${SDC:-syn/rbt_top.sdc}" "$out" 2>&1 | tee "$out/synth.log"
+
+# The whole design is placed roughly in its floorplan
+floorplan=""
+if [ "$top" = rbt_top ]; then
+  floorplan=$out/rbt_top.def
+  python3 syn/rbt_top_floorplan.py "$(dirname "$filelist")" >"$floorplan"
+fi
+gatesyn tools/synth.tcl "$top" "$filelist" "${SDC:-syn/rbt_top.sdc}" "$out" "$floorplan" 2>&1 |
+  tee "$out/synth.log"
 
 # Every copy of a triplicated register must keep a flip-flop of its own
 [ -s "$out/removed.txt" ] || {
@@ -26,4 +34,14 @@ slack=$(awk '$1 == "worst" && $2 == "slack" { print $3; exit }' "$out/synth.log"
 }
 met=$(awk -v s="$slack" 'BEGIN { print (s + 0 >= 0) ? 1 : 0 }')
 echo "synth: worst setup slack $slack ps"
-[ "$copies" -gt 0 ] && [ "$merged" -eq 0 ] && [ "$met" -eq 1 ]
+
+# The estimate of the layout must meet the clocks as well
+estimate=$(grep -m1 -oE '\[FLOW-040\].*the clock of [0-9]+ ps is (met|missed)[^,]*' "$out/synth.log" || true)
+[ -n "$estimate" ] || {
+  echo "synth: no layout estimate in the log"
+  exit 1
+}
+echo "synth: layout estimate: ${estimate#*ps is }"
+estimate_met=0
+case "$estimate" in *" is met"*) estimate_met=1 ;; esac
+[ "$copies" -gt 0 ] && [ "$merged" -eq 0 ] && [ "$met" -eq 1 ] && [ "$estimate_met" -eq 1 ]

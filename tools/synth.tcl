@@ -1,8 +1,8 @@
 # Synthesize a build on the ASAP7 slow corner and report the worst slack per clock
 #
-# usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR
+# usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR [FLOORPLAN]
 
-lassign $argv top filelist sdc out
+lassign $argv top filelist sdc out floorplan
 file mkdir $out
 
 # Read the slow-corner standard cells, then the RAM macros
@@ -15,6 +15,14 @@ foreach macro [glob -nocomplain $lib_dir/fakeram*.lib] {
   read_liberty $macro
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Place the rough layout in the floorplan of the whole design, with the cells' and macros' sizes
+if {$floorplan ne ""} {
+  set lef_dir $::env(FLOW_HOME)/platforms/asap7/lef
+  read_lef $lef_dir/asap7_tech_1x_201209.lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
+  read_lef {*}[glob $lef_dir/fakeram*.lef]
+  read_def $floorplan
+}
 
 # Keep register polarity so the netlist compares with the RTL
 set_design_rules -same_polarity
@@ -31,6 +39,11 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 read_rtl -top $top -include [file dirname $filelist] {*}$sources
+
+# Build each group as one block, as it is laid out
+if {$top eq "rbt_top"} {
+  set_keep_hierarchy -ports rbt_group
+}
 link_design $top
 read_sdc $sdc
 
