@@ -410,8 +410,14 @@ module rbt_calib_table
     for (int r = 0; r <= CHANGES; r++) begin
       control_option[r] = control_next(change_count_t'(r));
     end
-    control_d = control_option[retire].control;
-    fold = control_option[retire].fold;
+    control_d = control_option[0].control;
+    fold = control_option[0].fold;
+    for (int r = 1; r <= CHANGES; r++) begin
+      if (retire == change_count_t'(r)) begin
+        control_d = control_option[r].control;
+        fold = control_option[r].fold;
+      end
+    end
   end
 
   rbt_tmr_reg #(
