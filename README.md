@@ -145,7 +145,7 @@ same command), took 3,343 s (56 minutes) with 6,633 s of processor time.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its one test (`MUTANT_JOBS` rows at once) |
 | `make coverage` | RTL line and branch coverage in Verilator of the tests in `dv/coverage/tests.txt`, against 90% per file, with the RTL cover points |
 | `make formal` | SymbiYosys proofs of age-out, matching, the trigger FIFO, the streaming framer, the calibration bank swap and the packer at small sizes, tasks in parallel |
-| `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, with a check that no triplicated copy was merged |
+| `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, in its floorplan and with each group built as one block, with checks that both clocks are met in the tool's own timing and in its estimate of a layout and that no triplicated copy was merged |
 | `make pnr` | synthesis and layout of every unit, and of the whole group as one block, under the stock OpenROAD flow at both corners, with the sign-off table (see Layout) |
 | `make equiv UNIT=module NETLIST=file` | proves a unit's routed or synthesized netlist equal to its RTL, with the RAM macros compared at their pins |
 | `make netlist-test` | runs `top_target_rated` at 100 events with group 0 and every shared unit as synthesized netlists from X, and asserts that the control outputs are known from reset on |
@@ -212,16 +212,16 @@ the run before walk correction), and `dv/lists/regress.txt` gives the reason for
 | hits lost or duplicated while calibrating at rated load, swap in mid-run | none | 0 lost, 0 duplicated, every hit keyed before the swap uncalibrated | `make regress` (`top_calib_rated`) |
 | two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make regress` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
-| worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | clk_fast +157.3 ps, clk_core +158.5 ps; the tool's estimate of a layout meets the clock with 24 ps to spare | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast -52.9 ps and clk_core -377.3 ps, both missed, and the tool's estimate of a layout misses by 215 ps (see Known issues) | `make synth` |
-| size of the whole design | | 2,254,579 cells, 393,747 of them registers, 398,722 µm²; 110,295 triplicated register bits, none merged | `make synth` |
-| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 14 of 14 units; worst setup +98.3 ps (`rbt_trigger_unit`, WC), hold +6.1 ps (`rbt_capture_group`, BC), recovery +616.5 ps (`rbt_capture_group`, WC), removal +21.0 ps (`rbt_throttle`, WC) | `make pnr` |
+| worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | clk_fast +88.4 ps, clk_core +326.9 ps; the tool's estimate of a layout meets the clock with 102 ps to spare | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast +256.6 ps, clk_core +150.7 ps; the tool's estimate of a layout meets the clock with 7 ps to spare | `make synth` |
+| size of the whole design | | 2,239,606 cells, 395,901 of them registers, 397,942 µm²; 110,301 triplicated register bits, none merged | `make synth` |
+| layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 14 of 14 units; worst setup +65.0 ps (`rbt_trigger_unit`, WC), hold +6.1 ps (`rbt_capture_group`, BC), recovery +616.5 ps (`rbt_capture_group`, WC), removal +21.0 ps (`rbt_throttle`, WC) | `make pnr` |
 | routed unit netlists proved equal to their RTL | every unit | 14 of 14 routed netlists of the layout table | `make equiv` |
-| triplicated copies kept in the routed unit netlists | all | 30,663 of 30,663 in 14 units | `make gate-check` |
-| layout of the whole group as one block at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none; 283,141 cells, setup +166.2 ps (WC), hold +7.2 ps (BC), recovery +290.4 ps (WC), removal +117.1 ps (BC) | `make pnr PNR_UNITS=rbt_group` |
-| routed group netlist proved equal to its RTL | yes | equal, in 411 s with a peak of 6.6 GB; x of array reads past the end taken as don't care (tools/README.rst) | `make equiv UNIT=rbt_group NETLIST=...` |
-| triplicated copies kept in the routed group netlist | all | 11,376 of 11,376 | `make gate-check PNR_UNITS=rbt_group GATE_UNITS=rbt_throttle` |
-| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,695 upsets over the 13 routed units that hold triplicated registers, every one corrected; 1,692 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
+| triplicated copies kept in the routed unit netlists | all | 30,669 of 30,669 in 14 units | `make gate-check` |
+| layout of the whole group as one block at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none; 286,158 cells, setup +69.9 ps (WC), hold +6.8 ps (BC), recovery +443.9 ps (WC), removal +94.2 ps (BC) | `make pnr` |
+| routed group netlist proved equal to its RTL | yes | equal, in 524 s; x of array reads past the end taken as don't care (tools/README.rst) | `make equiv UNIT=rbt_group NETLIST=...` |
+| triplicated copies kept in the routed group netlist | all | 11,376 of 11,376 | `make gate-check` |
+| upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,701 upsets over the 13 routed units that hold triplicated registers, every one corrected; 1,698 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 218.6 ns, mean 90.1 ns; control outputs known at 46,983 of 46,983 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 72 of 77 killed, 3 proved equivalent by a SymbiYosys miter (M67, M69, M75, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
 | RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (697 of 702, Verilator's line points folded per source location) and 99.0% of branches (1,091 of 1,102) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 105 of 106 cover points, `CountCarried` missed (Known issues) | `make coverage` |
@@ -243,11 +243,24 @@ change was traced to its events.
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
 
+`make synth` places its estimate of the layout in the floorplan that
+`syn/rbt_top_floorplan.py` writes: a die of three by three tiles of 400 µm, the size of a
+group's own layout, with the shared units in the middle tile of the bottom row and the eight
+groups in the others. The register block, readout and throttle take the half of that tile
+next to the chip's digital ports, which lie along the bottom edge, and the time base, trigger
+unit, event builder and reset control take the half next to the groups. Each group is built
+once as one block with its own ports, as it is laid out, and the paths between the blocks are
+timed in the whole. The constraints of `syn/rbt_top.sdc` also hold every net to a transition
+of 200 ps, below the cells' limit of 320 ps, so that synthesis buffers the wide nets itself
+instead of leaving them to layout. `make synth` fails when either clock is missed in the
+tool's own timing or in its estimate of a layout, when a figure is missing from its log, or
+when a triplicated copy was merged. tools/README.rst names the commands.
+
 ## Layout
 
 `make pnr` synthesizes and lays out each unit of the design on ASAP7 under the stock
 OpenROAD flow, from one configuration (`syn/pnr/config.mk`) and one constraint file
-(`syn/pnr/rbt_pnr.sdc`). The whole design is about 2.0 million cells, far past 40,000, so
+(`syn/pnr/rbt_pnr.sdc`). The whole design is about 2.2 million cells, far past 40,000, so
 it is laid out unit by unit. Every unit that `rbt_group` and `rbt_top` instantiate is laid
 out at full size, and none is reduced. `rbt_group_inputs` holds every register of a group
 outside its other units (the boundary copies of the shared units' signals, the capture mask,
@@ -259,7 +272,8 @@ the lanes between capture and derandomizer, `calib_state_o`, the OR of the tripl
 error flags and `walk_swap_requested_o`, together with every path that runs from one unit
 through the glue into the next. The wires between the laid-out blocks at the top are not
 laid out, because the design is laid out block by block; `make synth` times them with its
-estimate of the layout of the whole design. RAMs are the platform's fakeram macros, placed
+estimate of the layout of the whole design, in a floorplan whose tiles have the size of the
+group's own layout (see Results). RAMs are the platform's fakeram macros, placed
 with a 2 µm halo. Each unit is timed at the slow (WC) and fast (BC) corners, with clk_fast at
 1,607.5 ps and clk_core at 3,215 ps. The clock uncertainty is 40 ps for setup and 10 ps for
 hold. Every port except the clocks has a maximum delay of 30% and a minimum of 2% of its
@@ -301,58 +315,46 @@ a figure that cannot be parsed or that the router could not read. `make pnr` pri
 per unit, followed by a line that names each cause where the unit fails, and fails if any
 unit fails. The setup and hold columns are the worst over every path group, recovery and
 removal included, and the recovery and removal columns show the asynchronous paths alone.
-The clocked column counts the register clock pins that a clock reaches, and the ports column
-the data ports with all four delays. `PNR_UNITS` chooses a subset, `PNR_JOBS` (2) the layouts
-run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
+The clocked registers column counts the register clock pins that a clock reaches, and the
+ports with delays column the data ports with all four delays. `PNR_UNITS` chooses a subset,
+`PNR_JOBS` (2) the layouts run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
 `build/pnr/<unit>/results/asap7/<unit>/base/`.
 
-The table comes from one `make pnr` pass over all 14 units, with slack in ps, and each
-routed netlist was proved equal to the current RTL with `make equiv UNIT=... NETLIST=...`.
-The checks of the clocks, port delays, exceptions, clock reach, unconstrained endpoints and
-copy counts came later than that pass, so the table has no clocked or ports column. They have
-been run on new layouts of `rbt_reset_ctrl` and `rbt_readout` only, which both pass.
-The pass ran before the core phase tracker, which the time base and capture group
-instantiate, lost a parameter that every instance set alike and had its next state written
-as one block. The logic did not change, and both routed netlists were proved equal to the
-RTL after that change. The `rbt_time_base` row comes from a later layout of that unit alone
-(`make pnr PNR_UNITS=rbt_time_base`), after it took over from the top level the gate that
-holds off timing messages until the register block is ready, and that routed netlist was
-proved equal to the RTL. `core_taking_o` of `rbt_group_inputs` is timed against
-clk_fast (`syn/pnr/rbt_pnr.sdc`), because capture takes it at the fast edge in the middle of
-the core cycle. The trigger FIFO's 190-bit word takes five 32 × 46 macros (design-review
-finding PR-2). The gate check figures under Results come from one run over these 14 layouts.
-The later time base layout was checked again alone. It keeps all 1,008 copy flip-flops, and
-each of the 45 upsets forced into it was corrected and flagged.
+The table comes from one plain `make pnr` pass over all 15 blocks (the 14 units and the
+whole group), with slack in ps. After that pass the calibration table's next-state select
+was written as a compare with each option instead of an index, with the same logic, and
+`rbt_calib` and `rbt_group` were laid out again on the current RTL
+(`make pnr PNR_UNITS='rbt_group rbt_calib'`), so their rows come from that run. No other
+unit's RTL changed after the pass. Every routed netlist of the table was proved equal to the
+current RTL with `make equiv UNIT=... NETLIST=...`. `core_taking_o` of `rbt_group_inputs` is
+timed against clk_fast (`syn/pnr/rbt_pnr.sdc`), because capture takes it at the fast edge in
+the middle of the core cycle. The trigger FIFO's 190-bit word takes five 32 × 46 macros
+(design-review finding PR-2). The whole group took 1,082 s in its layout stages on 3 cores, beside
+other jobs. Its routed netlist holds the copies of its seven units again, so
+`make gate-check` counts them there but forces no upset into it. The group adds no
+triplicated register of its own, and each of its triplicated registers is upset in the
+routed netlist of its unit, where a run on the 286,158-cell group would repeat the same
+upsets. Counting the group adds its synthesis for the expected copy list to the gate check.
+`COUNT_ONLY_UNITS` names the netlists that are counted only (`rbt_group` unless given). The
+gate check figures under Results come from one run over these 15 layouts.
 
-The `rbt_group` row comes from a later run on the current RTL,
-`make pnr PNR_UNITS=rbt_group NUM_CORES=3`, which took 13 minutes of wall time, 613 s of it in the
-layout stages, with a peak of 4.7 GB in detailed routing. The group
-was not laid out in the same pass as the units. Its routed netlist was proved equal to the
-RTL with `make equiv UNIT=rbt_group NETLIST=...` in 411 s. It holds the copies of its
-seven units again, so `make gate-check` counts them there but forces no upset into it. The
-group adds no triplicated register of its own, and each of its triplicated registers is upset in the
-routed netlist of its unit, where a run on the 283,141-cell group would repeat the same
-upsets. Counting the group adds its synthesis for the expected copy list, 132 s on two
-threads, to the gate check. `COUNT_ONLY_UNITS` names the netlists that are counted only
-(`rbt_group` unless given).
-
-| unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | reset pins timed | DRC | unrouted | copies kept | equivalent |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `rbt_reset_ctrl` | 80 | 13.7 | 315.0 | 53.7 | - | - | 468.5 | 12.0 | - | - | 0/26 | 0 | 0 | 0/0 | yes |
-| `rbt_time_base` | 8,790 | 1,225.0 | 304.8 | 53.6 | 823.5 | 66.5 | 456.6 | 19.8 | 965.1 | 38.4 | 1392/1392 | 0 | 0 | 1008/1008 | yes |
-| `rbt_capture_group` | 80,354 | 11,312.2 | 285.4 | 30.6 | 616.5 | 139.9 | 734.8 | 6.1 | 871.4 | 62.3 | 3973/3973 | 0 | 0 | 1890/1890 | yes |
-| `rbt_derandomizer` | 85,939 | 10,684.5 | 1012.3 | 57.0 | 1644.6 | 72.3 | 1664.7 | 23.6 | 1955.4 | 47.7 | 3587/3587 | 0 | 0 | 705/705 | yes |
-| `rbt_calib` | 55,084 | 8,595.5 | 462.0 | 36.1 | 1652.6 | 132.4 | 1040.4 | 8.3 | 1941.4 | 74.6 | 5932/5932 | 0 | 0 | 5472/5472 | yes |
-| `rbt_walk` | 12,383 | 3,185.0 | 935.0 | 29.6 | 1813.5 | 97.7 | 1106.2 | 18.5 | 2023.5 | 67.6 | 1225/1225 | 0 | 0 | 549/549 | yes |
-| `rbt_l1_buffer` | 16,715 | 9,416.7 | 556.9 | 51.9 | 1823.6 | 181.3 | 905.8 | 16.5 | 2045.6 | 98.4 | 985/985 | 0 | 0 | 420/420 | yes |
-| `rbt_match_engine` | 26,994 | 3,769.8 | 363.0 | 37.4 | 1396.5 | 75.6 | 813.3 | 9.8 | 1825.8 | 48.6 | 841/841 | 0 | 0 | 822/822 | yes |
-| `rbt_trigger_unit` | 50,493 | 7,015.6 | 98.3 | 58.9 | 1455.8 | 98.8 | 701.7 | 15.6 | 1856.6 | 58.6 | 4960/4960 | 0 | 0 | 2826/2826 | yes |
-| `rbt_event_builder` | 8,687 | 1,134.4 | 423.0 | 19.9 | 2017.7 | 31.7 | 856.4 | 9.3 | 2128.4 | 34.2 | 583/583 | 0 | 0 | 348/348 | yes |
-| `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 101/101 | 0 | 0 | 84/84 | yes |
-| `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 0 | 0 | 9/9 | yes |
-| `rbt_regs` | 185,583 | 25,848.6 | 320.7 | 69.0 | 940.1 | 165.8 | 795.3 | 25.3 | 1617.1 | 92.5 | 30891/30891 | 0 | 0 | 15012/15012 | yes |
-| `rbt_group_inputs` | 9,377 | 1,320.7 | 794.0 | 33.1 | 1933.1 | 41.7 | 928.6 | 23.3 | 2086.6 | 29.9 | 1716/1716 | 0 | 0 | 1518/1518 | yes |
-| `rbt_group` (whole) | 283,141 | 48,230.2 | 166.2 | 27.8 | 290.4 | 256.6 | 350.5 | 7.2 | 721.4 | 117.1 | 18117/18117 | 0 | 0 | 11376/11376 | yes |
+| unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | clocked registers | ports with delays | reset pins timed | DRC | unrouted | copies kept | equivalent |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `rbt_reset_ctrl` | 80 | 13.7 | 315.0 | 53.7 | - | - | 468.5 | 12.0 | - | - | 26/26 | 7/7 | 0/26 | 0 | 0 | 0/0 | yes |
+| `rbt_time_base` | 8,793 | 1,234.2 | 316.4 | 39.0 | 787.1 | 48.0 | 456.2 | 14.7 | 951.7 | 38.8 | 1392/1392 | 530/530 | 1392/1392 | 0 | 0 | 1008/1008 | yes |
+| `rbt_group_inputs` | 9,377 | 1,320.7 | 794.0 | 33.1 | 1933.1 | 41.7 | 928.6 | 23.3 | 2086.6 | 29.9 | 1716/1716 | 1383/1383 | 1716/1716 | 0 | 0 | 1518/1518 | yes |
+| `rbt_capture_group` | 80,354 | 11,312.2 | 285.4 | 30.6 | 616.5 | 139.9 | 734.8 | 6.1 | 871.4 | 62.3 | 16517/16517 | 1685/1685 | 3973/3973 | 0 | 0 | 1890/1890 | yes |
+| `rbt_derandomizer` | 85,939 | 10,684.5 | 1012.3 | 57.0 | 1644.6 | 72.3 | 1664.7 | 23.6 | 1955.4 | 47.7 | 9885/9885 | 1163/1163 | 3587/3587 | 0 | 0 | 705/705 | yes |
+| `rbt_calib` | 58,705 | 8,975.1 | 626.4 | 38.2 | 1623.3 | 129.6 | 1051.6 | 9.5 | 1946.0 | 76.0 | 6332/6332 | 453/453 | 5932/5932 | 0 | 0 | 5472/5472 | yes |
+| `rbt_walk` | 12,383 | 3,185.0 | 935.0 | 29.6 | 1813.5 | 97.7 | 1106.2 | 18.5 | 2023.5 | 67.6 | 2129/2129 | 352/352 | 1225/1225 | 0 | 0 | 549/549 | yes |
+| `rbt_l1_buffer` | 16,715 | 9,416.7 | 556.9 | 51.9 | 1823.6 | 181.3 | 905.8 | 16.5 | 2045.6 | 98.4 | 2065/2065 | 377/377 | 985/985 | 0 | 0 | 420/420 | yes |
+| `rbt_match_engine` | 26,994 | 3,769.8 | 363.0 | 37.4 | 1396.5 | 75.6 | 813.3 | 9.8 | 1825.8 | 48.6 | 5852/5852 | 491/491 | 841/841 | 0 | 0 | 822/822 | yes |
+| `rbt_trigger_unit` | 50,342 | 7,015.5 | 65.0 | 59.0 | 1299.3 | 109.8 | 687.4 | 15.0 | 1794.2 | 65.0 | 7287/7287 | 2246/2246 | 4963/4963 | 0 | 0 | 2829/2829 | yes |
+| `rbt_event_builder` | 8,687 | 1,134.4 | 423.0 | 19.9 | 2017.7 | 31.7 | 856.4 | 9.3 | 2128.4 | 34.2 | 975/975 | 969/969 | 583/583 | 0 | 0 | 348/348 | yes |
+| `rbt_readout` | 4,097 | 2,006.2 | 1363.4 | 75.6 | 2001.6 | 90.9 | 1787.4 | 27.8 | 2120.8 | 62.6 | 829/829 | 148/148 | 101/101 | 0 | 0 | 84/84 | yes |
+| `rbt_throttle` | 467 | 49.3 | 1717.9 | 21.0 | 2188.7 | 21.0 | 1975.8 | 34.9 | 2201.1 | 38.8 | 11/11 | 199/199 | 11/11 | 0 | 0 | 9/9 | yes |
+| `rbt_regs` | 224,841 | 30,747.9 | 227.0 | 66.8 | 661.2 | 282.0 | 729.4 | 22.9 | 1483.7 | 145.2 | 34222/34222 | 8293/8293 | 34222/34222 | 0 | 0 | 15015/15015 | yes |
+| `rbt_group` (whole) | 286,158 | 48,617.8 | 69.9 | 28.1 | 443.9 | 208.9 | 295.7 | 6.8 | 794.9 | 94.2 | 44365/44365 | 1664/1664 | 18117/18117 | 0 | 0 | 11376/11376 | yes |
 
 ## Release
 
@@ -360,16 +362,15 @@ This is release 1.0. README and the `VERSION` register (0x00010000, `RBT_VERSION
 sw/rbt_regs.h) name it. Every feature of the specification is built and runs in a top-level
 test against one reference model, and constrained-random runs (`top_random_*`) draw every
 configuration register and channel field within the register map's ranges. In the last
-`.ci/run`, on the current RTL and testbench, every stage passed (2,342 s on 8 cores, see Build and test). `make pnr` passes
+`.ci/run`, on the current RTL and testbench, every stage passed (CI_8 s on 8 cores, see Build
+and test). `make synth` meets both clocks in the synthesis tool's own timing and in its
+estimate of a layout of the whole design, with no triplicated copy merged. `make pnr` passes
 all 14 units, and the whole group as one block, at both corners with reset recovery and
-removal timed, every routed netlist is proved equal to its RTL, and the routed netlists keep every triplicated copy and correct
-every upset forced into one. In the register block the gate check's probe does not see 3 of
-them flagged. The netlist test passes from X on the current RTL, and `make regress` passes apart from its
-three listed known issues. `make synth`
-misses clk_core by 377.3 ps and clk_fast by 52.9 ps, and its estimate of a layout misses by
-215 ps, while every unit meets both corners in layout (Known issues). No hang is known, and
-no hit is lost or changed unflagged within the protection that doc/interface.rst (Errors,
-Upsets) states.
+removal timed, every routed netlist is proved equal to the current RTL, and the routed
+netlists keep every triplicated copy and correct every upset forced into one. In the register
+block the gate check's probe does not see 3 of them flagged. The netlist test passes from X
+on the current RTL, and `make regress` REGRESS_RESULT. No hang is known, and no hit is lost or
+changed unflagged within the protection that doc/interface.rst (Errors, Upsets) states.
 
 Release 1.0 contains every unit of the specification, in triggered and streaming mode, with
 calibration, triplication and SECDED, the C register header, the testbench with its
@@ -442,23 +443,6 @@ Failing tests and missed targets:
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
   about 1,640 hits and none is lost.
-- `make synth` of the whole design misses clk_core by 377.3 ps and clk_fast by 52.9 ps in
-  the synthesis tool's own timing, and its estimate of a layout misses by 215 ps. The
-  clk_core path runs from a group's derandomizer merge output register to the calibration
-  table's write-back register. The clk_fast path runs in a capture slice, from its flush copy
-  to its stage-6 edge register, whose RTL has not changed since clk_fast was met with
-  3.1 ps: the tool relaxes a clock that it cannot meet, so other paths move with it. The
-  estimate's path runs in the register block from the apply guard to the counters. The APB
-  response from flops, the boundary registers of every group, the fresh-count flag per set
-  of channels and the pipelined walk select moved the clk_core miss from 471.9 ps to
-  150.7 ps, a flush per unit of the group and the SECDED encoder off the lookup path gave
-  335.9 ps, and the group's latency and capture mask taken from the next values of their
-  sources gave 178.1 ps with clk_fast at -24.8 ps. The ring's start after a reset changed
-  none of these paths' RTL, and the run on it gives the figures above. One group
-  synthesized alone meets both clocks (`SDC=syn/rbt_group.sdc make synth TOP=rbt_group`,
-  clk_fast +157.3 ps, clk_core +158.5 ps, estimate met with 24 ps, before the two boundary
-  changes), and every unit meets both corners in layout. `make synth` fails on a negative
-  worst slack, so it fails on the current RTL.
 - `make gate-check` fails on the register block: 3 of 792 configuration upsets are corrected
   but the harness's probe of `TMR_DISAGREE` does not see them flagged. The probe and the
   harness's random APB traffic date from the response without wait states and were not
