@@ -36,6 +36,15 @@ run_unit() {
     echo "pnr: $unit layout failed, see $work/flow.log"
     return 1
   }
+
+  # Check the routed wiring by metal
+  local reports=$work/reports/asap7/$unit/base
+  rm -f "$reports/6_wiring.rpt"
+  ODB=$results/6_final.odb METRICS=$logs/5_2_route.json REPORT=$reports/6_wiring.rpt \
+    "$laypnr" -exit -no_splash tools/wiring-check.tcl > "$work/wiring.log" 2>&1 || {
+    echo "pnr: $unit wiring check failed, see $work/wiring.log"
+    return 1
+  }
   echo "pnr: $unit done"
 }
 

@@ -14,8 +14,15 @@ if [ "$top" = rbt_top ]; then
   floorplan=$out/rbt_top.def
   python3 syn/rbt_top_floorplan.py "$(dirname "$filelist")" >"$floorplan"
 fi
-gatesyn tools/synth.tcl "$top" "$filelist" "${SDC:-syn/rbt_top.sdc}" "$out" "$floorplan" 2>&1 |
+sdc=${SDC:-syn/rbt_top.sdc}
+gatesyn tools/synth.tcl "$top" "$filelist" "$sdc" "$out" "$floorplan" 2>&1 |
   tee "$out/synth.log"
+
+# Every constraint must have been applied
+if grep -E '\[SDC-[0-9]+\]' "$out/synth.log"; then
+  echo "synth: a constraint was refused or did not apply"
+  exit 1
+fi
 
 # Every copy of a triplicated register must keep a flip-flop of its own
 [ -s "$out/removed.txt" ] || {
@@ -26,12 +33,18 @@ copies=$(grep -cE 'copy[012]_q' "$out/removed.txt" || true)
 merged=$(grep -E 'copy[012]_q' "$out/removed.txt" | grep -cw spare || true)
 echo "synth: $copies triplicated register bits, $merged merged"
 
-# Both clocks must be met in the tool's own timing
+# Every clock must be timed, and met in the tool's own timing
 slack=$(awk '$1 == "worst" && $2 == "slack" { print $3; exit }' "$out/synth.log")
-[ -n "$slack" ] || {
-  echo "synth: no worst slack in the log"
+[[ "$slack" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || {
+  echo "synth: no worst slack in the log (${slack:-missing})"
   exit 1
 }
+for clock in $(awk '$1 == "create_clock" { for (i = 2; i < NF; i++) if ($i == "-name") print $(i + 1) }' "$sdc"); do
+  grep -A1 "^worst endpoints captured by $clock\$" "$out/synth.log" | grep -q '^Endpoint ' || {
+    echo "synth: no endpoint captured by $clock"
+    exit 1
+  }
+done
 met=$(awk -v s="$slack" 'BEGIN { print (s + 0 >= 0) ? 1 : 0 }')
 echo "synth: worst setup slack $slack ps"
 
