@@ -7,7 +7,7 @@ set unit $::env(DESIGN_NAME)
 # Ports that belong to clk_fast, in two-clock units and in core units that feed capture; the
 # others belong to clk_core
 set fast_ports {
-  rbt_time_base    {coarse_tag_o* now_fast_o* core_toggle_o}
+  rbt_time_base    {coarse_tag_o* now_fast_o* core_toggle_o core_in_reset_i}
   rbt_reset_ctrl   {rst_fast_no core_in_reset_o}
   rbt_group        {tap_valid_i* tap_snapshot_i* tap_cycle_i* now_fast_i* core_in_reset_i core_toggle_i}
   rbt_group_inputs {core_taking_o}
