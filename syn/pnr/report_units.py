@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 # Layout sign-off table of the units
 
+import fnmatch
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -15,6 +17,17 @@ MAX_SHARE = 0.30
 MIN_SHARE = 0.02
 TOLERANCE = 1e-3
 
+# Data ports that belong to clk_fast, by unit; every other data port belongs to the unit's one
+# clock, or to clk_core where the unit has both
+FAST_PORTS = {
+    "rbt_time_base": ("coarse_tag_o*", "now_fast_o*", "core_toggle_o", "core_in_reset_i",
+                      "rst_fast_ni"),
+    "rbt_reset_ctrl": ("rst_fast_no", "core_in_reset_o", "rst_fast_ni"),
+    "rbt_group": ("tap_valid_i*", "tap_snapshot_i*", "tap_cycle_i*", "now_fast_i*",
+                  "core_in_reset_i", "core_toggle_i", "rst_fast_ni"),
+    "rbt_group_inputs": ("core_taking_o",),
+}
+
 # The chip reset pins of rbt_reset_ctrl may be false paths; no other exception is allowed
 FALSE_PATH_PORTS = {"rbt_reset_ctrl": {"rst_fast_ni", "rst_core_ni"}}
 EXCEPTIONS = {"set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
@@ -25,6 +38,7 @@ EXCEPTIONS = {"set_false_path", "set_multicycle_path", "set_max_delay", "set_min
 CHECKS = ("setup", "hold", "recovery", "removal")
 COUNTS = ("cells", "async_pins", "async_exempt", "async_timed", "registers", "registers_clocked",
           "copy0", "copy1", "copy2", "unrouted")
+WIRING = ("wiring_faults", "drc_not_counted")
 FIGURES = (["unit", "area", "recovery_checks", "unclocked_check", "unconstrained_check"]
            + list(COUNTS) + [f"{kind} {corner}" for corner in CORNERS for kind in CHECKS])
 FIGURE_LINE = re.compile(r"(unit|cells|area|unrouted|recovery_checks|async_\w+|registers\w*"
@@ -82,6 +96,8 @@ def parse_figures(path, figures):
                 values[name] = int(text)
             elif name == "area" or name.split()[0] in CHECKS and text != "none":
                 values[name] = float(text)
+                if not math.isfinite(values[name]):
+                    raise ValueError(text)
         except ValueError:
             raise ReportError(f"{path}: {name} is not a number: {text!r}") from None
     for name, words in (("recovery_checks", ("on", "off")),
@@ -191,7 +207,7 @@ def read_constraints(path, unit):
     if not path.is_file():
         raise ReportError(f"missing constraints {path}")
     constraints = {"design": None, "clocks": {}, "uncertainty": {}, "delays": {},
-                   "exceptions": []}
+                   "exceptions": [], "propagated": set()}
     for line in path.read_text().replace("\\\n", " ").splitlines():
         line = line.strip()
         if not line or line.startswith("#"):
@@ -229,7 +245,10 @@ def read_constraint(constraints, words):
             for kind in kinds:
                 constraints["uncertainty"][clock, kind] = float(value)
     elif command == "set_propagated_clock":
-        pass
+        for kind, name in tcl_objects(arguments[-1]):
+            if kind not in ("clocks", "name"):
+                raise ValueError(f"propagated clock on {kind}")
+            constraints["propagated"].add(name)
     elif command in ("set_input_delay", "set_output_delay"):
         direction = "in" if command == "set_input_delay" else "out"
         values, given, (value, ports) = tcl_options(
@@ -284,6 +303,8 @@ def check_constraints(unit, constraints, ports):
         for port in clock["ports"]:
             if CLOCK_OF_PORT.get(port, name) != name:
                 problems.append(f"clock {name} is on {port}")
+        if clock["ports"] and name not in constraints["propagated"]:
+            problems.append(f"clock {name} is ideal in the routed unit")
         for kind, required in UNCERTAINTY.items():
             value = constraints["uncertainty"].get((name, kind))
             if value is None or abs(value - required) > TOLERANCE:
@@ -295,18 +316,29 @@ def check_constraints(unit, constraints, ports):
     clock_ports = {port for clock in constraints["clocks"].values() for port in clock["ports"]}
     data_ports = [(port, direction) for direction in ("in", "out") for port in ports[direction]
                   if port not in clock_ports]
+    unit_clocks = {constraints_clock(constraints, port) for port in clock_ports}
+    default_clock = unit_clocks.pop() if len(unit_clocks) == 1 else "clk_core"
     complete = 0
     for port, direction in data_ports:
-        faults = port_faults(constraints, port, direction)
+        fast = any(fnmatch.fnmatchcase(port, pattern) for pattern in FAST_PORTS.get(unit, ()))
+        faults = port_faults(constraints, port, direction, "clk_fast" if fast else default_clock)
         problems.extend(faults)
         complete += not faults
     return problems, complete, len(data_ports)
 
 
-# Name what is wrong with the delays of one port: a missing limit or edge, an unknown clock, or
-# a value other than the share of its clock's period (an output's minimum is negative, so that
-# the neighbour's hold time is met)
-def port_faults(constraints, port, direction):
+# Name the clock that the constraints put on a clock port
+def constraints_clock(constraints, port):
+    for name, clock in constraints["clocks"].items():
+        if port in clock["ports"]:
+            return name
+    return None
+
+
+# Name what is wrong with the delays of one port: a missing limit or edge, a clock other than
+# the port's own, or a value other than the share of its clock's period (an output's minimum is
+# negative, so that the neighbour's hold time is met)
+def port_faults(constraints, port, direction, port_clock):
     faults = []
     kind = "input" if direction == "in" else "output"
     for limit in ("min", "max"):
@@ -317,8 +349,8 @@ def port_faults(constraints, port, direction):
                 missing.append(edge)
                 continue
             for clock, value in delays:
-                if clock not in PERIODS or clock not in constraints["clocks"]:
-                    fault = f"port {port} is timed against {clock}"
+                if clock != port_clock or clock not in constraints["clocks"]:
+                    fault = f"port {port} is timed against {clock}, not {port_clock}"
                 else:
                     share = MAX_SHARE if limit == "max" else MIN_SHARE
                     sign = -1 if (limit, kind) == ("min", "output") else 1
@@ -348,6 +380,30 @@ def read_drc_count(path, drc_report):
     listed = sum(1 for line in drc_report.read_text(errors="replace").splitlines()
                  if line.startswith("violation type"))
     return max(int(metrics[key]), listed)
+
+
+# Read the wiring check of the routed unit: faults of the metal alone (opens, dead ends) and the
+# route faults that the router leaves out of its violation count
+def read_wiring_report(path, unit):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    lines = path.read_text().splitlines()
+    if not lines or lines[-1] != "end":
+        raise ReportError(f"{path}: report ends early")
+    figures = {}
+    for number, line in enumerate(lines[:-1], 1):
+        words = line.split()
+        if len(words) != 2 or words[0] not in ("unit",) + WIRING or words[0] in figures:
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+        figures[words[0]] = words[1]
+    if figures.get("unit") != unit:
+        raise ReportError(f"{path}: report of {figures.get('unit')}, not of {unit}")
+    counts = {}
+    for name in WIRING:
+        if not re.fullmatch(r"\d+", figures.get(name, "")):
+            raise ReportError(f"{path}: {name} is {figures.get(name)!r}")
+        counts[name] = int(figures[name])
+    return counts
 
 
 # Count the registers of each triplicated copy in the netlist of the unit, which must be whole
@@ -415,6 +471,7 @@ def main():
             constraints = read_constraints(reports / "6_unit.sdc", unit)
             drc = read_drc_count(root / unit / "logs" / base / "5_2_route.json",
                                  reports / "5_route_drc.rpt")
+            wiring = read_wiring_report(reports / "6_wiring.rpt", unit)
             run_time = read_run_time(root / unit / "logs" / base)
             synthesized = count_copies(results / "1_2_yosys.v", unit)
             routed = count_copies(results / "6_final.v", unit)
@@ -437,6 +494,10 @@ def main():
                     causes.append(f"{kind} slack {value:.1f} ps at {corner}")
         if drc:
             causes.append(f"{drc} DRC violations")
+        if wiring["wiring_faults"]:
+            causes.append(f"{wiring['wiring_faults']} wiring faults (opens or dead ends)")
+        if wiring["drc_not_counted"]:
+            causes.append(f"{wiring['drc_not_counted']} route faults left out of the DRC count")
         if figures["unrouted"]:
             causes.append(f"{figures['unrouted']} unrouted nets")
         # Every copy of a triplicated register must reach the routed netlist
