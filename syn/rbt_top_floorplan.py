@@ -1,23 +1,13 @@
 #!/usr/bin/env python3
-"""Write the floorplan of the whole design as DEF, for the layout estimate of make synth.
-
-The die is a grid of three by three tiles of 400 um, the size of one group's own layout. The
-shared units sit in the middle tile of the bottom row, beside the chip's digital ports
-(clocks, resets, timing receiver, APB, AXI4-Stream, busy, irq), which are placed along that
-part of the bottom edge. The register block, the readout and the throttle, which serve the
-APB, AXI4-Stream and busy ports, take the lower half of that tile, and the units that talk
-mostly to the groups take the upper half. The eight groups take the other tiles, each with
-its tap-latch macros beside it, so the tap ports and coarse_tag_o are left for placement to
-put next to their logic. Each region draws its unit's registers and macros to its middle,
-and their logic follows; it is no fence.
-
-usage: rbt_top_floorplan.py RTL_DIR > floorplan.def
-"""
+# Floorplan of the whole design for the layout estimate of synthesis
 
 import re
 import sys
 from pathlib import Path
 
+# Tiles of one group's layout, 400 um, with the shared units in the middle of the bottom row.
+# Synthesis builds each group apart without the floorplan, so only the shared units' regions
+# and the pins act on the estimate; the groups' regions record where their layouts go.
 TILE = 400_000  # DEF units, 1000 per um
 GROUP_TILES = [(0, 0), (2, 0), (0, 1), (1, 1), (2, 1), (0, 2), (1, 2), (2, 2)]
 SHARED_TILE = (1, 0)
@@ -27,6 +17,8 @@ PORT_UNITS = ["u_regs", "u_readout", "u_throttle"]
 PIN_HALF = 20  # pin shape half width, DEF units
 
 
+# Only the chip's digital ports are placed; those towards the tap-latch macros are left for
+# placement next to their group
 def widths(rtl_dir):
     """Port widths of the digital ports, from the packages' named widths."""
     text = (rtl_dir / "rbt_pkg.sv").read_text() + (rtl_dir / "rbt_reg_pkg.sv").read_text()
