@@ -55,16 +55,21 @@ class ReportError(Exception):
     pass
 
 
-# Read the report that unit_report.tcl writes after the final stage
-def read_unit_report(path, unit):
+# Take the lines of a report that must be whole, without its closing line
+def report_lines(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
     lines = path.read_text().splitlines()
     if not lines or lines[-1] != "end":
         raise ReportError(f"{path}: report ends early")
+    return lines[:-1]
+
+
+# Read the report that unit_report.tcl writes after the final stage
+def read_unit_report(path, unit):
     figures = {}
     ports = {"in": [], "out": []}
-    for number, line in enumerate(lines[:-1], 1):
+    for number, line in enumerate(report_lines(path), 1):
         port = PORT_LINE.fullmatch(line)
         if port:
             ports[port.group(1)].append(port.group(2))
@@ -385,13 +390,8 @@ def read_drc_count(path, drc_report):
 # Read the wiring check of the routed unit: faults of the metal alone (opens, dead ends) and the
 # route faults that the router leaves out of its violation count
 def read_wiring_report(path, unit):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    lines = path.read_text().splitlines()
-    if not lines or lines[-1] != "end":
-        raise ReportError(f"{path}: report ends early")
     figures = {}
-    for number, line in enumerate(lines[:-1], 1):
+    for number, line in enumerate(report_lines(path), 1):
         words = line.split()
         if len(words) != 2 or words[0] not in ("unit",) + WIRING or words[0] in figures:
             raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
