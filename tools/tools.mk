@@ -13,7 +13,7 @@ SYNTH = tools/synth.sh $(TOP) $(FILELIST) $(BUILD_DIR)/synth
 # Equivalence of one unit's netlist with its RTL; without NETLIST the unit's own synthesis
 EQUIV = tools/equiv.sh $(UNIT) '$(NETLIST)' $(BUILD_DIR)/equiv/$(UNIT)
 
-# One top-level scenario on the synthesized netlist of the whole design
+# One top-level scenario with group 0 and the shared units as synthesized netlists
 NETLIST_TEST = tools/netlist-test.sh $(BUILD_DIR)/netlist-test $(SCENARIO) $(EVENTS)
 
 # Layout of each unit: gatesyn netlist, then laypnr under the stock flow
