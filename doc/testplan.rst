@@ -228,8 +228,12 @@ Features
      - ``top_apply_edge_window``, ``top_apply_edge_hit_limit``, ``top_apply_edge_pack``,
        ``top_apply_boundary``
      -
-   * - Counters and per-channel rate and loss monitors
-     - ``top_regs_counters``, ``top_regs_chan_hits`` (regress), ``top_regs_chan_losses``
+   * - Counters and per-channel rate and loss monitors, and their clear by
+       ``CTRL.CLEAR_COUNTERS``
+     - ``regs``, ``regs_s2``, ``regs_x`` (clears around pulses, saturation, refused writes and
+       the rate gate, with ``CHAN_LOSSES`` held to either reading of a clear),
+       ``regs_clear_strict`` (``CHAN_LOSSES`` held to the counters' rule, a known issue);
+       ``top_regs_counters``, ``top_regs_chan_hits`` (regress), ``top_regs_chan_losses``
        (regress), ``top_counters_walk`` (walk table errors against ``ECC_CORRECTED``,
        ``ECC_UNCORRECTABLE``, ``CHAN_LOSSES`` and ``CHAN_HITS``, one lookup and one window
        read at a time, through a clear and under rated traffic)
@@ -265,8 +269,8 @@ Features
        beside pulses from the first advanced period, pulses open across the reset and random
        traffic, over eight resets of 2 to 14 periods. A pulse within the dead time of a dropped
        pulse must be accepted as the first pulse after the reset
-     - ``capture_fast_reset``, ``capture_group``, ``capture_stale_dead_time`` and
-       ``capture_early_snapshot`` (both known issues); ``top_reset_fast_edges``
+     - ``capture_fast_reset``, ``capture_group``, ``capture_stale_dead_time``,
+       ``capture_early_snapshot``; ``top_reset_fast_edges``
      -
    * - Core edges at which a fast-domain reset starts to count: a resync-failing trigger at
        each edge 0 to 5 after the pin falls, at four pin phases, an end-of-spill at each
@@ -321,8 +325,7 @@ those bounded from below only.
    * - ``QUEUE_LOSSES``, ``RING_LOSSES``
      - from above, by every hit that no event has shown and the largest count of each capture
        hand-off loss, over all channels
-     - the model has no account of queue and ring occupancy, and the specification gives no
-       derandomizer queue depth
+     - the model has no account of queue and ring occupancy
    * - ``ECC_CORRECTED``
      - walk tables: for each entry with one bit in error, one count for its first read and one
        for each read that may come before its write-back, at most two in lookups; a read
@@ -440,7 +443,7 @@ Targets and invariants
      - ``top_target_rated``, ``top_target_rated_longest``
    * - First event word within 1 µs of its window closing at rated load
      - ``top_target_rated``, ``top_target_rated_longest``
-   * - Level-1 ring fill at rated load and the longest latency (about 820 of 2,048 hits)
+   * - Level-1 ring fill at rated load and the longest latency
      - ``top_target_rated_longest`` (reports the highest fill of each group's ring)
    * - All eight rings near their depth at once with no hit lost: every channel at 4.8 MHz,
        the longest latency and 1 MHz triggers over 60 events, every hit of the windows exact,
