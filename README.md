@@ -123,18 +123,17 @@ models are built without optimization, and the tests run longest first in the or
 and a mutant run builds and runs that test alone.
 
 CI must finish within 120 minutes on a machine of as few as two cores, with 20% to spare,
-and aims at half an hour on eight. Both figures were measured on a clean clone with an empty
-HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`). On the 8 cores, on
-the current RTL and testbench, the run took 2,342 s (39 minutes) with 10,979 s (183 minutes)
-of processor time, and each stage passed: lint 68 s, elab 31 s, test 1,136 s, mutants
-1,078 s, proofs 483 s and coverage 2,341 s, the stages running side by side. Coverage is the
-longest path, with 283 s to verilate and 1,449 s to compile its top-level model and 522 s
-for its longest run (`top_reset_core_ring_start`). The coverage build leaves out the
-packed-format scenarios, which its list does not run. The run was not measured on two cores
-for the current RTL. Its processor time alone gives at least 92 minutes there, which leaves
-less than the 20% to spare, so the two-core figure is open (Known issues). The last
-two-core run, before walk correction (`taskset -c 0,1` in front of the
-same command), took 3,343 s (56 minutes) with 6,633 s of processor time.
+and aims at half an hour on eight. Both figures are measured on a clean clone with an empty
+HOME (`env -i PATH="$PATH" HOME= /usr/bin/time -f '%e %U %S' .ci/run`, with
+`taskset -c 0,1` in front for two cores). On 8 cores, on the current RTL and testbench, the
+run took 1,606 s (27 minutes) with 7,798 s of processor time, the stages running side by
+side, and each stage passed: lint 36 s, elab 9 s, test 849 s, mutants 759 s, proofs 513 s
+and coverage 1,605 s. Coverage is the longest path, with 118 s to verilate and 1,089 s to
+compile its top-level model and 391 s for its longest run (`top_reset_core_ring_start`). The coverage build leaves out the packed-format
+scenarios, which its list does not run. On two cores, on the same RTL and testbench, the run
+took 3,905 s (65 minutes) with 7,637 s of processor time, inside the 96 minutes that the
+limit leaves with its 20% to spare, and each stage passed: lint 1,516 s, elab 271 s, test
+3,637 s, mutants 3,794 s, proofs 1,091 s and coverage 3,904 s.
 
 | command | what it does |
 |---|---|
@@ -145,7 +144,7 @@ same command), took 3,343 s (56 minutes) with 6,633 s of processor time.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its one test (`MUTANT_JOBS` rows at once) |
 | `make coverage` | RTL line and branch coverage in Verilator of the tests in `dv/coverage/tests.txt`, against 90% per file, with the RTL cover points |
 | `make formal` | SymbiYosys proofs of age-out, matching, the trigger FIFO, the streaming framer, the calibration bank swap and the packer at small sizes, tasks in parallel |
-| `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, in its floorplan and with each group built as one block, with checks that both clocks are met in the tool's own timing and in its estimate of a layout and that no triplicated copy was merged |
+| `make synth` | synthesis of the whole design at both clocks on the ASAP7 slow corner, in its floorplan and with each group built as one block, with checks that both clocks are met in the tool's own timing and in its estimate of a layout, and that no triplicated copy was merged |
 | `make pnr` | synthesis and layout of every unit, and of the whole group as one block, under the stock OpenROAD flow at both corners, with the sign-off table (see Layout) |
 | `make equiv UNIT=module NETLIST=file` | proves a unit's routed or synthesized netlist equal to its RTL, with the RAM macros compared at their pins |
 | `make netlist-test` | runs `top_target_rated` at 100 events with group 0 and every shared unit as synthesized netlists from X, and asserts that the control outputs are known from reset on |
@@ -159,15 +158,15 @@ with `SDC=syn/rbt_group.sdc make synth TOP=rbt_group`. `make synth`, `make pnr`,
 
 ## Regression
 
-`make regress` runs all 342 tests of `dv/lists/` at full length, outside CI. It is run and
-must pass, apart from the listed known issues, before every release and at the end of each
-feature. Its last full run, on the current RTL and testbench, passed 339 of the 342 tests
-and failed the three listed known issues (`top_calib_target`, `top_review_calib_ecc`,
-`top_stream_spill_run_dense`), in about 80 minutes on 3 jobs beside two CI runs and a
-whole-design synthesis, at a lower priority than they; its processor time was not measured. The tests that left CI, or run shorter
-there, are below with their seconds from earlier runs on 4 jobs (the packed tests from the
-run before the timing rework, the walk tests from the run before that and the others from
-the run before walk correction), and `dv/lists/regress.txt` gives the reason for each one.
+`make regress` runs all 343 tests of `dv/lists/` at full length, outside CI, and
+`make test` runs 263 of them. It is run and must pass, apart from the listed known issues,
+before every release and at the end of each feature. Four of its tests are listed known
+issues: `top_calib_target`, `regs_clear_strict`, `top_review_calib_ecc` and
+`top_stream_spill_run_dense`. Its last full run, on the current RTL and testbench, passed
+339 of the 343 tests and failed the four listed known issues, in 2,058 s (34 minutes) on 3
+jobs with 8,040 s of processor time, beside layouts and a CI run. The tests that left CI, or run
+shorter there, are below with their seconds on 4 jobs from earlier `make regress` runs, as a
+guide to their length, and `dv/lists/regress.txt` gives the reason for each one.
 
 | tests (seconds) | why they left CI |
 |---|---|
@@ -191,7 +190,7 @@ the run before walk correction), and `dv/lists/regress.txt` gives the reason for
 | figure | target | measured | make target |
 |---|---|---|---|
 | hits lost or duplicated at 2 MHz per channel, 1 MHz triggers, 100 ns window, 12.8 µs latency, over 2,000 events | none | 0 lost, 0 duplicated | `make test` (`top_target_rated`) |
-| window close to first event word at that load, worst and mean | 1 µs | 443.7 ns worst, 85.0 ns mean (340.8 ns and 79.9 ns before the mends under Release, 417.9 ns and 82.6 ns before the timing rework, 331.1 ns and 81.7 ns before walk correction, see below) | `make test` (`top_target_rated`) |
+| window close to first event word at that load, worst and mean | 1 µs | 443.7 ns worst, 85.0 ns mean | `make test` (`top_target_rated`) |
 | the same load at the longest latency, 25.6 µs (15,926 ticks), over 2,000 events: hits lost or duplicated, window close to first event word worst and mean | none, 1 µs | 0 lost, 0 duplicated, 327.9 ns worst, 83.6 ns mean | `make regress` (`top_target_rated_longest`) |
 | peak level-1 ring fill at that load | 2,048 hits per ring | 893 hits (lowest group peak 868) | `make regress` (`top_target_rated_longest`) |
 | all eight rings filled together, 4.8 MHz per channel, longest latency, 60 events: hits lost or duplicated, peak fill per ring | none lost | 0 lost, 0 duplicated, `QUEUE_LOSSES` and `RING_LOSSES` 0, peaks 1,861 to 1,971 of 2,048 | `make test` (`top_rings_full`) |
@@ -213,32 +212,28 @@ the run before walk correction), and `dv/lists/regress.txt` gives the reason for
 | two begin-of-spill messages 1 and 3 core cycles apart with every channel of group 0 done | one swap, hits from the first message on calibrated with the new tables | `CALIB_SWAPS` up by 1, every hit with the table the reference model expects | `make regress` (`top_calib_swap_twice`, `top_calib_swap_twice_3`) |
 | five configuration copies behind a 1,500-tick open leading edge | one fold, counted and flagged | `CALIB_FOLDS` up by 1, `calib_fold` set, every hit with its copy's setting | `make test` (`top_calib_fold_long`) |
 | worst setup slack of one group with calibration, clk_core and clk_fast | >= 0 | clk_fast +88.4 ps, clk_core +326.9 ps; the tool's estimate of a layout meets the clock with 102 ps to spare | `SDC=syn/rbt_group.sdc make synth TOP=rbt_group` |
-| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast +256.6 ps, clk_core +150.7 ps; the tool's estimate of a layout meets the clock with 7 ps to spare | `make synth` |
+| worst setup slack of the whole design, clk_fast at 1,607.5 ps and clk_core at 3,215 ps | >= 0 | clk_fast +256.6 ps, clk_core +150.7 ps; the tool's estimate of a layout, which times every path of both clocks again with its wires, meets them with 7 ps to spare | `make synth` |
 | size of the whole design | | 2,239,606 cells, 395,901 of them registers, 397,942 µm²; 110,301 triplicated register bits, none merged | `make synth` |
 | layout of every unit at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none in 14 of 14 units; worst setup +65.0 ps (`rbt_trigger_unit`, WC), hold +6.1 ps (`rbt_capture_group`, BC), recovery +616.5 ps (`rbt_capture_group`, WC), removal +21.0 ps (`rbt_throttle`, WC) | `make pnr` |
 | routed unit netlists proved equal to their RTL | every unit | 14 of 14 routed netlists of the layout table | `make equiv` |
 | triplicated copies kept in the routed unit netlists | all | 30,669 of 30,669 in 14 units | `make gate-check` |
 | layout of the whole group as one block at WC and BC: unrouted nets, router DRC violations, negative setup, hold, recovery or removal slack | none | none; 286,158 cells, setup +69.9 ps (WC), hold +6.8 ps (BC), recovery +443.9 ps (WC), removal +94.2 ps (BC) | `make pnr` |
-| routed group netlist proved equal to its RTL | yes | equal, in 524 s; x of array reads past the end taken as don't care (tools/README.rst) | `make equiv UNIT=rbt_group NETLIST=...` |
+| routed group netlist proved equal to its RTL | yes | equal, in 189 s; x of array reads past the end taken as don't care (tools/README.rst) | `make equiv UNIT=rbt_group NETLIST=...` |
 | triplicated copies kept in the routed group netlist | all | 11,376 of 11,376 | `make gate-check` |
 | upsets forced into single copies of routed unit netlists, corrected and flagged | all | 1,701 upsets over the 13 routed units that hold triplicated registers, every one corrected; 1,698 flagged, 3 configuration upsets of `rbt_regs` not seen by the harness's counter probe (see Known issues); 33 of 33 in the FIFO and a lone register | `make gate-check` |
 | netlist test, `top_target_rated` at 100 events, group 0 and the shared units as netlists from X | pass, control outputs known from reset | passed, 0 lost, 0 duplicated, worst latency 218.6 ns, mean 90.1 ns; control outputs known at 46,983 of 46,983 core edges | `make netlist-test` |
 | deliberate test bugs killed by their tests | every row, at most two waived | 72 of 77 killed, 3 proved equivalent by a SymbiYosys miter (M67, M69, M75, `dv/mutants/equivalent.tsv`), 2 waived (M45, M47, reasons in `dv/mutants/waived.tsv`) | `make mutants` |
-| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (697 of 702, Verilator's line points folded per source location) and 99.0% of branches (1,091 of 1,102) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 105 of 106 cover points, `CountCarried` missed (Known issues) | `make coverage` |
-| proof tasks decided at their depths | every task | 26 of 26 passed: 7 by induction (the packer's and the ring's start among them), 13 bounded at the depths under Known issues, 6 covers; 743 s of wall time in the last CI run, beside the other stages | `make formal` |
+| RTL line and branch coverage of the coverage list (`dv/coverage/tests.txt`) in Verilator | 90% of each file, every cover point | 99.3% of line points (706 of 711, Verilator's line points folded per source location) and 99.0% of branches (1,095 of 1,106) in the last CI run, every file at 90% or more (lowest `rbt_walk_table.sv` with 91.7% of lines, `rbt_capture_group.sv` and `rbt_monitor.sv` with 92.9% of branches), 105 of 106 cover points, `CountCarried` missed (Known issues) | `make coverage` |
+| proof tasks decided at their depths | every task | 26 of 26 passed: 7 by induction (the packer's and the ring's start among them), 13 bounded at the depths under Known issues, 6 covers; 513 s of wall time in the last CI run, beside the other stages | `make formal` |
 
-In `top_target_rated` the first-word worst case falls on the last of four triggers that
-arrive within 80 ns, whose first word waits while the three events ahead of it leave at one
-word per core cycle. It rose from 331.1 to 417.9 ns (first recorded as 327.9 and 414.7 ns)
-because the testbench changes made with walk correction changed the hits drawn at the test's
-seed, and given the same hits the RTL before walk correction gives the same 417.9 ns worst
-and 82.6 ns mean. `make test` (`top_target_rated`) measured both figures, the earlier one on
-the RTL and testbench from before walk correction. The timing rework under Release changed
-the testbench's timing driver and the RTL's cycles, and the same test then gave 340.8 ns worst
-and 79.9 ns mean in `.ci/run`. After the mends under Release, which changed the RTL's
-cycles at resets and configuration copies and added the group boundary checks to the
-testbench, it gave 443.7 ns worst and 85.0 ns mean in `.ci/run` and `make regress`. Neither
-change was traced to its events.
+The first-word worst cases are single samples at one seed (Known issues).
+
+`top_walk_spread` (`make regress`) measures walk correction through the design against the
+pulse model's true times. The model draws pulse amplitudes from a Landau-like spectrum (most
+probable 4, cut to 1.5 to 40 times the threshold) with a 4 ns linear rise and a 6 ns
+exponential fall, so the leading edge walks from 2.67 ns to 0.10 ns and ToT grows from 3.8 ns
+to 26 ns, and the test builds the tables from that curve. What is left after correction is
+mostly the TDC's own bins, uncalibrated in that test.
 
 Synthesis slack figures are the synthesis tool's own timing with ideal clocks on the
 slow-corner (SS, RVT) libraries. Hold is timed only in layout.
@@ -249,18 +244,22 @@ group's own layout, with the shared units in the middle tile of the bottom row a
 groups in the others. The register block, readout and throttle take the half of that tile
 next to the chip's digital ports, which lie along the bottom edge, and the time base, trigger
 unit, event builder and reset control take the half next to the groups. Each group is built
-once as one block with its own ports, as it is laid out, and the paths between the blocks are
-timed in the whole. The constraints of `syn/rbt_top.sdc` also hold every net to a transition
-of 200 ps, below the cells' limit of 320 ps, so that synthesis buffers the wide nets itself
-instead of leaving them to layout. `make synth` fails when either clock is missed in the
-tool's own timing or in its estimate of a layout, when a figure is missing from its log, or
-when a triplicated copy was merged. tools/README.rst names the commands.
+once as one block with its own ports, as it is laid out, and synthesis builds such a block
+without the floorplan. The estimate then times every path of the whole design, through the
+group blocks' ports, with its own wires, but the wires between a group and the shared units
+do not follow the distance between their tiles (Known issues). The constraints of
+`syn/rbt_top.sdc` also hold every net to a transition of 200 ps, below the cells' limit of
+320 ps, so that synthesis buffers the wide nets itself instead of leaving them to layout.
+`make synth` fails when a constraint is refused, when a clock captures no endpoint, when
+either clock is missed in the tool's own timing or in its estimate, when a figure is missing
+from its log or is not a number, or when a triplicated copy was merged. tools/README.rst
+names the commands.
 
 ## Layout
 
 `make pnr` synthesizes and lays out each unit of the design on ASAP7 under the stock
 OpenROAD flow, from one configuration (`syn/pnr/config.mk`) and one constraint file
-(`syn/pnr/rbt_pnr.sdc`). The whole design is about 2.2 million cells, far past 40,000, so
+(`syn/pnr/rbt_pnr.sdc`). The whole design is about 2.2 million cells (`make synth`), far past 40,000, so
 it is laid out unit by unit. Every unit that `rbt_group` and `rbt_top` instantiate is laid
 out at full size, and none is reduced. `rbt_group_inputs` holds every register of a group
 outside its other units (the boundary copies of the shared units' signals, the capture mask,
@@ -271,9 +270,9 @@ one block, so the group's glue is placed, routed and timed there: the capture-ma
 the lanes between capture and derandomizer, `calib_state_o`, the OR of the triplication
 error flags and `walk_swap_requested_o`, together with every path that runs from one unit
 through the glue into the next. The wires between the laid-out blocks at the top are not
-laid out, because the design is laid out block by block; `make synth` times them with its
-estimate of the layout of the whole design, in a floorplan whose tiles have the size of the
-group's own layout (see Results). RAMs are the platform's fakeram macros, placed
+laid out, because the design is laid out block by block. `make synth` times them only with
+its estimate of the layout of the whole design, whose wires between a group and the shared
+units do not follow the distance between their tiles (see Results and Known issues). RAMs are the platform's fakeram macros, placed
 with a 2 µm halo. Each unit is timed at the slow (WC) and fast (BC) corners, with clk_fast at
 1,607.5 ps and clk_core at 3,215 ps. The clock uncertainty is 40 ps for setup and 10 ps for
 hold. Every port except the clocks has a maximum delay of 30% and a minimum of 2% of its
@@ -288,7 +287,9 @@ After the final stage the router writes the unit's figures to `6_unit.rpt`, the 
 that the timer holds to `6_unit.sdc` (read back by `write_sdc`) and the timer's own findings
 of `check_setup` to `6_unit_checks.rpt`, in `build/pnr/<unit>/reports/asap7/<unit>/base/`.
 `syn/pnr/report_units.py` compares them with its own copy of the figures above, so a change
-to the constraint file cannot loosen the check. A unit passes when all of these hold:
+to the constraint file cannot loosen the check. A check of the routed metal writes its count of
+opens and dead ends, with the route faults that the router left out of its violation count,
+to `6_wiring.rpt` in the same folder. A unit passes when all of these hold:
 
 - Setup, hold, recovery and removal slack are zero or more at both corners, and each corner
   has a setup and a hold path.
@@ -299,19 +300,23 @@ to the constraint file cannot loosen the check. A unit passes when all of these 
 - The only clocks are clk_fast and clk_core, each with its period, the default waveform and
   the setup and hold uncertainty given above. The clock on `clk_fast_i` is clk_fast and the
   clock on `clk_core_i` is clk_core.
+- Each clock on a port is propagated through its clock tree.
 - Every port except the clock pins has a minimum and a maximum delay, for both edges, against
-  clk_fast or clk_core. The maximum is 30% of that clock's period and the minimum 2% (on an
-  output it is written as -2%, the neighbour's hold time).
+  its own clock, which the check takes from its own list of the clk_fast ports of each unit
+  (the others belong to the unit's one clock, or to clk_core where it has both). The maximum
+  is 30% of that clock's period and the minimum 2% (on an output it is written as -2%, the
+  neighbour's hold time).
 - The only timing exception is a false path from the chip reset pins of `rbt_reset_ctrl`, and
   the constraints hold no command that the check does not know.
-- Every net is routed and the router reports no DRC violation.
+- Every net is routed, the router reports no DRC violation and left none out of its count,
+  and the metal has no open or dead end.
 - The routed netlist keeps every flip-flop of the three copies of each triplicated register,
   the three copies are equal in number and match the synthesized netlist, and the count read
   from the routed netlist matches the timer's count of the same flip-flops.
 
 A unit also fails when one of these reports or netlists is missing, ends early (the report
 ends with an `end` line and each netlist with `endmodule`), belongs to another unit, or holds
-a figure that cannot be parsed or that the router could not read. `make pnr` prints one row
+a figure that cannot be parsed, is not a finite number, or that the router could not read. `make pnr` prints one row
 per unit, followed by a line that names each cause where the unit fails, and fails if any
 unit fails. The setup and hold columns are the worst over every path group, recovery and
 removal included, and the recovery and removal columns show the asynchronous paths alone.
@@ -320,28 +325,26 @@ ports with delays column the data ports with all four delays. `PNR_UNITS` choose
 `PNR_JOBS` (2) the layouts run at once and `NUM_CORES` (3) the cores of each. The results of each unit are in
 `build/pnr/<unit>/results/asap7/<unit>/base/`.
 
-The table comes from one plain `make pnr` pass over all 15 blocks (the 14 units and the
-whole group), with slack in ps. After that pass the calibration table's next-state select
-was written as a compare with each option instead of an index, with the same logic, and
-`rbt_calib` and `rbt_group` were laid out again on the current RTL
-(`make pnr PNR_UNITS='rbt_group rbt_calib'`), so their rows come from that run. No other
-unit's RTL changed after the pass. Every routed netlist of the table was proved equal to the
-current RTL with `make equiv UNIT=... NETLIST=...`. `core_taking_o` of `rbt_group_inputs` is
+The table comes from one plain `make pnr` over all 15 blocks (the 14 units and the whole
+group) on a clean clone of the current RTL, constraints and checks, with slack in ps. It took
+12 minutes on 8 cores, and the whole group 254 s of that in its layout stages. Every routed
+netlist of the table was proved equal to the current RTL with
+`make equiv UNIT=... NETLIST=...`. `core_taking_o` of `rbt_group_inputs` is
 timed against clk_fast (`syn/pnr/rbt_pnr.sdc`), because capture takes it at the fast edge in
-the middle of the core cycle. The trigger FIFO's 190-bit word takes five 32 × 46 macros
-(design-review finding PR-2). The whole group took 1,082 s in its layout stages on 3 cores, beside
-other jobs. Its routed netlist holds the copies of its seven units again, so
+the middle of the core cycle, and `core_in_reset_i` of `rbt_time_base` is timed against
+clk_fast, because the reset control sends it and the time base takes it on that clock. The trigger FIFO's 190-bit word takes five 32 × 46 macros
+(design-review finding PR-2). The group's routed netlist holds the copies of its seven units again, so
 `make gate-check` counts them there but forces no upset into it. The group adds no
 triplicated register of its own, and each of its triplicated registers is upset in the
 routed netlist of its unit, where a run on the 286,158-cell group would repeat the same
 upsets. Counting the group adds its synthesis for the expected copy list to the gate check.
 `COUNT_ONLY_UNITS` names the netlists that are counted only (`rbt_group` unless given). The
-gate check figures under Results come from one run over these 15 layouts.
+gate check figures under Results come from one `make gate-check` over these 15 layouts.
 
 | unit | cells | area µm² | setup WC | hold WC | recovery WC | removal WC | setup BC | hold BC | recovery BC | removal BC | clocked registers | ports with delays | reset pins timed | DRC | unrouted | copies kept | equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `rbt_reset_ctrl` | 80 | 13.7 | 315.0 | 53.7 | - | - | 468.5 | 12.0 | - | - | 26/26 | 7/7 | 0/26 | 0 | 0 | 0/0 | yes |
-| `rbt_time_base` | 8,793 | 1,234.2 | 316.4 | 39.0 | 787.1 | 48.0 | 456.2 | 14.7 | 951.7 | 38.8 | 1392/1392 | 530/530 | 1392/1392 | 0 | 0 | 1008/1008 | yes |
+| `rbt_time_base` | 8,797 | 1,237.0 | 312.1 | 41.9 | 857.3 | 44.6 | 454.9 | 18.9 | 981.2 | 28.9 | 1392/1392 | 530/530 | 1392/1392 | 0 | 0 | 1008/1008 | yes |
 | `rbt_group_inputs` | 9,377 | 1,320.7 | 794.0 | 33.1 | 1933.1 | 41.7 | 928.6 | 23.3 | 2086.6 | 29.9 | 1716/1716 | 1383/1383 | 1716/1716 | 0 | 0 | 1518/1518 | yes |
 | `rbt_capture_group` | 80,354 | 11,312.2 | 285.4 | 30.6 | 616.5 | 139.9 | 734.8 | 6.1 | 871.4 | 62.3 | 16517/16517 | 1685/1685 | 3973/3973 | 0 | 0 | 1890/1890 | yes |
 | `rbt_derandomizer` | 85,939 | 10,684.5 | 1012.3 | 57.0 | 1644.6 | 72.3 | 1664.7 | 23.6 | 1955.4 | 47.7 | 9885/9885 | 1163/1163 | 3587/3587 | 0 | 0 | 705/705 | yes |
@@ -361,15 +364,16 @@ gate check figures under Results come from one run over these 15 layouts.
 This is release 1.0. README and the `VERSION` register (0x00010000, `RBT_VERSION_VALUE` in
 sw/rbt_regs.h) name it. Every feature of the specification is built and runs in a top-level
 test against one reference model, and constrained-random runs (`top_random_*`) draw every
-configuration register and channel field within the register map's ranges. In the last
-`.ci/run`, on the current RTL and testbench, every stage passed (CI_8 s on 8 cores, see Build
-and test). `make synth` meets both clocks in the synthesis tool's own timing and in its
-estimate of a layout of the whole design, with no triplicated copy merged. `make pnr` passes
+configuration register and channel field within the register map's ranges. On the current
+RTL and testbench, `.ci/run` passed every stage in 1,606 s on 8 cores (Build and test), and
+the last full `make regress` passed 339 of its 343 tests and failed only the four listed
+known issues (Regression). `make synth` meets both clocks in the synthesis tool's own timing
+and in its estimate of a layout of the whole design, and no triplicated copy is merged. `make pnr` passes
 all 14 units, and the whole group as one block, at both corners with reset recovery and
 removal timed, every routed netlist is proved equal to the current RTL, and the routed
 netlists keep every triplicated copy and correct every upset forced into one. In the register
 block the gate check's probe does not see 3 of them flagged. The netlist test passes from X
-on the current RTL, and `make regress` REGRESS_RESULT. No hang is known, and no hit is lost or
+on the current RTL. No hang is known, and no hit is lost or
 changed unflagged within the protection that doc/interface.rst (Errors, Upsets) states.
 
 Release 1.0 contains every unit of the specification, in triggered and streaming mode, with
@@ -377,26 +381,9 @@ calibration, triplication and SECDED, the C register header, the testbench with 
 reference model, the proofs of `make formal`, and the layout, equivalence proof, copy count
 and upset check of every unit.
 
-Time-walk correction and the packed hit format have been added since release 1.0 (Features,
-doc/interface.rst), and the `VERSION` register still reads 1.0. Since then the timing has also been reworked:
-`prdata_o`, `pslverr_o` and `pready_o` come from flops with one wait state on a direct access
-(doc/interface.rst, APB access timing), every signal from the shared units into a group is
-registered at the group's boundary, the capture group votes its fresh-count flag per set of
-four channels and drops stale snapshots at its first stage, and the walk table selection
-travels with each hit from calibration. The spread figures under Results measure it through the
-design against the pulse model's true times. The model draws pulse amplitudes from a
-Landau-like spectrum (most probable 4, cut to 1.5 to 40 times the threshold) with a 4 ns
-linear rise and a 6 ns exponential fall, so the leading edge walks from 2.67 ns to 0.10 ns
-and ToT grows from 3.8 ns to 26 ns, and the test builds the tables from that curve. What is
-left after correction is mostly the TDC's own bins, uncalibrated in that test.
-
-Since the timing rework these defects have been mended: a pulse whose channel is
-reconfigured between its edges gives the hit of the enable and mode at its rising edge; each
-group pairs its count with the latency of the same core edge, so a latency increase frees no
-bucket early; lost runs take triggers of any event type, so type changes during a stall lose
-no event; a trigger taken in the last cycles of a fast-domain block keeps the old count and
-never expires; each domain stops taking the other domain's signals before that domain's
-reset asserts; and every register of a group lies in a laid-out unit (`rbt_group_inputs`).
+Time-walk correction, the packed hit format (Features, doc/interface.rst) and an APB
+response from flops, with one wait state on a direct access (doc/interface.rst, APB access
+timing), have been added since release 1.0, and the `VERSION` register still reads 1.0.
 
 It does not contain the rest of the planned later work (a redundant output lane, a coincidence trigger primitive, buffer scrubbing), a layout of the
 whole design, or a netlist test of the whole
@@ -412,16 +399,13 @@ Known issues says.
 
 `dv/known_issues.list` holds the tests that fail and the coverage and proof gaps, a line and
 a reason each. `coverage:` entries fail in Verilator alone, `formal:` entries are gaps a
-proof leaves. `top_review_calib_ecc` and `top_stream_spill_run_dense` run in `make regress`
-alone, and `top_calib_target` also in `make test`.
+proof leaves, `gate:` entries are units that `make gate-check` fails, and `model:` entries
+are counters that the reference model checks from one side only. `top_calib_target` and
+`regs_clear_strict` fail in `make test` and `make regress`, and `top_review_calib_ecc` and
+`top_stream_spill_run_dense` run in `make regress` alone.
 
 Failing tests and missed targets:
 
-- `.ci/run` was not measured on two cores for the current RTL. On 8 cores it took 10,979 s
-  of processor time, so on two cores it takes at least 92 minutes, inside the 120-minute
-  limit but with less than the 20% to spare that the limit asks for. The processor time
-  grew from 7,871 s with the ring-start tests and the longer coverage build of the
-  top-level model.
 - The residual-INL target of 0.1 bin is missed with 2^16 edges per channel
   (`top_calib_target`): counting statistics alone put about half the channels over it
   (design-review finding DR-10), and the design's histograms and centers equal the
@@ -434,7 +418,7 @@ Failing tests and missed targets:
   per channel (doc/interface.rst, Loss mask) does not absorb an overrun of this size. The
   same errors and window reads at the rated 2 MHz per channel
   (`top_review_calib_ecc_rated`) lose no hit, and every entry's error is counted and written
-  back within 200 µs.
+  back within 200 µs. Both tests run in `make regress`.
 - `top_stream_spill_run_dense` runs group 0 at 8 MHz per channel, four times the rated
   2 MHz, in streaming mode with a begin-of-spill every second core cycle, and loses 1,058
   hits at the full ring, each counted in `RING_LOSSES`, where the specification keeps the
@@ -442,13 +426,21 @@ Failing tests and missed targets:
   keeps the start of the last entry that reads hits, so the FIFO's age-out export stays at a
   frame that every engine has read until that start falls 15,942 ticks (`LATENCY_MAX` and
   the margin) behind now. At 4 MHz per channel (`top_stream_spill_run`) the same hold keeps
-  about 1,640 hits and none is lost.
+  about 1,640 hits and none is lost. Both tests run in `make regress`.
+- `regs_clear_strict` fails because it holds `CHAN_LOSSES` to the rule that doc/interface.rst (Requests that
+  meet) gives for the counters: a `CTRL.CLEAR_COUNTERS` taken at core edge n drops every
+  increment that would have shown at edge n + 1 or n + 2. The register block does not drop
+  them for `CHAN_LOSSES`, so a channel loss that it samples at edge n or n + 1 still counts
+  after the clear. The specification states the drop for the counters and says only that
+  the clear also clears `CHAN_LOSSES`, so it allows either behaviour. `regs`, `regs_s2` and
+  `regs_x` accept either, provided the design keeps to one for the whole run. The test
+  stays listed until the specification settles which rule `CHAN_LOSSES` follows.
 - `make gate-check` fails on the register block: 3 of 792 configuration upsets are corrected
   but the harness's probe of `TMR_DISAGREE` does not see them flagged. The probe and the
-  harness's random APB traffic date from the response without wait states and were not
-  rewritten for the registered response.
-- The capture unit tests no longer reach the cover point `CountCarried` (more than one
-  glitch count carried into a core cycle), so `make coverage` lists it as a known miss.
+  harness's random APB traffic were written for an APB response without wait states, and
+  the register block answers with one.
+- The capture unit tests do not reach the cover point `CountCarried` (more than one glitch
+  count carried into a core cycle), so `make coverage` lists it as a known miss.
 
 Limits and weaknesses, each stated in doc/interface.rst where it shows at the ports:
 
@@ -473,7 +465,7 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   because hits lost at the derandomizer queue inside the span are counted there too.
 - A channel pulsed every 2 ticks, the highest rate the shortest dead time allows and far
   above the rated 2 MHz, loses hits at its derandomizer queue with or without a fast reset,
-  each flagged and counted. In `top_reset_capture_loss` 10 of 20, 6 of 14 and 24 of 32 such
+  each flagged and counted. In `top_reset_capture_loss` (`make test`) 10 of 20, 6 of 14 and 24 of 32 such
   pulses are lost in mid-run, and after a reset 10 hits of the 32-pulse channel past its
   loss span.
 - The count that fills the events of unreadable lost runs wraps at 2^17: three consecutive
@@ -504,8 +496,8 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
 - Packing is chosen per request and the packed stream has no word of its own per hit, so a
   reader must decode the whole event from its headers (doc/interface.rst, Packed hit format).
   At the rated load with `PACK_TOT_BITS` 12, 42% of the PAIRED records take the full 19-bit
-  ToT, because the pulse model's ToT often exceeds the short field's 8 ticks; the words per
-  event under Results are measured with that spectrum.
+  ToT (`make regress`, `top_pack_rated`), because the pulse model's ToT often exceeds the
+  short field's 8 ticks; the words per event under Results are measured with that spectrum.
 - The trigger FIFO holds its 190-bit entries in five 32 × 46 macros, one of them for the six
   packing bits (design-review finding PR-2).
 - A lost run that spans an APPLY outside a spill keeps its first trigger's packing bits. The
@@ -538,8 +530,7 @@ Limits and weaknesses, each stated in doc/interface.rst where it shows at the po
   age-out proofs and the unit tests, not at the top level.
 - The first-word worst cases under Results are single samples of random traffic at one seed.
   A testbench change that adds a process can change the hits drawn at that seed and move such
-  a figure with no RTL change, as a monitor added to the testbench before walk correction
-  moved that of `top_target_rated` from 331.1 to 417.9 ns.
+  a figure with no RTL change.
 
 Proofs, layout and netlists:
 
@@ -570,20 +561,23 @@ Proofs, layout and netlists:
   `match_reset_expiry`, `top_reset_fast_cr4` and `top_reset_fast_cr4_expiry` test.
 - The two chip reset pins of `rbt_reset_ctrl` are false paths in layout (see Layout). The
   minimum port delays are 2% of the period.
-- The equivalence proof of the matching engine takes the x of a read past the end of its
-  33-entry status FIFO as don't care, because the pointers wrap at 33 and that read never
-  happens. The proofs of the time base and reset control leave glitches and clock crossings
-  unchecked.
+- The equivalence proofs of the matching engine and of the whole group take the x of a read
+  past the end of the engine's 33-entry status FIFO as don't care, because the pointers wrap
+  at 33 and that read never happens. The proofs of the time base, the reset control and the
+  whole group, which have two clocks, leave glitches on clocks and resets and the clock
+  crossings unchecked. Every proof lets the RTL start in whatever state serves, and pairs no
+  register with another one to one (tools/README.rst).
 - The netlist test runs group 0 and the shared units as netlists and the other seven groups
   as RTL, and leaves out the testbench's group boundary checks, whose signals a netlist does
-  not hold. The whole design was not simulated as a netlist, because its synthesis needs about
-  15 GB. The trigger unit's head, grant, index and message registers now have a reset, and
-  `trigger_unit_x` and `regs_x` run their unit tests from X, checking that every output is
-  known from reset on.
-- The combinational glue of `rbt_group` (the capture masks, the group's status and the error
-  flags) lies outside every laid-out unit, so no layout times it. It holds no register.
-  `rbt_top` holds only instances and wiring, and its wires between the laid-out units are
-  neither laid out nor timed, because the design is laid out unit by unit.
+  not hold. The whole design was not simulated as a netlist. The trigger unit's head, grant,
+  index and message registers have a reset, and `trigger_unit_x` and `regs_x` run their unit
+  tests from X, checking that every output is known from reset on.
+- `rbt_top` holds only instances and wiring, and its wires between the laid-out blocks are
+  not laid out, because the design is laid out block by block. Only the layout estimate of
+  `make synth` times them, and synthesis builds each group block without the floorplan, so
+  the estimate's wires between a group and the shared units do not follow the distance
+  between their tiles, and the 7 ps that the estimate leaves does not account for the length
+  of these wires.
 - The gate check starts the RAM models of both copies from the same known contents, because
   a RAM holds some value at power-up and an X read from it would reach the voters of the
   register that latches it.
